@@ -1,0 +1,344 @@
+Sullana-XBAR architecture
+=========================
+
+Sullana-XBAR is an input-queued cell switch. Packets arrive on ``RADIX``
+AXI4-Stream ports, are cut into cells and stored in a shared buffer per
+input, where they wait in virtual output queues (VOQs). A scheduler in the
+Cross organization builds one matching per cell time, the crossbar moves the
+matched cells, and each output reassembles whole packets before it sends
+them on its own AXI4-Stream port. Everything runs on ``clk`` with one
+active-low asynchronous reset. doc/interface.rst specifies the behaviour at
+the ports and registers, and this page explains how the units produce it.
+
+.. code-block:: text
+
+   s_axis[p] --> sxb_ing[p] --> sxb_voq[p] --beats+header--> sxb_xbar --> sxb_egr[q] --> m_axis[q]
+                                  |   ^                          ^            |
+                        row events|   |dequeue                   |select      |credits
+                                  v   |                          |            v
+                               sxb_xpt <--------------------> sxb_seq <-------+
+                           (RADIX x RADIX tiles:              (phase, credits, holds,
+                            request state, garb, aarb)         classes, admission)
+                                                                  ^
+                                         APB4 --> sxb_csr --------+ (configuration,
+                                                                     group table)
+
+Units
+-----
+
+=========== ========= =========================================================
+Unit        Instances Job
+=========== ========= =========================================================
+sxb_ing     RADIX     AXI4-Stream slave, packet checks, segmentation, drops
+sxb_voq     RADIX     input buffer, free list, VOQs, multicast queues, SECDED,
+                      dequeue, flush and reinitialization
+sxb_xpt     1         RADIX x RADIX crosspoint tiles, each with the request
+                      state of one input-output pair, one sxb_garb slice and
+                      one sxb_aarb slice
+sxb_garb    RADIX^2   slice of an output's grant arbiter
+sxb_aarb    RADIX^2   slice of an input's accept arbiter
+sxb_seq     1         cell-time phase, round control, credits, holds, class
+                      state, multicast admission, enables, matching register
+sxb_xbar    1         three-stage crossbar with a header lane
+sxb_egr     RADIX     reassembly memory, completion queue, AXI4-Stream master,
+                      credit return
+sxb_csr     1         APB4 registers, shadow configuration, group table,
+                      statistics, logs, interrupts
+=========== ========= =========================================================
+
+Shared code is the RAM wrapper ``sxb_ram_sp`` (flops up to 4,096 bits, ASAP7
+fakeram macros above), the SECDED encoder and decoder, and the include files
+``sxb_consts.vh`` (fixed widths, header lane, drop codes), ``sxb_defs.vh``
+(sizes derived from the parameters) and ``sxb_regs.vh`` (register map).
+``sxb_top`` only instantiates and wires, and ``sxb_param_check`` stops
+elaboration on an illegal parameter set.
+
+Cell time and phases
+--------------------
+
+``sxb_seq`` runs a free counter, ``seq_phase``, from 0 to ``CELL_BEATS-1``,
+and every unit takes its timing from it. The counter is 0 in the first cycle
+after reset. A cell time is one lap of the
+counter. We use ``K`` for ``ITERATIONS`` and ``S = 2K-1`` for the snapshot
+phase (``SNAP_PHASE``).
+
+* Data RAMs are single-port. Writes use even phases and reads odd phases.
+* The round that runs in cell time T builds the matching used in T+1.
+  Iteration k has its grant step in phase ``2k-2`` and its accept step in
+  phase ``2k-1``. Grant and accept bits are registered at the end of their
+  step. Phases after ``S`` are idle for the arbiters.
+* In phase ``S`` of cell time T, while the last accept step of the round
+  runs, every tile also computes and registers its requests, eligibility and
+  rank for the round of T+1. This is the snapshot.
+* The matching is handed to the datapath at the end of phase 0 of T+1 and
+  held for one cell time.
+
+At the defaults (``K = 4``) a cell time looks like this:
+
+===== ============== ================== ===================================
+Phase Arbiters       Sequencer          Datapath
+===== ============== ================== ===================================
+0     grant 1        matching to voq    write slot
+1     accept 1       hold report        read slot, voq samples dequeue
+2     grant 2        credits, accept 1  write slot
+3     accept 2                          read slot
+4     grant 3        credits, accept 2  write slot
+5     accept 3                          read slot
+6     grant 4        credits, accept 3  write slot
+7     accept 4,                         read slot
+      snapshot
+===== ============== ================== ===================================
+
+The snapshot rule
+-----------------
+
+The reference model reproduces every matching, so which events a round sees
+is part of the specification. Every event at the scheduler boundary has a
+cycle stamp, the cycle in which its signals are presented. The snapshot in
+cycle ``s`` (phase ``S``) sees exactly:
+
+* row events (``voq_evt_*``) stamped before ``s``;
+* every accept of the round that is finishing, including the accept step in
+  cycle ``s`` itself, for the request state of the tiles (pending counts,
+  cells left, length slots, residues, fanouts);
+* credit and class state as of cycle ``s``: credit returns
+  (``egr_cred_*``) stamped before ``s``, the reservations and class updates
+  of accepts made at least two cycles before ``s`` (all iterations but the
+  last), admissions (``seq_adm_*``) stamped at or before ``s`` for their
+  reservations and before ``s`` for their fanout, and hold changes made
+  before ``s``;
+* for an output that granted a unicast first cell in the last iteration
+  (grant registered in cycle ``s-1``), both rooms reduced by
+  ``MAX_PKT_CELLS``, because that accept is not yet in the credit;
+* the configuration applied before ``s``. ``sxb_seq`` raises
+  ``seq_cfg_apply`` in phase ``S``, so the active configuration changes at
+  the end of the snapshot cycle and the next snapshot sees it.
+
+Sequencer timing rules that follow from this:
+
+* An accept in cycle ``a`` is reported by ``sxb_xpt`` in cycle ``a+1``
+  (``xpt_col_acc_*``, ``xpt_row_acc_*``). Its reservation, hold release and
+  class update are applied at the end of cycle ``a+1``.
+* A hold is won in grant step 1 (phase 0), reported in phase 1
+  (``xpt_col_hold_*``) and recorded at the end of phase 1. With ``K = 1``
+  the snapshot in phase 1 therefore does not see a hold won in the same
+  cycle time.
+* A credit return stamped in cycle ``r`` is added at the end of ``r``.
+* Hold reservations and admissions are decided in every phase except ``S``
+  and ``S+1`` (modulo ``CELL_BEATS``). In those two phases the last accept of
+  the round is not yet in the credit. An admission decided in cycle ``d`` is
+  presented on ``seq_adm_*`` in cycle ``d+1``, with its credit already
+  reduced at the end of ``d``. A hold reservation at an output is skipped in
+  a cycle in which an admission reserves at that output.
+* ``pend[o]`` in the admission rule of doc/interface.rst is
+  ``xpt_col_first_pend[o]``, registered at the snapshot for every output with
+  an eligible unicast first cell (hold candidates do not count), until any
+  accept at ``o`` in that round has been applied.
+* A hold won in grant step 1 is dropped when the output already has a hold
+  by the time it is recorded, for example one set by an admission after the
+  snapshot.
+* A tile requests for a class only while it holds the length of the head
+  packet, that is while cells of the packet are left or its first length
+  slot is filled.
+
+Scheduler
+---------
+
+The scheduler is the Cross organization of "VLSI Micro-Architectures for
+High-Radix Crossbar Schedulers" (section Cross Micro-Architecture), not 2N
+central arbiters. Tile ``(i, o)`` holds the request state of input ``i`` for
+output ``o`` together with slice ``i`` of output ``o``'s grant arbiter
+(``sxb_garb``) and slice ``o`` of input ``i``'s accept arbiter
+(``sxb_aarb``). Requests, grants and accepts never leave the tile. Output
+``o``'s grant arbiter is spread along column ``o`` and input ``i``'s accept
+arbiter along row ``i``, so the only long wires are the prefix trees and the
+row and column broadcasts.
+
+Tile state
+~~~~~~~~~~
+
+Per class ``c``:
+
+* ``pending``: cells queued in VOQ ``(i, o, c)``, raised by an enqueue event
+  and lowered by each accepted cell.
+* ``left``: cells of the packet in progress still to be accepted, 0 when the
+  next cell is a first cell.
+* Two length slots with the lengths of the next two packets, filled by
+  length events and shifted when a first cell is accepted.
+* Thermometer bits of ``gptr[o][c]`` and ``mptr[o][c]`` (set when ``i`` is at
+  or after the pointer).
+
+Per tile: the thermometer bits of ``aptr0[i]`` and ``aptrn[i]``; for each
+multicast lane a fanout bit for the active packet, one for the next admitted
+packet and the residue bit of the current cell; and the registered snapshot.
+The snapshot keeps the best eligible unicast request and the best hold
+candidate separately, each with its class, rank, first-cell flag and length.
+In iteration 1 the tile offers whichever ranks higher, and from iteration 2
+on only the eligible request.
+
+Arbiters
+~~~~~~~~
+
+Each arbiter is a programmable-priority parallel-prefix priority encoder on a
+Brent-Kung network, with its pointer held as a thermometer mask, one bit per
+slice. In the grant step a tile's key is its rank followed by its pointer
+bit, and the output grants the first tile in port order with the largest
+key. That is a prefix maximum with leftmost tie-break, computed by one
+Brent-Kung tree along the column (``2 log2 RADIX - 1`` levels) and a compare
+in each tile. The accept arbiter does the same along the row with the tier,
+the cast and the accept pointer bit as key. Multicast accepts need only a row
+OR of the grants of the chosen lane.
+
+Column and row signals
+~~~~~~~~~~~~~~~~~~~~~~
+
+``sxb_seq`` broadcasts per column (registered, stable in the snapshot cycle):
+
+=================== ==========================================================
+Signal              Meaning
+=================== ==========================================================
+seq_col_en          output enabled for the next round
+seq_col_room0       room for a class 0 unicast first cell
+seq_col_roomn       room for a unicast first cell of another class
+seq_col_hold_*      hold valid, reserved, multicast, owner input and class
+                    (lane for multicast)
+seq_col_rank        rank position of each class, 0 best
+=================== ==========================================================
+
+``sxb_xpt`` subtracts ``MAX_PKT_CELLS`` from both rooms itself when the
+column granted a unicast first cell in the last iteration, because it holds
+the grant bits. Per row ``sxb_seq`` sends ``seq_row_en``, and per admission
+the input, lane, class, length and fanout (``seq_adm_*``).
+
+``sxb_xpt`` reports per column, in the cycle after each accept step, the
+accepted input, class, cast, first flag and length (``xpt_col_acc_*``), in
+phase 1 the hold won in grant step 1 (``xpt_col_hold_*``), and from the
+snapshot ``xpt_col_first_pend``. Per row it reports the accepted output,
+class, cast, lane and number of outputs (``xpt_row_acc_*``) and whether each
+lane can take an admission (``xpt_row_adm_free``).
+
+Matching register
+~~~~~~~~~~~~~~~~~
+
+``sxb_seq`` collects the reports of a round and, at the end of phase 0 of the
+next cell time, presents per input the dequeue command (``seq_deq_valid``,
+``seq_deq_mc``, ``seq_deq_class``, ``seq_deq_out`` for unicast,
+``seq_deq_cnt`` outputs for multicast) and per output the crossbar select
+(``seq_xb_valid``, ``seq_xb_src``). Both hold for one cell time. The
+reference model compares them with its own matching every cell time.
+
+Multicast admission
+~~~~~~~~~~~~~~~~~~~
+
+Each ``sxb_voq`` raises ``voq_adm_req`` for lane 0 and lane 1 with the class,
+group and length of the next packet to admit whenever one waits.
+``sxb_seq`` serves one request per cycle round-robin over the ``2 * RADIX``
+lanes whose ``xpt_row_adm_free`` is set (it is clear in the cycle an
+admission for the lane is on ``seq_adm_*``), reads the group table through its one read port
+(one cycle latency), masks it with the enables, tests every member, and
+either admits, retires, sets holds or leaves the request to retry. The result
+is broadcast on ``seq_adm_*`` to the tiles and to every ``sxb_voq``, whose
+reference counts start from ``seq_adm_cnt``. A retirement comes with
+``seq_adm_retire`` and an empty fanout, which the tiles ignore. The next
+packet of a lane can be admitted as soon as the last cell of the active one
+is accepted, before the buffer has read that cell, so ``sxb_voq`` keeps up
+to two admitted packets per lane behind the active one.
+
+Input side
+----------
+
+``sxb_ing`` checks each packet and writes it beat by beat. It pairs beats
+into two-beat words for the even write slots, allocates a new cell from
+``voq_free_cell`` at the first beat of each cell (``ing_alloc``), writes the
+header of each finished cell (``ing_hdr_*``) and ends the packet with
+``ing_commit`` or ``ing_abort``. The packet's destination, class and length
+come with the commit. Every packet is reported once, in arrival order, by
+``ing_rx_pkt`` or by ``ing_drop`` with its reason. ``ing_abort_keep`` marks an abort whose chain must not
+go back to the free list because the buffer is being reinitialized.
+
+``sxb_voq`` chains the cells of the packet in progress as they are
+allocated, so a commit appends the whole chain to its queue in one link
+write and an abort splices it onto the free list in one link write. The free
+list is linked through the cell links with a never-used counter in front, so
+reset needs no walk. The per-input state is split by access side (cell
+links, cell headers, packet links, and queue state for dequeue, enqueue and
+delivery), so every access has its own port at every parameter end.
+
+Row events
+~~~~~~~~~~
+
+``sxb_voq`` drives one event per cycle on its row (``voq_evt_*``):
+
+============ ==================================================================
+Flag         Meaning
+============ ==================================================================
+enq          a packet of ``voq_evt_cells`` cells was committed to VOQ
+             ``(i, voq_evt_out, voq_evt_class)``, pending rises by that much
+len          ``voq_evt_cells`` is the length of the next packet not yet given
+             to the tile, pushed into its free length slot
+============ ==================================================================
+
+Both flags may be set in one event. The voq keeps per VOQ the number of
+lengths the tile holds (0 to 2) and sends a length event whenever the tile
+has a free slot and an undelivered packet exists. It learns that a slot was
+consumed from the dequeue command of a first cell.
+
+Dequeue
+~~~~~~~
+
+In the cell time after its round, a matched input reads the head cell of the
+named queue in the odd slots, corrects each word and streams the beats with
+the header on the first beat (``voq_xb_sop``). A double-bit error in a later
+word is found after the header has left, so ``ERR`` is held on the header
+lane for the rest of the cell and the egress takes it from every beat. Beat ``b`` leaves the voq in
+phase ``DEQ_LAT + b`` (5 + b) counted from the start of that cell time.
+Each 64-bit lane is checked by its own SECDED code.
+
+Crossbar and output side
+------------------------
+
+``sxb_xbar`` registers its inputs, selects in two levels of at most 16:1
+with a register between them, and registers its outputs, so beat ``b``
+reaches ``sxb_egr`` in phase ``DEQ_LAT + 3 + b``. It delays the select
+internally to meet the data. Several outputs may select one input.
+
+``sxb_egr`` writes arriving words into its reassembly memory on even slots
+and links them per context (source, class and cast), with its own free list.
+A context knows the reserved length of its packet. When the last cell
+arrives the packet joins the completion queue. The AXI4-Stream master reads
+on odd slots through a small prefetch buffer, so ``tvalid`` has no gaps
+inside a packet, and every freed cell returns one credit on
+``egr_cred_valid`` and ``egr_cred_cnt``. A purge of a source returns the
+whole outstanding reservation of its partial packets.
+
+Memories
+--------
+
+============================ ========= ============================= ============
+Memory                       Per       Size at defaults              Kept in
+============================ ========= ============================= ============
+input data                   input     512 x (256 + 32)              macros
+cell links                   input     128 x (7 + SECDED)            flops
+cell headers                 input     128 x about 38 + SECDED       wrapper
+packet links                 input     128 x about 20 + SECDED       flops
+queue state, three sides     input     256 entries each              wrapper
+reassembly data              output    1024 x 256                    macros
+egress links, contexts       output    256 x 8, 2 x RADIX x classes  flops, wrapper
+completion queue             output    256 x about 20                wrapper
+group table                  block     256 x RADIX                   wrapper
+============================ ========= ============================= ============
+
+The layout build (RADIX 8, ING_CELLS 64, EGR_CELLS 128, MAX_PKT_BYTES 8192)
+puts the input data on a 256x256 and a 256x32 fakeram macro and the
+reassembly data on two 256x256 macros. Everything else there is in flops.
+
+Budgets
+-------
+
+Zero-load latency of a 64-byte packet at the defaults, first ingress beat to
+first egress beat: 4 beats, about 3 cycles to commit and send the enqueue
+event, up to 8 cycles until the next snapshot, 8 cycles of round, 1 cycle to
+hand the matching over, ``DEQ_LAT`` of 5 to the first beat, 3 crossbar
+stages, up to 4 beats of store at the output and about 3 cycles to read and
+present. That is about 39 cycles plus up to 2 of slot alignment, within the
+specification's 56.

@@ -1,0 +1,171 @@
+Design review
+=============
+
+The architecture plan was reviewed before design work by reviewers who had
+no part in it and saw only the requirements and the plan. They worked
+concrete cases through it and reported faults they could show. A second
+reading of the plan and the requirements found DR-14 to DR-18. Every finding
+below changed the plan, and the fix is part of doc/interface.rst and
+doc/architecture.rst. The last column names the test or run that covers the
+case, or says that it has not landed yet.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 32 20
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR-1
+     - Six inputs hold 72-cell multicast packets to group {0,1}. Each output
+       grants three different inputs and reserves 3 x 72 cells, leaving 40.
+       Every packet then needs 72 more at its other output, no second cell
+       moves and no credit returns.
+     - high
+     - A multicast packet is admitted by the sequencer, one per cycle,
+       reserving its length at every member at once or not at all. Its cells
+       need no credit test afterwards.
+     - not landed (multicast)
+   * - DR-2
+     - Output 0 drains at half rate. One-cell packets from 15 inputs use
+       every returned credit, so the credit never reaches 72 and input 0's
+       72-cell first cell waits forever.
+     - high
+     - One hold per output. A non-fitting first cell that wins the first
+       grant step becomes the hold, other first cells must fit the credit
+       less the held length, and the hold turns into a reservation once the
+       credit covers it.
+     - ``sched_hold_jumbo``, ``top_dr2_jumbo_slow_sink``
+   * - DR-3
+     - Output 5 reserves 72 cells for input 3, 10 arrive, then port 3 is
+       disabled. The purge returns only 10, so the output rests at 194
+       credits and loses room with every such event.
+     - high
+     - Each egress context keeps its reserved length and a purge returns all
+       of it, including cells not yet arrived. An idle check compares every
+       credit with EGR_CELLS.
+     - idle check in every top-level test; purge not landed
+   * - DR-4
+     - A link-memory error reinitializes an input while its ingress holds
+       cells of a jumbo. The never-used counter restarts and the cells are
+       handed out twice, so a packet leaves with another packet's data.
+     - high
+     - Reinitialization is sequenced like a port disable: mask, drain, drop
+       the packet in progress to its last beat without returning its chain,
+       then reset the buffer and purge every egress.
+     - not landed (reinitialization)
+   * - DR-5
+     - Port 4 is disabled in the middle of a multicast packet to group {4}.
+       The next cell becomes active with an empty residue and a reference
+       count of 0, and all multicast at that input stops.
+     - high
+     - A packet whose masked fanout is empty at admission, or becomes empty
+       through a flush, is retired by the buffer, freed and counted.
+     - not landed (multicast)
+   * - DR-6
+     - A packet for port P is arriving when P is disabled. It commits after
+       the flush and sits in the buffer while P stays disabled.
+     - medium
+     - The destination is checked again at the last beat and the packet is
+       dropped as DROP_DEST.
+     - ``top_drops``
+   * - DR-7
+     - Output 5 accepts a 72-cell first cell in the last accept step and the
+       next round starts one cycle later, before the credit can follow, so
+       the next round over-commits the output.
+     - high
+     - Eligibility is registered once per round in the last accept cycle.
+       Credits follow the accepts one cycle later. An output that granted a
+       first cell in the last iteration is taken to hold MAX_PKT_CELLS more
+       for that snapshot.
+     - ``sched_dr7_overcommit``, matcher credit check
+   * - DR-8
+     - Inputs 1 to 3 hold admitted class-1 multicast jumbos when class-0
+       multicast arrives. Switching the active class at cell completion
+       stops the class-1 continuations, and the output hangs.
+     - high
+     - A multicast lane changes class only between packets.
+     - not landed (multicast)
+   * - DR-9
+     - Single-cell packets back to back in one queue are matched only every
+       second round because the next length or head reaches the tiles one
+       round late.
+     - medium
+     - Two length slots per class in each tile, and the next multicast
+       packet admitted in advance into a second fanout bit.
+     - ``sched_b2b_single``, ``top_dr9_b2b``
+   * - DR-10
+     - Back-to-back 64-byte packets arrive while the input is matched every
+       cell time. On one single-port link memory that is 9 accesses in 8
+       slots.
+     - high
+     - The per-input state is split by access side so every access has its
+       own port at every parameter end.
+     - ``top_dr10_b2b_min``, buffer port checker
+   * - DR-11
+     - Each output's offered load in a 20,000 cell-time window varies by
+       about 0.65%, so some outputs are offered less than 89.5% in most
+       seeds.
+     - high
+     - The throughput target is checked per output against 89.5/90 of the
+       cells offered to it, with no drops, and the raw rate is printed.
+     - ``top_throughput_r16``
+   * - DR-12
+     - With 5-cell packets at RADIX 64 reservations fill the memory after 51
+       first cells, so the window property cannot hold.
+     - medium
+     - The window property is checked with single-cell packets on the cells
+       crossing the crossbar.
+     - ``top_fairness_r*``
+   * - DR-13
+     - The group table's read ports are all used by admissions, while the
+       ingress needs a lookup for every multicast packet.
+     - medium
+     - The register block keeps a 256-bit vector of groups with an enabled
+       member for the ingress check.
+     - not landed (multicast)
+   * - DR-14
+     - An admission in the middle of a round takes credit already promised
+       to a unicast first cell registered as eligible, so the output's
+       memory is over-committed by up to 64 cells.
+     - high
+     - Admissions and hold reservations are not made in the snapshot phase
+       or the phase after it, and an admission subtracts MAX_PKT_CELLS at an
+       output where a registered unicast first cell may still be accepted.
+     - not landed (multicast)
+   * - DR-15
+     - One grant pointer shared by all classes: with weight 1 for classes 1
+       to 3, inputs 0 and 1 in class 1, 2 in class 2 and 3 in class 3, the
+       pointer always wraps to input 0 and input 1 is never served.
+     - high
+     - Unicast and multicast grant pointers per class at each output, and
+       separate accept pointers for class 0 and the other classes.
+     - ``sched_class_pointers``
+   * - DR-16
+     - Multicast always ranks above unicast. A steady multicast stream at an
+       input keeps a unicast packet of another class from ever being
+       accepted.
+     - high
+     - A cast turn per class at each output and per tier at each input,
+       moved on a first-iteration accept.
+     - not landed (multicast)
+   * - DR-17
+     - A class-0 multicast packet waits behind a lower-class multicast packet
+       that is stuck, because one active packet serves every class.
+     - high
+     - Two multicast lanes per input, lane 0 for class 0, each with its own
+       admission, fanout and residue.
+     - not landed (multicast)
+   * - DR-18
+     - Three class-3 jumbos are stopped at output 0 with 40 credits left and
+       a class-1 hold of 72 set. A one-cell class-0 packet must fit 40 - 72
+       and waits indefinitely at an idle output.
+     - high
+     - Class-0 first cells and admissions ignore unreserved holds of other
+       classes, and MAX_PKT_CELLS of every output is kept for class 0.
+     - ``sched_class0_reserve``
+
+Not a fault: at CELL_BEATS 16 and DATA_W 64 the zero-load latency is about
+62 cycles. The 56-cycle target applies at the default parameters.

@@ -1,0 +1,622 @@
+Sullana-XBAR interface specification
+====================================
+
+Sullana-XBAR is an input-queued cell switch with ``RADIX`` ports. Each port
+receives packets on an AXI4-Stream slave, and every packet leaves, whole and
+unchanged, on the AXI4-Stream master of its destination port or of every
+member of its multicast group. Inside, packets are cut into cells of
+``CELL_BEATS`` beats, wait in virtual output queues at their input, are
+matched once per cell time by an iSLIP scheduler, cross the crossbar and are
+reassembled at the output. This document says what is seen at the ports and
+registers, precisely enough to build a reference model from it alone.
+doc/architecture.rst describes how the units do it and the scheduler
+boundary that the reference model follows cycle by cycle.
+
+Parameters
+----------
+
+=============== ======= =============== ==========================================
+Parameter       Default Legal values    Meaning
+=============== ======= =============== ==========================================
+RADIX           64      4 to 128, 2^n   ports
+DATA_W          128     64, 128, 256    TDATA width
+CELL_BEATS      8       4, 8, 16        beats per cell, cycles per cell time
+NUM_CLASSES     4       1 to 8          traffic classes, class 0 strict priority
+ITERATIONS      4       1 to CELL_BEATS/2  iSLIP iterations per cell time
+ING_CELLS       128     16 to 256, 2^n  cells of buffer per input
+EGR_CELLS       256     32 to 512, 2^n  cells of reassembly memory per output
+MAX_PKT_BYTES   9216    64 and up       longest accepted packet
+=============== ======= =============== ==========================================
+
+Derived values used below:
+
+* ``CELL_BYTES = CELL_BEATS * DATA_W / 8`` (128 at the defaults).
+* ``MAX_PKT_CELLS = ceil(MAX_PKT_BYTES / CELL_BYTES)`` (72 at the defaults).
+* A packet of ``B`` bytes occupies ``ceil(B / CELL_BYTES)`` cells.
+
+``MAX_PKT_CELLS`` must not exceed ``ING_CELLS`` and twice it must not exceed
+``EGR_CELLS``. A parameter set that breaks any rule in this section does not
+elaborate.
+
+Ports
+-----
+
+Per-port AXI4-Stream signals are flattened into buses. Port ``p`` of a bus
+of width ``W`` per port occupies bits ``[p*W +: W]``.
+
+================ ====== ================= =========================================
+Signal           Dir    Width             Description
+================ ====== ================= =========================================
+clk              in     1                 the only clock
+rst_n            in     1                 asynchronous reset, active low
+s_axis_tvalid    in     RADIX             ingress TVALID
+s_axis_tready    out    RADIX             ingress TREADY
+s_axis_tdata     in     RADIX*DATA_W      ingress TDATA
+s_axis_tkeep     in     RADIX*DATA_W/8    ingress TKEEP
+s_axis_tlast     in     RADIX             ingress TLAST
+s_axis_tdest     in     RADIX*9           destination, sampled on the first beat
+s_axis_tuser     in     RADIX*3           class, sampled on the first beat
+m_axis_tvalid    out    RADIX             egress TVALID
+m_axis_tready    in     RADIX             egress TREADY
+m_axis_tdata     out    RADIX*DATA_W      egress TDATA
+m_axis_tkeep     out    RADIX*DATA_W/8    egress TKEEP
+m_axis_tlast     out    RADIX             egress TLAST
+m_axis_tdest     out    RADIX*8           source port of the packet
+m_axis_tuser     out    RADIX*4           class in [2:0], multicast flag in [3]
+psel             in     1                 APB4
+penable          in     1                 APB4
+pwrite           in     1                 APB4
+paddr            in     16                APB4 byte address
+pwdata           in     32                APB4
+pstrb            in     4                 APB4 write strobes
+pprot            in     3                 APB4, ignored
+prdata           out    32                APB4
+pready           out    1                 APB4
+pslverr          out    1                 APB4
+irq              out    1                 level interrupt
+================ ====== ================= =========================================
+
+Every input is sampled and every output changes on the rising edge of
+``clk``.
+
+Reset
+-----
+
+``rst_n`` is asserted asynchronously and must be deasserted synchronously to
+``clk`` by the integrator. While it is low, every control register returns to
+its reset value, ``s_axis_tready`` and ``m_axis_tvalid`` are low, and
+``pready`` is low. Memory contents are not reset and nothing depends on them:
+every queue, free list and table starts empty through reset control state.
+
+The block needs no initialization sequence. ``s_axis_tready`` is high, and
+an APB access completes normally, from the first rising edge after ``rst_n``
+is deasserted. A reset in mid-traffic discards every packet held in
+the block, including a packet partly received or partly sent. The egress
+master simply stops, so a sink sees a truncated packet only when ``rst_n``
+is asserted in the middle of it. The register block returns to its reset
+values, including statistics and logs.
+
+Ingress stream
+--------------
+
+A packet is the sequence of accepted beats (``tvalid && tready``) up to and
+including the beat with ``tlast`` set. ``tdest`` and ``tuser`` are taken from
+the first beat and ignored on the others.
+
+* ``tkeep`` must be all ones on every beat but the last. On the last beat it
+  must be a contiguous run of ones starting at byte 0, and not zero.
+* ``tdest[8]`` clear means unicast to port ``tdest[7:0]``. ``tdest[8]`` set
+  means multicast to group ``tdest[7:0]`` of the 256-entry group table.
+* ``tuser`` is the class, 0 to ``NUM_CLASSES-1``.
+
+``s_axis_tready`` is high except in reset and for single cycles in which the
+buffer write path is full. That happens only when packets with an odd number
+of beats arrive back to back. The ingress never holds ``tready`` low for lack
+of buffer space or because of a drop. It drops instead.
+
+Drops
+~~~~~
+
+A packet is either accepted whole or dropped whole. A dropped packet is
+consumed from the port at full rate and counted once, in the counter of its
+input port named by the first reason found. Reasons are checked in the order
+of the table, at the beat given.
+
+============== ================ ==============================================
+Counter        Checked at       Condition
+============== ================ ==============================================
+DROP_DISABLED  first beat       the input port itself is disabled, or was
+                                disabled while the packet was arriving
+DROP_DEST      first beat       unicast port at or above RADIX or disabled,
+                                or a group with no enabled member
+DROP_CLASS     first beat       ``tuser`` at or above NUM_CLASSES
+DROP_KEEP      every beat       ``tkeep`` malformed as defined above
+DROP_GIANT     every beat       the byte count exceeds MAX_PKT_BYTES
+DROP_THRESH    each new cell    the cells held by this class at this input
+                                would exceed the class threshold
+DROP_NOBUF     each new cell    no free cell in the input buffer
+DROP_DEST      last beat        the unicast destination was disabled
+                                during the packet, or the group now has no
+                                enabled member
+DROP_RUNT      last beat        fewer than 64 bytes
+============== ================ ==============================================
+
+Reasons checked at the same beat are taken in table order. Once a packet is
+marked for dropping, the rest of its beats are consumed and discarded and no
+further reason is counted. The cells held by a class count the cells of
+packets of that class that are queued, still being received, or being
+flushed, at this input. A packet whose count reaches its threshold exactly
+is accepted. The threshold of every class resets to ``ING_CELLS``, so only
+``DROP_NOBUF`` can limit a class after reset.
+
+Egress stream
+-------------
+
+Each output sends whole packets. Once ``tvalid`` rises on the first beat of a
+packet it stays high, beat after beat, until the beat with ``tlast`` has been
+accepted, so there are no gaps inside a packet. ``tdata`` carries the
+packet's bytes in order, ``tkeep`` is all ones on every beat but the last and
+a run of ones from byte 0 on the last, and ``tdest`` and ``tuser`` are
+constant over the packet:
+
+* ``tdest[7:0]`` is the input port the packet arrived on.
+* ``tuser[2:0]`` is the class and ``tuser[3]`` is set for a multicast copy.
+
+``m_axis_tready`` may be held low for any time. It only slows the output,
+and the scheduler stops sending cells to an output whose memory is full.
+
+Ordering and delivery
+~~~~~~~~~~~~~~~~~~~~~
+
+Every accepted packet is delivered exactly once to its unicast destination,
+or exactly once to every group member that is enabled when the packet is
+admitted (see Multicast), unless it is dropped for an uncorrectable memory
+error or discarded by a port disable. Nothing is duplicated.
+
+Packets of one input, output and class leave in the order they were
+accepted, separately for unicast and multicast. There is no order between
+unicast and multicast packets, between classes, or between inputs. An
+output sends packets in the order their last cells arrived at it.
+
+Cells and cell times
+--------------------
+
+A packet of ``B`` bytes is cut into ``ceil(B / CELL_BYTES)`` cells. Each cell
+but the last holds ``CELL_BYTES`` bytes, and the last holds the rest. Time is
+divided into cell times of ``CELL_BEATS`` cycles. In every cell time each
+input sends at most one cell and each output receives at most one cell,
+except that a multicast cell goes to several outputs at once. The matching
+used in one cell time is computed in the cell time before it.
+
+Each cell travels with a header:
+
+=========== ===== ===========================================================
+Field       Bits  Meaning
+=========== ===== ===========================================================
+SRC         8     input port
+CLASS       3     class
+MC          1     multicast
+FIRST       1     first cell of its packet
+LAST        1     last cell of its packet
+BYTES       10    valid bytes in this cell, 1 to CELL_BYTES
+LEN         9     packet length in cells (meaningful on the first cell)
+DEST        8     destination port or group
+ERR         1     uncorrectable data error in this cell
+=========== ===== ===========================================================
+
+The header lane layout is in ``rtl/include/sxb_consts.vh``.
+
+Scheduling
+----------
+
+The scheduler computes one matching per cell time with iSLIP of
+``ITERATIONS`` iterations, each a grant step followed by an accept step.
+This section gives the rules. doc/architecture.rst gives the exact cycle at
+which each event becomes visible to a round (the snapshot rule), which the
+reference model must follow to reproduce every matching.
+
+State
+~~~~~
+
+Per output ``o``:
+
+* ``credit[o]``: reassembly cells neither holding data nor reserved,
+  ``EGR_CELLS`` after reset.
+* A hold: valid, owner (an input and class for unicast, or an input and lane
+  for multicast), length in cells, and whether it is reserved.
+* Per class ``c``: a unicast grant pointer ``gptr[o][c]`` and a multicast
+  grant pointer ``mptr[o][c]``, and a cast turn ``oturn[o][c]`` (unicast or
+  multicast first).
+* Weighted round-robin state: a favored class ``fav[o]`` in 1 to
+  ``NUM_CLASSES-1`` and a counter ``wcnt[o]``.
+
+Per input ``i``:
+
+* Accept pointers ``aptr0[i]`` (class 0) and ``aptrn[i]`` (classes 1 and up).
+* Cast turns ``iturn0[i]`` and ``iturnn[i]``.
+* Two multicast lanes. Lane 0 carries class 0 and lane 1 carries every other
+  class. Each lane has an active packet (class, fanout, cells left), the
+  residue of its current cell, and at most one admitted next packet.
+
+Per unicast VOQ ``(i, o, c)``: the queue of committed packets with their
+lengths, and the cells left of the packet whose cells are being sent.
+
+Pointers, turns and holds reset to input or output 0, multicast first and
+empty. ``fav`` resets to 1 and ``wcnt`` to the class 1 weight.
+
+Requests and eligibility
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+A port takes part as input and as output only while it is enabled. Each round
+first decides, per VOQ and per lane, whether a request exists and whether it
+is eligible. A unicast VOQ ``(i, o, c)`` requests when it is not empty. Its
+next cell is a continuation when cells of its head packet have already been
+sent, and a first cell otherwise. Let ``L`` be the head packet's length and
+define for output ``o``:
+
+* ``held[o]`` is the length of an unreserved hold at ``o``, else 0.
+* ``room0[o] = credit[o] - held0[o]``, where ``held0`` counts only an
+  unreserved hold owned by class 0 (unicast class 0 or lane 0).
+* ``roomn[o] = credit[o] - held[o] - MAX_PKT_CELLS``. The last term keeps
+  room for one class 0 packet at every output.
+* Both rooms are reduced by a further ``MAX_PKT_CELLS`` when ``o`` granted a
+  unicast first cell in the last iteration of the previous round, and are
+  taken as 0 when negative.
+
+Then the request is:
+
+* eligible, when the next cell is a continuation;
+* eligible, when it is the first cell of the packet that owns a reserved
+  hold at ``o``;
+* ineligible, when it is the first cell of the packet that owns an
+  unreserved hold at ``o``;
+* eligible, when it is any other first cell and ``L <= room0[o]`` (class 0)
+  or ``L <= roomn[o]`` (other classes);
+* a hold candidate otherwise, when ``o`` has no hold. A hold candidate takes
+  part only in the grant step of iteration 1.
+
+A multicast lane of input ``i`` requests output ``o`` when ``o`` is in the
+residue of the lane's current cell. Such a request is always eligible,
+because the packet's room was reserved at admission.
+
+Rank
+~~~~
+
+At output ``o`` a request of class ``c`` and cast ``m`` has a rank. Class 0
+ranks first. The other classes follow in rotating order starting at
+``fav[o]``: ``fav[o]``, ``fav[o]+1``, and so on, wrapping from
+``NUM_CLASSES-1`` to 1. Within a class, the cast named by ``oturn[o][c]``
+ranks above the other cast. Every request of one rank has the same class and
+cast.
+
+Grant step
+~~~~~~~~~~
+
+Every output not matched in an earlier iteration of the round looks at the
+eligible requests (and in iteration 1 the hold candidates) from inputs that
+can still accept. It takes the best rank present and, among requests of that
+rank, the first input at or after ``gptr[o][c]`` (unicast) or ``mptr[o][c]``
+(multicast) in increasing port order, wrapping at ``RADIX``. It sends a grant
+to that input, except that a winning hold candidate receives no grant.
+Instead the output records the candidate as its hold and grants nothing in
+this step.
+
+An input can still accept when it is unmatched. An input that accepted
+multicast grants of a lane earlier in the round can still accept, but only
+further grants for the residue of that lane's current cell. Its other
+requests are withdrawn for the rest of the round.
+
+Accept step
+~~~~~~~~~~~
+
+An unmatched input sorts its grants into two tiers. Tier 0 holds the lane 0
+multicast grants and the class 0 unicast grants. Tier 1 holds the lane 1
+multicast grants and the unicast grants of every other class. The input uses
+tier 0 when it has any grant there, else tier 1. Within the tier, when both
+casts have grants, it takes the cast named by its turn (``iturn0`` or
+``iturnn``), else the cast that has grants. Taking multicast means accepting
+every multicast grant of that lane. Taking unicast means accepting the one
+unicast grant whose output is the first at or after ``aptr0[i]`` (tier 0) or
+``aptrn[i]`` (tier 1).
+
+An input that accepted multicast grants earlier in the round accepts every
+further grant for the same lane. A multicast cell is complete when its
+residue is empty. Every output that accepted becomes matched.
+
+Pointer and turn updates
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+Pointers and turns change only for accepts in iteration 1, following iSLIP:
+
+* A unicast accept of ``(i, o, c)`` sets ``gptr[o][c]`` to ``i+1`` and the
+  input's accept pointer of the tier used to ``o+1``, modulo ``RADIX``.
+* A multicast accept by input ``i`` of class ``c`` sets ``mptr[o][c]`` to
+  ``i+1`` at every output ``o`` it accepted.
+* The turn of the tier used at the input, and ``oturn[o][c]`` at every output
+  that accepted, move to the cast that was not taken.
+
+A grant that is not accepted, a hold, and every accept in later iterations
+leave pointers and turns unchanged.
+
+Class weights
+~~~~~~~~~~~~~
+
+Each match of output ``o`` in a class ``c`` of 1 or more, in any iteration
+and of either cast, updates the weighted round-robin state. Let ``w(c)`` be
+the class weight register, with 0 read as 1.
+
+* If ``c == fav[o]``, ``wcnt[o]`` decreases by 1.
+* Otherwise ``fav[o]`` becomes ``c`` and ``wcnt[o]`` becomes ``w(c) - 1``.
+* If ``wcnt[o]`` is now 0, ``fav[o]`` moves to the next class after ``c``
+  (wrapping from ``NUM_CLASSES-1`` to 1) and ``wcnt[o]`` is loaded with its
+  weight.
+
+For example, with weights 3 and 1 for classes 1 and 2 and both saturating
+one output, the output serves 1, 1, 1, 2, 1, 1, 1, 2. Class 0 matches do not
+touch this state. With a single class the state is unused.
+
+Credits, reservation and holds
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A unicast first cell that is accepted reserves its whole packet:
+``credit[o]`` falls by ``L``, unless the packet owned the reserved hold at
+``o``, which is then released. Continuations use the reservation. Every cell
+the output frees after sending returns one credit.
+
+A hold is set by a winning hold candidate (unicast) or by a multicast
+admission (see below). While it is unreserved it reduces the room of other
+first cells as defined above. It is reserved as soon as ``credit[o]`` covers
+its length, taking class 0 room into account: a class 0 hold needs
+``credit[o] >= L`` and any other hold ``credit[o] - MAX_PKT_CELLS >= L``.
+Reserving lowers ``credit[o]`` by ``L``. A hold whose owner is flushed or
+reinitialized is released and, if reserved, its credit returned.
+
+When the block is idle, with every queue empty and nothing in flight,
+``credit[o]`` equals ``EGR_CELLS`` at every output.
+
+Multicast
+~~~~~~~~~
+
+A multicast packet is queued at its input per class. Lane 0 serves the class
+0 queue. Lane 1 serves classes 1 and up, moving only between packets to the
+next class after the last one it served that has a packet waiting.
+
+Before its first cell is scheduled, the packet is admitted. Admission reads
+the group's members from the table, keeps the enabled ones, and reserves the
+packet's length at every member at once or not at all. At most one packet in
+the block is admitted per cycle. At output ``o`` an admission of length ``A``
+fits when
+
+* ``A <= credit[o] - pend[o] - held_other[o]`` for lane 0, and
+* ``A <= credit[o] - pend[o] - held_other[o] - MAX_PKT_CELLS`` for lane 1,
+
+where ``pend[o]`` is ``MAX_PKT_CELLS`` while a unicast first cell that was
+eligible at ``o`` in the current round may still be accepted there (see the
+snapshot rule), else 0, and ``held_other[o]`` is the length of an unreserved
+hold at ``o`` owned by someone else, counted for lane 0 only when that hold
+belongs to class 0. If the admission owns the reserved hold at ``o``, ``o``
+fits and the hold becomes the packet's reservation.
+
+If every member fits, the packet is admitted: each member's credit falls by
+``A`` (except where the admission's own reserved hold is used) and the
+fanout is the member set. Otherwise, when no admission owns holds, this
+admission sets holds at every member that does not fit and has no hold. At
+most one admission in the block owns holds at a time, to avoid a cycle of
+admissions each waiting for the other's outputs. The admission is retried
+until it succeeds.
+
+A packet whose member set is empty at admission is retired: its cells are
+freed and counted in ``MC_RETIRED`` of its input. The next packet of a lane
+may be admitted while the active one is still being sent.
+
+Each cell of the active packet starts with its residue equal to the fanout.
+Each accept removes the accepted outputs from the residue (fanout
+splitting), and the cell is done when the residue is empty. The next cell
+then starts, and after the last cell the lane's admitted next packet becomes
+active. Each copy uses one cell at its output and returns one credit when
+sent.
+
+Errors
+------
+
+The input data memory is protected by SECDED per 64 data bits, and the cell
+link, cell header and packet link memories per entry. Errors are counted per
+memory word read: a two-beat data word with corrected errors in several
+lanes counts once, and only one event per input is counted in a cycle.
+
+================================== ============================================
+Event                              Action
+================================== ============================================
+single-bit error, any of them      corrected, ECC_CORR of the input counted,
+                                   ECC_CORR_LOG written, IRQ_ECC_CORR
+double-bit error, data             cell sent with ERR set, its packet dropped
+                                   whole at the output (EGR_ERR_DROP of the
+                                   output), ECC_UNCORR of the input counted,
+                                   ECC_UNCORR_LOG written, IRQ_ECC_UNCORR,
+                                   IRQ_EGR_ERR at the drop
+double-bit error, link, header or  the input is reinitialized (below), its
+packet link                        lost cells counted in FLUSH_CELLS,
+                                   ECC_UNCORR counted and logged, IRQ_REINIT
+================================== ============================================
+
+Reinitialization of an input masks it from the next round, lets the cell
+times in flight drain, drops a packet still arriving up to its ``tlast``
+(``DROP_DISABLED`` is not counted, the loss is in ``FLUSH_CELLS``), and then
+empties the input's queues, multicast state and holds and purges the input's
+partial packets at every output. Every reservation of the input is returned.
+The input takes traffic again afterwards.
+
+Port disable and enable
+-----------------------
+
+A port is disabled by clearing its ``PORT_EN`` bit and applying. From the
+next round the port takes part neither as input nor as output. Its ingress
+drops the packet in progress and every later packet (``DROP_DISABLED``)
+without lowering ``tready``. Packets to the port from other inputs are
+dropped as ``DROP_DEST``. After the cell times in flight drain, the port's
+input is reinitialized, every input discards its queued cells for the port
+(``FLUSH_CELLS`` of that input), the port leaves every multicast fanout and
+residue, and the port's egress discards every stored packet except one whose
+first beat has already been sent (``EGR_DISCARD``), which it finishes. Then
+the port's ``FLUSH_DONE`` bit and ``IRQ_FLUSH_DONE`` are set. Setting
+``PORT_EN`` again and applying brings the port back from the next round.
+
+Registers
+---------
+
+Registers are 32 bits at byte addresses on ``paddr``. An access to an
+address not in the map or not aligned to a word completes with ``pslverr``
+set, reads zero and writes nothing. A write to a read-only register, and an
+access to the counters of a port at or above ``RADIX``, also complete with
+``pslverr``. ``pstrb`` selects the bytes written. ``pready`` is held low for
+wait states: one for a register access and two for a statistics read, and
+never more than 4. Fields not listed read as zero.
+
+======== ================== ====== ===================================================
+Offset   Name               Access Fields
+======== ================== ====== ===================================================
+0x0000   ID                 RO     0x58420100
+0x0004   CONFIG0            RO     [7:0] RADIX, [11:8] NUM_CLASSES, [15:12] ITERATIONS,
+                                   [20:16] CELL_BEATS, [29:24] DATA_W/8
+0x0008   CONFIG1            RO     [9:0] ING_CELLS, [25:16] EGR_CELLS
+0x000C   CONFIG2            RO     [15:0] MAX_PKT_BYTES, [24:16] MAX_PKT_CELLS
+0x0010   CTRL               RW     [0] APPLY, write 1 to apply the shadow registers
+0x0014   STATUS             RO     [0] APPLY_PENDING, [1] GRP_BUSY
+0x0020   IRQ_RAW            W1C    interrupt events, sticky
+0x0024   IRQ_ENABLE         RW     interrupt enables, reset 0
+0x0028   IRQ_STATUS         RO     IRQ_RAW and IRQ_ENABLE
+0x0030   GRP_INDEX          RW     [7:0] group table entry
+0x0034   GRP_CTRL           RW     [0] WRITE, [1] READ, [31] BUSY (RO)
+0x0040   GRP_DATA0..3       RW     member bits, port ``32*k+b`` at word k bit b, reset 0
+0x0080   PORT_EN0..3        RW     shadow port enables, port ``32*k+b``, reset 1
+0x0090   PORT_EN_ACTIVE0..3 RO     port enables in use
+0x00A0   FLUSH_DONE0..3     W1C    port flush done, port ``32*k+b``
+0x00C0   WEIGHT0..7         RW     [7:0] shadow weight of class k, reset 1
+0x00E0   THRESH0..7         RW     [9:0] shadow threshold of class k, reset ING_CELLS
+0x0100   ECC_CORR_LOG       RO/W1C [31] VALID (W1C), [26:24] MEM, [22:16] PORT,
+                                   [9:0] ADDR
+0x0104   ECC_UNCORR_LOG     RO/W1C same layout
+0x0108   DROP_LOG           RO/W1C [31] VALID (W1C), [22:16] PORT, [3:0] REASON
+0x1000   STATS              RO     per-port counters, below
+======== ================== ====== ===================================================
+
+Words of ``PORT_EN``, ``PORT_EN_ACTIVE``, ``FLUSH_DONE`` and ``GRP_DATA``
+beyond ``RADIX`` ports exist and read zero. ``WEIGHT`` and ``THRESH`` words
+of classes at or above ``NUM_CLASSES`` exist, read zero and ignore writes.
+Bits of ports at or above ``RADIX`` read zero and ignore writes.
+
+Shadow registers and apply
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``PORT_EN``, ``WEIGHT`` and ``THRESH`` are written to shadow copies. Writing
+1 to ``CTRL.APPLY`` sets ``STATUS.APPLY_PENDING``. At the next round boundary
+every shadow register is copied to the active configuration at once and
+``APPLY_PENDING`` clears. Software must wait for ``APPLY_PENDING`` to clear
+before writing the shadows again. If it does not, whether a write that lands
+in the apply cycle is taken by that apply is not defined. Reads of the shadow
+registers return the shadow value. ``CTRL`` reads as 0. A ``THRESH`` value above ``ING_CELLS`` reads back as
+written and acts as ``ING_CELLS``. ``CONFIG2`` holds the low 16 bits of
+``MAX_PKT_BYTES``.
+
+Multicast group table
+~~~~~~~~~~~~~~~~~~~~~
+
+The table has 256 entries of ``RADIX`` member bits, all empty after reset.
+To write entry ``g``, software writes ``GRP_INDEX`` and the ``GRP_DATA``
+words and then writes 1 to ``GRP_CTRL.WRITE``. The entry is written at the
+next round boundary and ``BUSY`` is set until then. To read an entry,
+software writes ``GRP_INDEX`` and then ``GRP_CTRL.READ``, waits for ``BUSY``
+to clear and reads ``GRP_DATA``. A write to ``GRP_INDEX``, ``GRP_DATA`` or
+``GRP_CTRL`` while ``BUSY`` is set completes with ``pslverr`` and is
+ignored. A ``GRP_CTRL`` write with both bits set performs the write only.
+Bits 0 and 1 read as the pending write and read. An admission in the cycle
+an entry is written reads the old entry, and a table write is deferred to the
+next round boundary if the table's read port is busy at that boundary.
+
+The ingress checks a multicast packet against a vector of groups that have
+an enabled member. A table write updates its own group at once. After an
+apply that changes port enables the vector is rebuilt in the background, one
+entry per free cycle of the table's read port, which takes at most 256 cell
+times and 257 cycles on a quiet block. While it is rebuilt, a packet to a
+group whose only enabled member was just enabled can be dropped as
+``DROP_DEST``, and a packet to a group whose last member was just disabled is
+accepted and retired (``MC_RETIRED``).
+
+Interrupts
+~~~~~~~~~~
+
+``irq`` is high while ``IRQ_STATUS`` is not zero. An event sets its
+``IRQ_RAW`` bit. Writing 1 clears a bit, but an event in the same cycle
+keeps it set.
+
+=== ============== ==========================================================
+Bit Name           Event
+=== ============== ==========================================================
+0   ECC_CORR       a single-bit error was corrected
+1   ECC_UNCORR     a double-bit data error was found
+2   REINIT         an input was reinitialized after a memory error
+3   DROP           an ingress packet was dropped
+4   FLUSH_DONE     a port disable completed
+5   EGR_ERR        an output dropped a packet with an uncorrectable error
+=== ============== ==========================================================
+
+Logs
+~~~~
+
+``ECC_CORR_LOG``, ``ECC_UNCORR_LOG`` and ``DROP_LOG`` keep the most recent
+event of their kind and set ``VALID``. When several ports report in one
+cycle, the lowest port is logged. A new event overwrites the log even when
+``VALID`` is set, and an event in the cycle software clears ``VALID`` wins.
+``MEM`` is 0 for data, 1 for cell links, 2 for cell headers and 3 for packet
+links. ``ADDR`` is the word or entry address in that memory. ``REASON`` is
+the counter index of the drop, 2 to 9.
+
+Statistics
+~~~~~~~~~~
+
+Port ``p`` has 16 counters at ``0x1000 + 0x40*p + 4*k``. Counters are 32
+bits, wrap, are read-only and reset to zero. A read in the cycle an event
+counts returns the value before it. Events reach the counters, logs and
+``IRQ_RAW`` one cycle after they happen, so a counter read leaves out events
+of its setup and first access cycles.
+
+== ================== =========================================================
+k  Name               Counts
+== ================== =========================================================
+0  RX_PKTS            packets accepted at this input
+1  TX_PKTS            packets sent whole on this output
+2  DROP_RUNT          ingress drops by reason, see Drops
+3  DROP_GIANT
+4  DROP_KEEP
+5  DROP_DEST
+6  DROP_CLASS
+7  DROP_THRESH
+8  DROP_NOBUF
+9  DROP_DISABLED
+10 FLUSH_CELLS        cells of this input discarded by flush or reinitialization
+11 EGR_ERR_DROP       packets this output dropped for an uncorrectable error
+12 ECC_CORR           corrected errors in this input's memories
+13 ECC_UNCORR         uncorrectable errors in this input's memories
+14 MC_RETIRED         multicast packets of this input retired with no member
+15 EGR_DISCARD        packets this output discarded at a port disable
+== ================== =========================================================
+
+Concurrent events
+-----------------
+
+Where two events meet on one resource in one cycle the outcome is:
+
+* Credit return, reservation, hold reservation and admission at one output:
+  all apply. No order is visible because each round sees the sum.
+* Several outputs' requests for admission: one admission per cycle,
+  round-robin over the input lanes. The order between lanes is otherwise
+  free.
+* A statistics event and a read of its counter: the read returns the old
+  value.
+* A log event and a write that clears the log: the event wins.
+* An interrupt event and a write that clears its bit: the bit stays set.
+* A group table write and an admission reading that entry: the admission
+  reads the old entry.
+* An apply and a port's packet in progress: a packet whose first beat was
+  taken before the apply keeps the enables checked then, and is checked
+  again at its last beat.
