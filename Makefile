@@ -1,0 +1,227 @@
+# Sullana-XBAR build: lint, elaboration, tests, formatting and synthesis
+
+SHELL := /bin/bash
+.SHELLFLAGS := -o pipefail -c
+.DEFAULT_GOAL := all
+
+BUILD := build
+JOBS ?= $(shell nproc)
+
+# A lint or elaboration of the whole design can take 4 GB, so these run at
+# most one job per 4 GB available
+MEM_JOBS := $(shell awk '/MemAvailable/ { n = int($$2 / 4194304); print (n < 1) ? 1 : n }' /proc/meminfo)
+LINT_JOBS ?= $(shell j=$(JOBS); m=$(MEM_JOBS); echo $$(( j < m ? j : m )))
+STEP_TIMEOUT ?= 1200
+T ?= *
+SEED ?=
+SIM ?=
+
+RTL_F := rtl/sxb.f
+SCHED_F := rtl/sxb_sched.f
+MACRO_STUBS := syn/fakeram7_blackbox.v
+LINT_WAIVERS := rtl/lint_waivers.vlt
+RAM_SOURCES := rtl/common/sxb_ram_sp.v
+MACROS := fakeram7_128x64 fakeram7_2048x39 fakeram7_256x256 fakeram7_256x32 \
+  fakeram7_256x34 fakeram7_64x21 fakeram7_64x25 fakeram7_64x256 fakeram7_64x28
+
+include tools/tools.mk
+
+comma := ,
+
+# Builds that ship, as comma-separated top parameters ("default" for none).
+# Every configuration a test runs must be listed here.
+LINT_CONFIGS := \
+  default \
+  RADIX=4 \
+  RADIX=4,ING_CELLS=16,EGR_CELLS=32,MAX_PKT_BYTES=2048 \
+  RADIX=8 \
+  RADIX=16 \
+  RADIX=8,DATA_W=64,ING_CELLS=256,EGR_CELLS=512 \
+  RADIX=8,DATA_W=256 \
+  RADIX=8,CELL_BEATS=4,ITERATIONS=1,ING_CELLS=256,EGR_CELLS=512 \
+  RADIX=8,CELL_BEATS=4,ITERATIONS=2,ING_CELLS=256,EGR_CELLS=512 \
+  RADIX=8,CELL_BEATS=16,ITERATIONS=1 \
+  RADIX=8,CELL_BEATS=16,ITERATIONS=8 \
+  RADIX=8,NUM_CLASSES=1 \
+  RADIX=8,NUM_CLASSES=8 \
+  RADIX=8,ING_CELLS=64,EGR_CELLS=128,MAX_PKT_BYTES=8192
+
+# Scheduler array alone
+SCHED_TOP := sxb_xpt
+SCHED_CONFIGS := RADIX=16
+
+# The array at RADIX 128 is read by slang only. Verilator spends about a third
+# of a CPU second per tile, so its lint of 16,384 tiles would take hours.
+SCHED_SLANG_CONFIGS := RADIX=128
+
+# Whole-design elaboration: default and layout builds
+ELAB_CONFIGS := default RADIX=8,ING_CELLS=64,EGR_CELLS=128,MAX_PKT_BYTES=8192
+
+# RAM wrapper shapes that the parameter ranges produce, as DEPTH,WIDTH
+RAM_SHAPES := 32,144 256,288 512,288 2048,576 64,128 512,256 1024,256 4096,512 256,13
+
+# SECDED data widths
+SECDED_WIDTHS := 8 64 128 256
+SECDED_UNITS := sxb_secded_enc sxb_secded_dec
+
+config_name = $(if $(filter default,$(1)),default,$(subst $(comma),-,$(subst =,,$(1))))
+config_params = $(if $(filter default,$(1)),,$(addprefix -G,$(subst $(comma), ,$(1))))
+
+VERILATOR_LINT = timeout $(STEP_TIMEOUT) verilator --lint-only -Wall $(LINT_WAIVERS)
+SLANG_LINT = timeout $(STEP_TIMEOUT) slang -q --error-limit=50 -Werror
+
+FORMAT_FILES = $(sort $(wildcard rtl/*/*.v rtl/*/*/*.v dv/checkers/*.sv dv/checkers/*.v dv/checkers/*/*.sv))
+
+# Tests
+SIM_NAME := $(if $(SIM),$(SIM),$(SIM_DEFAULT))
+SIM_BUILD_verilator := verilator --binary --timing --assert -Wno-fatal -j {build_jobs} \
+  -f {filelist} --top-module {top} {params} -Mdir {workdir}/obj
+SIM_RUN_verilator := {workdir}/obj/V{top} +verilator+seed+{seed} {plusargs}
+SIM_PARAM_verilator := -G{name}={value}
+SUITES := dv/tests/suite_*.txt
+KNOWN_FAIL := dv/tests/known_fail.txt
+
+.PHONY: all lint lint-verilator lint-slang format format-check elab test synth versions clean
+
+all: lint elab test
+
+# Lint
+
+LINT_TOP_STAMPS := $(foreach c,$(LINT_CONFIGS),$(BUILD)/lint/sxb_top.$(call config_name,$(c)))
+LINT_SCHED_STAMPS := $(foreach c,$(SCHED_CONFIGS),$(BUILD)/lint/$(SCHED_TOP).$(call config_name,$(c)))
+LINT_RAM_STAMPS := $(foreach s,$(RAM_SHAPES),$(BUILD)/lint/sxb_ram_sp.$(subst $(comma),x,$(s)))
+LINT_SECDED_STAMPS := $(foreach u,$(SECDED_UNITS),$(foreach w,$(SECDED_WIDTHS),$(BUILD)/lint/$(u).$(w)))
+
+lint:
+	@rm -f $(BUILD)/lint/*.ok
+	@$(MAKE) --no-print-directory -k -j $(LINT_JOBS) format-check filelist-check lint-all
+	@echo "lint passed"
+
+.PHONY: lint-all
+lint-all: $(addsuffix .ok,$(LINT_TOP_STAMPS) $(LINT_SCHED_STAMPS) $(LINT_RAM_STAMPS) $(LINT_SECDED_STAMPS)) \
+  $(foreach c,$(SCHED_SLANG_CONFIGS),$(BUILD)/lint/$(SCHED_TOP).$(call config_name,$(c)).slang.ok)
+
+define slang_rule
+$(BUILD)/lint/$(1).$(2).slang.ok:
+	@mkdir -p $(BUILD)/lint
+	@if $(SLANG_LINT) --top $(1) $(subst -G,-G ,$(3)) $(4) $(MACRO_STUBS) \
+	  > $(BUILD)/lint/$(1).$(2).slang.log 2>&1; then \
+	  echo "PASS slang $(1) $(2)"; touch $$@; \
+	else \
+	  echo "FAIL slang $(1) $(2), see $(BUILD)/lint/$(1).$(2).slang.log"; \
+	  grep -m 10 'error\|warning' $(BUILD)/lint/$(1).$(2).slang.log; exit 1; \
+	fi
+endef
+
+$(foreach c,$(SCHED_SLANG_CONFIGS),$(eval $(call slang_rule,$(SCHED_TOP),$(call config_name,$(c)),$(call config_params,$(c)),-f $(SCHED_F))))
+
+define lint_rule
+$(BUILD)/lint/$(1).$(2).ok:
+	@mkdir -p $(BUILD)/lint
+	@status=0; \
+	$(VERILATOR_LINT) --top-module $(1) $(3) $(4) $(MACRO_STUBS) \
+	  > $(BUILD)/lint/$(1).$(2).verilator.log 2>&1 || status=1; \
+	$(SLANG_LINT) --top $(1) $(subst -G,-G ,$(3)) $(4) $(MACRO_STUBS) \
+	  > $(BUILD)/lint/$(1).$(2).slang.log 2>&1 || status=$$$$((status + 2)); \
+	if [ $$$$status -eq 0 ]; then echo "PASS lint $(1) $(2)"; touch $$@; exit 0; fi; \
+	if [ $$$$((status & 1)) -ne 0 ]; then \
+	  echo "FAIL verilator lint $(1) $(2), see $(BUILD)/lint/$(1).$(2).verilator.log"; \
+	  grep -o '^%[A-Za-z]*-[A-Z0-9_]*' $(BUILD)/lint/$(1).$(2).verilator.log | sort | uniq -c; \
+	  grep -m 10 '^%' $(BUILD)/lint/$(1).$(2).verilator.log; \
+	fi; \
+	if [ $$$$((status & 2)) -ne 0 ]; then \
+	  echo "FAIL slang $(1) $(2), see $(BUILD)/lint/$(1).$(2).slang.log"; \
+	  grep -m 10 'error\|warning' $(BUILD)/lint/$(1).$(2).slang.log; \
+	fi; \
+	exit 1
+endef
+
+$(foreach c,$(LINT_CONFIGS),$(eval $(call lint_rule,sxb_top,$(call config_name,$(c)),$(call config_params,$(c)),-f $(RTL_F))))
+$(foreach c,$(SCHED_CONFIGS),$(eval $(call lint_rule,$(SCHED_TOP),$(call config_name,$(c)),$(call config_params,$(c)),-f $(SCHED_F))))
+$(foreach s,$(RAM_SHAPES),$(eval $(call lint_rule,sxb_ram_sp,$(subst $(comma),x,$(s)),-GDEPTH=$(word 1,$(subst $(comma), ,$(s))) -GWIDTH=$(word 2,$(subst $(comma), ,$(s))),$(RAM_SOURCES))))
+$(foreach u,$(SECDED_UNITS),$(foreach w,$(SECDED_WIDTHS),$(eval $(call lint_rule,$(u),$(w),-GDATA_W=$(w),rtl/common/$(u).v))))
+
+# Every RTL file is listed once, and every listed file exists
+.PHONY: filelist-check
+filelist-check:
+	@listed=$$(cat $(RTL_F) $(SCHED_F) | grep -v '^\s*[-+#]' | grep -v '^\s*$$' | sort); \
+	present=$$(ls rtl/common/*.v rtl/units/*.v | sort); \
+	missing=$$(comm -13 <(echo "$$listed" | sort -u) <(echo "$$present")); \
+	absent=$$(comm -23 <(echo "$$listed" | sort -u) <(echo "$$present")); \
+	twice=$$(echo "$$listed" | uniq -d); \
+	for f in $$missing; do echo "not in a file list: $$f"; done; \
+	for f in $$absent; do echo "listed but absent: $$f"; done; \
+	for f in $$twice; do echo "listed twice: $$f"; done; \
+	if [ -n "$$missing$$absent$$twice" ]; then echo "FAIL filelist-check"; exit 1; fi; \
+	echo "filelist-check passed"
+
+# Formatting
+
+format:
+	@for f in $(FORMAT_FILES); do verible-verilog-format --inplace $$f || exit 1; done
+
+format-check:
+	@bad=0; for f in $(FORMAT_FILES); do \
+	  verible-verilog-format --verify $$f > /dev/null 2>&1 || { echo "not formatted: $$f"; bad=1; }; \
+	done; \
+	if [ $$bad -ne 0 ]; then echo "FAIL format-check (run make format)"; exit 1; fi; \
+	echo "format-check passed ($(words $(FORMAT_FILES)) files)"
+
+# Elaboration by synthesis
+
+ELAB_STAMPS := $(foreach c,$(ELAB_CONFIGS),$(BUILD)/elab/sxb_top.$(call config_name,$(c))) \
+  $(foreach s,$(RAM_SHAPES),$(BUILD)/elab/sxb_ram_sp.$(subst $(comma),x,$(s))) \
+  $(foreach u,$(SECDED_UNITS),$(foreach w,$(SECDED_WIDTHS),$(BUILD)/elab/$(u).$(w)))
+
+elab:
+	@rm -f $(BUILD)/elab/*.ok
+	@$(MAKE) --no-print-directory -k -j $(LINT_JOBS) elab-all
+	@echo "elab passed"
+
+.PHONY: elab-all
+elab-all: $(addsuffix .ok,$(ELAB_STAMPS))
+
+define elab_rule
+$(BUILD)/elab/$(1).$(2).ok:
+	@mkdir -p $(BUILD)/elab
+	@if timeout $(STEP_TIMEOUT) $(ELAB_CMD) --top $(1) $(3) $(4) $(MACRO_STUBS) > $(BUILD)/elab/$(1).$(2).log 2>&1; then \
+	  echo "PASS elab $(1) $(2)"; touch $$@; \
+	else \
+	  echo "FAIL elab $(1) $(2), see $(BUILD)/elab/$(1).$(2).log"; \
+	  grep -m 20 'ERROR\|Warning' $(BUILD)/elab/$(1).$(2).log; exit 1; \
+	fi
+endef
+
+$(foreach c,$(ELAB_CONFIGS),$(eval $(call elab_rule,sxb_top,$(call config_name,$(c)),$(call config_params,$(c)),-f $(RTL_F))))
+$(foreach s,$(RAM_SHAPES),$(eval $(call elab_rule,sxb_ram_sp,$(subst $(comma),x,$(s)),-GDEPTH=$(word 1,$(subst $(comma), ,$(s))) -GWIDTH=$(word 2,$(subst $(comma), ,$(s))),$(RAM_SOURCES))))
+$(foreach u,$(SECDED_UNITS),$(foreach w,$(SECDED_WIDTHS),$(eval $(call elab_rule,$(u),$(w),-GDATA_W=$(w),rtl/common/$(u).v))))
+
+# Tests
+
+test:
+	@python3 dv/run_tests.py --suites $(SUITES) --known $(KNOWN_FAIL) \
+	  --select '$(T)' $(if $(SEED),--seed $(SEED)) --jobs $(JOBS) --outdir $(BUILD)/test \
+	  --sim-name $(SIM_NAME) \
+	  --build-cmd='$(SIM_BUILD_$(SIM_NAME))' \
+	  --run-cmd='$(SIM_RUN_$(SIM_NAME))' \
+	  --param-format='$(SIM_PARAM_$(SIM_NAME))'
+
+# Synthesis, not part of CI
+
+SYNTH_DIR := $(BUILD)/synth
+
+synth:
+	@mkdir -p $(SYNTH_DIR)
+	@echo "synthesis $(SCHED_TOP) RADIX=64"
+	@$(call SYNTH_RUN,$(SCHED_TOP),RADIX=64,$(SCHED_F),$(SYNTH_DIR)) \
+	  || { tail -20 $(SYNTH_DIR)/$(SCHED_TOP).log; exit 1; }
+	@echo "synthesis sxb_top default"
+	@$(call SYNTH_RUN,sxb_top,,$(RTL_F),$(SYNTH_DIR)) \
+	  || { tail -20 $(SYNTH_DIR)/sxb_top.log; exit 1; }
+	@echo "reports in $(SYNTH_DIR)"
+
+versions:
+	@$(TOOL_VERSIONS); verilator --version; slang --version; verible-verilog-format --version | head -1
+
+clean:
+	rm -rf $(BUILD)

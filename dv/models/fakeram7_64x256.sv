@@ -1,0 +1,14 @@
+// Simulation model of the ASAP7 fakeram7_64x256 macro
+module fakeram7_64x256 (
+    rd_out,
+    addr_in,
+    we_in,
+    wd_in,
+    clk,
+    ce_in
+);
+  localparam BITS = 256;
+  localparam WORD_DEPTH = 64;
+  localparam ADDR_WIDTH = 6;
+  `include "sxb_fakeram_body.svh"
+endmodule
