@@ -1,0 +1,1003 @@
+// Register block unit test, checked against a model written from the register specification
+
+module tb_csr #(
+    parameter RADIX = 64,
+    parameter DATA_W = 128,
+    parameter CELL_BEATS = 8,
+    parameter NUM_CLASSES = 4,
+    parameter ITERATIONS = 4,
+    parameter ING_CELLS = 128,
+    parameter EGR_CELLS = 256,
+    parameter MAX_PKT_BYTES = 9216
+);
+
+  localparam ING_CNT_W = $clog2(ING_CELLS + 1);
+  localparam CELL_BYTES = CELL_BEATS * DATA_W / 8;
+  localparam MAX_PKT_CELLS = (MAX_PKT_BYTES + CELL_BYTES - 1) / CELL_BYTES;
+  localparam SNAP = 2 * ITERATIONS - 1;
+  localparam MAX_WAITS = 4;
+  localparam WATCHDOG_CYCLES = 2000000;
+
+  // Register map, written out from the specification
+  localparam logic [15:0] A_ID = 16'h0000;
+  localparam logic [15:0] A_CONFIG0 = 16'h0004;
+  localparam logic [15:0] A_CONFIG1 = 16'h0008;
+  localparam logic [15:0] A_CONFIG2 = 16'h000C;
+  localparam logic [15:0] A_CTRL = 16'h0010;
+  localparam logic [15:0] A_STATUS = 16'h0014;
+  localparam logic [15:0] A_IRQ_RAW = 16'h0020;
+  localparam logic [15:0] A_IRQ_ENABLE = 16'h0024;
+  localparam logic [15:0] A_IRQ_STATUS = 16'h0028;
+  localparam logic [15:0] A_GRP_INDEX = 16'h0030;
+  localparam logic [15:0] A_GRP_CTRL = 16'h0034;
+  localparam logic [15:0] A_GRP_DATA = 16'h0040;
+  localparam logic [15:0] A_PORT_EN = 16'h0080;
+  localparam logic [15:0] A_PORT_EN_ACTIVE = 16'h0090;
+  localparam logic [15:0] A_FLUSH_DONE = 16'h00A0;
+  localparam logic [15:0] A_WEIGHT = 16'h00C0;
+  localparam logic [15:0] A_THRESH = 16'h00E0;
+  localparam logic [15:0] A_CORR_LOG = 16'h0100;
+  localparam logic [15:0] A_UNCORR_LOG = 16'h0104;
+  localparam logic [15:0] A_DROP_LOG = 16'h0108;
+  localparam logic [15:0] A_STATS = 16'h1000;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b1;
+  always #1 clk = ~clk;
+
+  // APB
+  logic psel = 1'b0;
+  logic penable = 1'b0;
+  logic pwrite = 1'b0;
+  logic [15:0] paddr = '0;
+  logic [31:0] pwdata = '0;
+  logic [3:0] pstrb = '0;
+  logic [2:0] pprot = '0;
+  wire [31:0] prdata;
+  wire pready;
+  wire pslverr;
+  wire irq;
+
+  // Sequencer side
+  logic seq_cfg_apply;
+  logic seq_grp_rd = 1'b0;
+  logic [7:0] seq_grp_idx = '0;
+  wire [RADIX-1:0] csr_port_en;
+  wire [NUM_CLASSES*8-1:0] csr_weight;
+  wire [NUM_CLASSES*ING_CNT_W-1:0] csr_thresh;
+  wire [255:0] csr_grp_live;
+  wire [RADIX-1:0] csr_grp_members;
+
+  // Events
+  logic [RADIX-1:0] ing_rx_pkt = '0;
+  logic [RADIX-1:0] ing_drop = '0;
+  logic [RADIX*4-1:0] ing_drop_rsn = '0;
+  logic [RADIX-1:0] egr_tx_pkt = '0;
+  logic [RADIX-1:0] egr_err_drop = '0;
+  logic [RADIX-1:0] egr_discard = '0;
+  logic [RADIX-1:0] voq_flush_valid = '0;
+  logic [RADIX*ING_CNT_W-1:0] voq_flush_cells = '0;
+  logic [RADIX-1:0] voq_mc_retire = '0;
+  logic [RADIX-1:0] voq_ecc_corr = '0;
+  logic [RADIX-1:0] voq_ecc_uncorr = '0;
+  logic [RADIX*3-1:0] voq_ecc_mem = '0;
+  logic [RADIX*10-1:0] voq_ecc_addr = '0;
+  logic [RADIX-1:0] voq_reinit_req = '0;
+  logic [RADIX-1:0] seq_flush_done = '0;
+
+  sxb_csr #(
+      .RADIX(RADIX),
+      .DATA_W(DATA_W),
+      .CELL_BEATS(CELL_BEATS),
+      .NUM_CLASSES(NUM_CLASSES),
+      .ITERATIONS(ITERATIONS),
+      .ING_CELLS(ING_CELLS),
+      .EGR_CELLS(EGR_CELLS),
+      .MAX_PKT_BYTES(MAX_PKT_BYTES)
+  ) dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .psel(psel),
+      .penable(penable),
+      .pwrite(pwrite),
+      .paddr(paddr),
+      .pwdata(pwdata),
+      .pstrb(pstrb),
+      .pprot(pprot),
+      .prdata(prdata),
+      .pready(pready),
+      .pslverr(pslverr),
+      .irq(irq),
+      .seq_cfg_apply(seq_cfg_apply),
+      .csr_port_en(csr_port_en),
+      .csr_weight(csr_weight),
+      .csr_thresh(csr_thresh),
+      .csr_grp_live(csr_grp_live),
+      .seq_grp_rd(seq_grp_rd),
+      .seq_grp_idx(seq_grp_idx),
+      .csr_grp_members(csr_grp_members),
+      .ing_rx_pkt(ing_rx_pkt),
+      .ing_drop(ing_drop),
+      .ing_drop_rsn(ing_drop_rsn),
+      .egr_tx_pkt(egr_tx_pkt),
+      .egr_err_drop(egr_err_drop),
+      .egr_discard(egr_discard),
+      .voq_flush_valid(voq_flush_valid),
+      .voq_flush_cells(voq_flush_cells),
+      .voq_mc_retire(voq_mc_retire),
+      .voq_ecc_corr(voq_ecc_corr),
+      .voq_ecc_uncorr(voq_ecc_uncorr),
+      .voq_ecc_mem(voq_ecc_mem),
+      .voq_ecc_addr(voq_ecc_addr),
+      .voq_reinit_req(voq_reinit_req),
+      .seq_flush_done(seq_flush_done)
+  );
+
+  int errors = 0;
+  int checks = 0;
+  longint cycle = 0;
+
+  task automatic fail(input string what);
+    errors++;
+    $error("cycle %0d: %s", cycle, what);
+  endtask
+
+  task automatic check32(input string what, input logic [31:0] got, input logic [31:0] expected);
+    checks++;
+    if (got !== expected) fail($sformatf("%s: got %08h, expected %08h", what, got, expected));
+  endtask
+
+  // Watchdog
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > WATCHDOG_CYCLES) begin
+      $error("watchdog: no end after %0d cycles", cycle);
+      $display("TEST FAILED");
+      $finish;
+    end
+  end
+
+  // Round phase and apply strobe, as the sequencer makes them
+  int phase = 0;
+  bit seq_read_busy = 1'b0;
+  bit seq_read_random = 1'b0;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) phase <= 0;
+    else phase <= (phase + 1) % CELL_BEATS;
+  end
+
+  bit apply_hold = 1'b0;
+
+  assign seq_cfg_apply = rst_n && (phase == SNAP) && !apply_hold;
+
+  // Software model of the registers
+  logic [RADIX-1:0] m_port_en_shadow;
+  logic [RADIX-1:0] m_port_en_active;
+  logic [7:0] m_weight_shadow[NUM_CLASSES];
+  logic [7:0] m_weight_active[NUM_CLASSES];
+  logic [9:0] m_thresh_shadow[NUM_CLASSES];
+  int m_thresh_active[NUM_CLASSES];
+  bit m_apply_pending;
+  logic [RADIX-1:0] m_table[256];
+  bit m_table_valid[256];
+  bit m_grp_write_pending;
+  logic [7:0] m_grp_write_index;
+  logic [RADIX-1:0] m_grp_write_data;
+  logic [31:0] m_count[RADIX][16];
+  logic [5:0] m_irq_raw;
+  logic [5:0] m_irq_enable;
+  int quiet_cycles = 0;
+  logic [31:0] m_corr_log;
+  logic [31:0] m_uncorr_log;
+  logic [31:0] m_drop_log;
+  logic [RADIX-1:0] m_flush_done;
+
+  function automatic int clamp_thresh(input logic [9:0] value);
+    return (value > ING_CELLS) ? ING_CELLS : value;
+  endfunction
+
+  task automatic model_reset();
+    m_port_en_shadow = '1;
+    m_port_en_active = '1;
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      m_weight_shadow[c] = 8'd1;
+      m_weight_active[c] = 8'd1;
+      m_thresh_shadow[c] = 10'(ING_CELLS);
+      m_thresh_active[c] = ING_CELLS;
+    end
+    m_apply_pending = 1'b0;
+    for (int g = 0; g < 256; g++) m_table_valid[g] = 1'b0;
+    m_grp_write_pending = 1'b0;
+    for (int p = 0; p < RADIX; p++) for (int k = 0; k < 16; k++) m_count[p][k] = '0;
+    m_irq_raw = '0;
+    m_irq_enable = '0;
+    m_corr_log = '0;
+    m_uncorr_log = '0;
+    m_drop_log = '0;
+    m_flush_done = '0;
+  endtask
+
+  function automatic logic [RADIX-1:0] model_members(input int g);
+    return m_table_valid[g] ? m_table[g] : '0;
+  endfunction
+
+  function automatic bit model_live(input int g);
+    return |(model_members(g) & m_port_en_active);
+  endfunction
+
+  // Events and rounds into the model, at the edge the block samples them
+  always @(posedge clk) begin
+    if (psel || |{ing_drop, egr_err_drop, voq_ecc_corr, voq_ecc_uncorr, voq_reinit_req,
+                  seq_flush_done})
+      quiet_cycles <= 0;
+    else quiet_cycles <= quiet_cycles + 1;
+    if (rst_n) begin
+      int first;
+      for (int p = 0; p < RADIX; p++) begin
+        if (ing_rx_pkt[p]) m_count[p][0]++;
+        if (egr_tx_pkt[p]) m_count[p][1]++;
+        if (ing_drop[p] && ing_drop_rsn[p*4+:4] >= 2 && ing_drop_rsn[p*4+:4] <= 9)
+          m_count[p][ing_drop_rsn[p*4+:4]]++;
+        if (voq_flush_valid[p]) m_count[p][10] += voq_flush_cells[p*ING_CNT_W+:ING_CNT_W];
+        if (egr_err_drop[p]) m_count[p][11]++;
+        if (voq_ecc_corr[p]) m_count[p][12]++;
+        if (voq_ecc_uncorr[p]) m_count[p][13]++;
+        if (voq_mc_retire[p]) m_count[p][14]++;
+        if (egr_discard[p]) m_count[p][15]++;
+        if (seq_flush_done[p]) m_flush_done[p] = 1'b1;
+        if (voq_ecc_uncorr[p] && voq_ecc_mem[p*3+:3] == 3'd0) m_irq_raw[1] = 1'b1;
+      end
+      if (|voq_ecc_corr) m_irq_raw[0] = 1'b1;
+      if (|voq_reinit_req) m_irq_raw[2] = 1'b1;
+      if (|ing_drop) m_irq_raw[3] = 1'b1;
+      if (|seq_flush_done) m_irq_raw[4] = 1'b1;
+      if (|egr_err_drop) m_irq_raw[5] = 1'b1;
+
+      first = -1;
+      for (int p = RADIX - 1; p >= 0; p--) if (voq_ecc_corr[p]) first = p;
+      if (first >= 0)
+        m_corr_log = 32'h8000_0000 | (32'(voq_ecc_mem[first*3+:3]) << 24) | (32'(first) << 16) |
+            32'(voq_ecc_addr[first*10+:10]);
+      first = -1;
+      for (int p = RADIX - 1; p >= 0; p--) if (voq_ecc_uncorr[p]) first = p;
+      if (first >= 0)
+        m_uncorr_log = 32'h8000_0000 | (32'(voq_ecc_mem[first*3+:3]) << 24) |
+            (32'(first) << 16) | 32'(voq_ecc_addr[first*10+:10]);
+      first = -1;
+      for (int p = RADIX - 1; p >= 0; p--) if (ing_drop[p]) first = p;
+      if (first >= 0)
+        m_drop_log = 32'h8000_0000 | (32'(first) << 16) | 32'(ing_drop_rsn[first*4+:4]);
+
+      if (seq_cfg_apply && m_grp_write_pending) begin
+        m_table[m_grp_write_index] = m_grp_write_data;
+        m_table_valid[m_grp_write_index] = 1'b1;
+        m_grp_write_pending = 1'b0;
+      end
+      if (seq_cfg_apply && m_apply_pending) begin
+        m_port_en_active = m_port_en_shadow;
+        for (int c = 0; c < NUM_CLASSES; c++) begin
+          m_weight_active[c] = m_weight_shadow[c];
+          m_thresh_active[c] = clamp_thresh(m_thresh_shadow[c]);
+        end
+        m_apply_pending = 1'b0;
+      end
+    end
+  end
+
+  // Active configuration and group reads against the model
+  logic seq_rd_prev = 1'b0;
+  logic [7:0] seq_idx_prev;
+  always @(negedge clk) begin
+    if (rst_n) begin
+      checks++;
+      if (csr_port_en !== m_port_en_active)
+        fail($sformatf("csr_port_en %h, expected %h", csr_port_en, m_port_en_active));
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        if (csr_weight[c*8+:8] !== m_weight_active[c])
+          fail($sformatf(
+               "csr_weight class %0d: %0d, expected %0d", c, csr_weight[c*8+:8], m_weight_active[c]
+               ));
+        if (csr_thresh[c*ING_CNT_W+:ING_CNT_W] !== ING_CNT_W'(m_thresh_active[c]))
+          fail($sformatf(
+               "csr_thresh class %0d: %0d, expected %0d",
+               c,
+               csr_thresh[c*ING_CNT_W+:ING_CNT_W],
+               m_thresh_active[c]
+               ));
+      end
+      if (quiet_cycles >= 3 && irq !== |(m_irq_raw & m_irq_enable))
+        fail($sformatf("irq %b with raw %b and enable %b", irq, m_irq_raw, m_irq_enable));
+      if (seq_rd_prev) begin
+        checks++;
+        if (csr_grp_members !== model_members(seq_idx_prev))
+          fail($sformatf(
+               "group %0d members %h, expected %h",
+               seq_idx_prev,
+               csr_grp_members,
+               model_members(
+                   seq_idx_prev
+               )
+               ));
+      end
+    end
+    // Sequencer reads never use the snapshot phase or the one after it
+    seq_grp_rd = 1'b0;
+    if (rst_n && (seq_read_busy || (seq_read_random && ($urandom % 3 == 0)))) begin
+      int next_phase;
+      next_phase = (phase + 1) % CELL_BEATS;
+      if (next_phase != SNAP && next_phase != (SNAP + 1) % CELL_BEATS) begin
+        seq_grp_rd  = 1'b1;
+        seq_grp_idx = 8'($urandom);
+      end
+    end
+    seq_rd_prev  = seq_grp_rd;
+    seq_idx_prev = seq_grp_idx;
+  end
+
+  // APB master
+  int max_waits_seen = 0;
+  bit back_to_back = 1'b0;
+  longint last_access_start = 0;
+
+  task automatic apb(input bit write, input logic [15:0] addr, input logic [31:0] data,
+                     input logic [3:0] strb, output logic [31:0] rdata, output bit err);
+    int waits;
+    if (!(back_to_back && psel)) @(negedge clk);
+    psel = 1'b1;
+    penable = 1'b0;
+    pwrite = write;
+    paddr = addr;
+    pwdata = write ? data : $urandom;
+    pstrb = write ? strb : 4'h0;
+    pprot = 3'($urandom);
+    @(negedge clk);
+    penable = 1'b1;
+    last_access_start = cycle;
+    waits = 0;
+    while (pready !== 1'b1) begin
+      waits++;
+      if (waits > MAX_WAITS) begin
+        fail($sformatf("access to %04h: more than %0d wait states", addr, MAX_WAITS));
+        break;
+      end
+      @(negedge clk);
+    end
+    if (waits > max_waits_seen) max_waits_seen = waits;
+    rdata = prdata;
+    err   = pslverr;
+    @(negedge clk);
+    if (!back_to_back) begin
+      psel = 1'b0;
+      penable = 1'b0;
+    end
+  endtask
+
+  task automatic bus_idle();
+    back_to_back = 1'b0;
+    psel = 1'b0;
+    penable = 1'b0;
+  endtask
+
+  task automatic reg_read(input logic [15:0] addr, output logic [31:0] data);
+    bit err;
+    apb(1'b0, addr, '0, 4'h0, data, err);
+    checks++;
+    if (err) fail($sformatf("read of %04h: pslverr", addr));
+  endtask
+
+  task automatic reg_write(input logic [15:0] addr, input logic [31:0] data,
+                           input logic [3:0] strb = 4'hf);
+    logic [31:0] unused;
+    bit err;
+    apb(1'b1, addr, data, strb, unused, err);
+    checks++;
+    if (err) fail($sformatf("write of %04h: pslverr", addr));
+  endtask
+
+  task automatic expect_read(input logic [15:0] addr, input logic [31:0] expected,
+                             input string what);
+    logic [31:0] data;
+    reg_read(addr, data);
+    check32($sformatf("%s (%04h)", what, addr), data, expected);
+  endtask
+
+  task automatic expect_error(input bit write, input logic [15:0] addr, input logic [31:0] data);
+    logic [31:0] rdata;
+    bit err;
+    apb(write, addr, data, 4'hf, rdata, err);
+    checks++;
+    if (!err) fail($sformatf("%s of %04h: no pslverr", write ? "write" : "read", addr));
+    if (!write) check32($sformatf("errored read of %04h", addr), rdata, 32'd0);
+  endtask
+
+  // Waits until an access starting now cannot meet an apply in its next n cycles
+  task automatic clear_of_apply(input int n);
+    forever begin
+      @(negedge clk);
+      if (((SNAP - ((phase + 1) % CELL_BEATS) + CELL_BEATS) % CELL_BEATS) >= n) break;
+    end
+  endtask
+
+  task automatic wait_cycles(input int n);
+    repeat (n) @(negedge clk);
+  endtask
+
+  task automatic quiet_events();
+    ing_rx_pkt = '0;
+    ing_drop = '0;
+    ing_drop_rsn = '0;
+    egr_tx_pkt = '0;
+    egr_err_drop = '0;
+    egr_discard = '0;
+    voq_flush_valid = '0;
+    voq_flush_cells = '0;
+    voq_mc_retire = '0;
+    voq_ecc_corr = '0;
+    voq_ecc_uncorr = '0;
+    voq_ecc_mem = '0;
+    voq_ecc_addr = '0;
+    voq_reinit_req = '0;
+    seq_flush_done = '0;
+  endtask
+
+  function automatic logic [31:0] port_word(input logic [RADIX-1:0] bits, input int k);
+    logic [127:0] wide;
+    wide = 128'(bits);
+    return wide[k*32+:32];
+  endfunction
+
+  // Reset values and the first cycle after reset
+  task automatic test_reset_values();
+    logic [31:0] config0;
+    logic [31:0] config1;
+    logic [31:0] config2;
+    config0 = 32'(RADIX % 256) | (32'(NUM_CLASSES) << 8) | (32'(ITERATIONS) << 12) |
+        (32'(CELL_BEATS) << 16) | (32'(DATA_W / 8) << 24);
+    config1 = 32'(ING_CELLS) | (32'(EGR_CELLS) << 16);
+    config2 = 32'(MAX_PKT_BYTES % 65536) | (32'(MAX_PKT_CELLS) << 16);
+    expect_read(A_ID, 32'h5842_0100, "ID");
+    expect_read(A_CONFIG0, config0, "CONFIG0");
+    expect_read(A_CONFIG1, config1, "CONFIG1");
+    expect_read(A_CONFIG2, config2, "CONFIG2");
+    expect_read(A_CTRL, 0, "CTRL");
+    expect_read(A_STATUS, 0, "STATUS");
+    expect_read(A_IRQ_RAW, 0, "IRQ_RAW");
+    expect_read(A_IRQ_ENABLE, 0, "IRQ_ENABLE");
+    expect_read(A_IRQ_STATUS, 0, "IRQ_STATUS");
+    expect_read(A_GRP_INDEX, 0, "GRP_INDEX");
+    expect_read(A_GRP_CTRL, 0, "GRP_CTRL");
+    for (int k = 0; k < 4; k++) begin
+      expect_read(A_GRP_DATA + 16'(4 * k), 0, "GRP_DATA");
+      expect_read(A_PORT_EN + 16'(4 * k), port_word('1, k), "PORT_EN");
+      expect_read(A_PORT_EN_ACTIVE + 16'(4 * k), port_word('1, k), "PORT_EN_ACTIVE");
+      expect_read(A_FLUSH_DONE + 16'(4 * k), 0, "FLUSH_DONE");
+    end
+    for (int c = 0; c < 8; c++) begin
+      expect_read(A_WEIGHT + 16'(4 * c), (c < NUM_CLASSES) ? 1 : 0, "WEIGHT");
+      expect_read(A_THRESH + 16'(4 * c), (c < NUM_CLASSES) ? ING_CELLS : 0, "THRESH");
+    end
+    expect_read(A_CORR_LOG, 0, "ECC_CORR_LOG");
+    expect_read(A_UNCORR_LOG, 0, "ECC_UNCORR_LOG");
+    expect_read(A_DROP_LOG, 0, "DROP_LOG");
+    for (int i = 0; i < 40; i++) begin
+      int p = $urandom % RADIX;
+      int k = $urandom % 16;
+      expect_read(A_STATS + 16'(64 * p + 4 * k), 0, "counter after reset");
+    end
+    checks++;
+    if (csr_grp_live !== '0) fail("csr_grp_live not zero after reset");
+  endtask
+
+  // Decode errors and read-only registers
+  task automatic test_errors();
+    logic [15:0] unmapped[$];
+    unmapped = '{
+        16'h0018,
+        16'h001C,
+        16'h002C,
+        16'h0038,
+        16'h003C,
+        16'h0050,
+        16'h007C,
+        16'h00B0,
+        16'h00BC,
+        16'h010C,
+        16'h0110,
+        16'h0200,
+        16'h0FFC,
+        16'h0001,
+        16'h0012,
+        16'h1002,
+        16'hFFFC,
+        16'h8000,
+        16'(16'h1000 + 64 * RADIX)
+    };
+    foreach (unmapped[i]) begin
+      expect_error(1'b0, unmapped[i], '0);
+      expect_error(1'b1, unmapped[i], 32'hFFFF_FFFF);
+    end
+    expect_error(1'b1, A_ID, 32'h0);
+    expect_error(1'b1, A_CONFIG0, 32'h0);
+    expect_error(1'b1, A_CONFIG1, 32'h0);
+    expect_error(1'b1, A_CONFIG2, 32'h0);
+    expect_error(1'b1, A_STATUS, 32'hFFFF_FFFF);
+    expect_error(1'b1, A_IRQ_STATUS, 32'hFFFF_FFFF);
+    for (int k = 0; k < 4; k++) expect_error(1'b1, A_PORT_EN_ACTIVE + 16'(4 * k), 32'h0);
+    expect_error(1'b1, A_STATS, 32'hFFFF_FFFF);
+    expect_error(1'b1, A_STATS + 16'(64 * (RADIX - 1) + 60), 32'hFFFF_FFFF);
+    expect_read(A_ID, 32'h5842_0100, "ID after write");
+    expect_read(A_STATUS, 0, "STATUS after write");
+    for (int k = 0; k < 4; k++)
+      expect_read(A_PORT_EN_ACTIVE + 16'(4 * k), port_word('1, k), "PORT_EN_ACTIVE after write");
+    expect_read(A_STATS, 0, "counter after write");
+  endtask
+
+  // Shadow writes with byte strobes, then apply
+  task automatic test_shadow_apply();
+    logic [31:0] data;
+    logic [RADIX-1:0] enables;
+    logic [3:0] strb;
+    int words = (RADIX + 31) / 32;
+
+    for (int k = 0; k < 4; k++) begin
+      data = $urandom;
+      strb = 4'($urandom);
+      clear_of_apply(3);
+      reg_write(A_PORT_EN + 16'(4 * k), data, strb);
+      for (int b = 0; b < 32; b++) begin
+        int p = 32 * k + b;
+        if (p < RADIX && strb[b/8]) m_port_en_shadow[p] = data[b];
+      end
+    end
+    for (int c = 0; c < 8; c++) begin
+      data = $urandom;
+      strb = 4'($urandom) | 4'b0001;
+      if (c == 1) strb = 4'b1110;
+      clear_of_apply(3);
+      reg_write(A_WEIGHT + 16'(4 * c), data, strb);
+      if (c < NUM_CLASSES && strb[0]) m_weight_shadow[c] = data[7:0];
+      data = $urandom;
+      strb = 4'($urandom);
+      clear_of_apply(3);
+      reg_write(A_THRESH + 16'(4 * c), data, strb);
+      if (c < NUM_CLASSES) begin
+        if (strb[0]) m_thresh_shadow[c][7:0] = data[7:0];
+        if (strb[1]) m_thresh_shadow[c][9:8] = data[9:8];
+      end
+    end
+
+    // A threshold above the buffer and one below it
+    clear_of_apply(3);
+    reg_write(A_THRESH, 32'h3FF);
+    m_thresh_shadow[0] = 10'h3FF;
+    if (NUM_CLASSES > 1) begin
+      clear_of_apply(3);
+      reg_write(A_THRESH + 4, 32'(ING_CELLS / 2));
+      m_thresh_shadow[1] = 10'(ING_CELLS / 2);
+    end
+
+    // Shadows read back, active copies still at reset
+    for (int k = 0; k < 4; k++)
+      expect_read(A_PORT_EN + 16'(4 * k), port_word(m_port_en_shadow, k), "PORT_EN shadow");
+    for (int k = 0; k < 4; k++)
+      expect_read(A_PORT_EN_ACTIVE + 16'(4 * k), port_word(m_port_en_active, k),
+                  "PORT_EN_ACTIVE before apply");
+    for (int c = 0; c < 8; c++) begin
+      expect_read(A_WEIGHT + 16'(4 * c), (c < NUM_CLASSES) ? 32'(m_weight_shadow[c]) : 0,
+                  "WEIGHT shadow");
+      expect_read(A_THRESH + 16'(4 * c), (c < NUM_CLASSES) ? 32'(m_thresh_shadow[c]) : 0,
+                  "THRESH shadow");
+    end
+
+    // Apply at the next round boundary, outputs checked every cycle
+    clear_of_apply(3);
+    reg_write(A_CTRL, 32'h1);
+    m_apply_pending = 1'b1;
+    expect_read(A_CTRL, 0, "CTRL reads zero");
+    while (m_apply_pending) @(negedge clk);
+    expect_read(A_STATUS, 0, "STATUS after apply");
+    for (int k = 0; k < 4; k++)
+      expect_read(A_PORT_EN_ACTIVE + 16'(4 * k), port_word(m_port_en_active, k),
+                  "PORT_EN_ACTIVE after apply");
+
+    // Pending is visible until the round boundary
+    clear_of_apply(3);
+    apply_hold = 1'b1;
+    reg_write(A_CTRL, 32'h1);
+    m_apply_pending = 1'b1;
+    expect_read(A_STATUS, 32'h1, "STATUS.APPLY_PENDING");
+    apply_hold = 1'b0;
+    while (m_apply_pending) @(negedge clk);
+
+    // APPLY ignored without its byte strobe
+    clear_of_apply(3);
+    reg_write(A_CTRL, 32'h1, 4'b1110);
+    expect_read(A_STATUS, 0, "STATUS after unstrobed APPLY");
+
+    // Everything enabled again for the tests that follow
+    for (int k = 0; k < words; k++) begin
+      clear_of_apply(3);
+      reg_write(A_PORT_EN + 16'(4 * k), 32'hFFFF_FFFF);
+    end
+    m_port_en_shadow = '1;
+    clear_of_apply(3);
+    reg_write(A_CTRL, 32'h1);
+    m_apply_pending = 1'b1;
+    while (m_apply_pending) @(negedge clk);
+    enables = csr_port_en;
+    checks++;
+    if (enables !== {RADIX{1'b1}}) fail("enables not restored");
+  endtask
+
+  task automatic wait_grp_idle();
+    logic [31:0] data;
+    int polls = 0;
+    do begin
+      reg_read(A_GRP_CTRL, data);
+      polls++;
+      if (polls > 4 * CELL_BEATS + 20) begin
+        fail("GRP_CTRL.BUSY stuck");
+        break;
+      end
+    end while (data[31]);
+  endtask
+
+  task automatic grp_write(input int g, input logic [RADIX-1:0] members);
+    for (int k = 0; k < (RADIX + 31) / 32; k++)
+      reg_write(A_GRP_DATA + 16'(4 * k), port_word(members, k));
+    reg_write(A_GRP_INDEX, 32'(g));
+    clear_of_apply(3);
+    reg_write(A_GRP_CTRL, 32'h1);
+    m_grp_write_pending = 1'b1;
+    m_grp_write_index = 8'(g);
+    m_grp_write_data = members;
+  endtask
+
+  task automatic grp_read_check(input int g);
+    reg_write(A_GRP_INDEX, 32'(g));
+    reg_write(A_GRP_CTRL, 32'h2);
+    wait_grp_idle();
+    for (int k = 0; k < 4; k++)
+      expect_read(A_GRP_DATA + 16'(4 * k), port_word(model_members(g), k), $sformatf(
+                  "GRP_DATA of entry %0d", g));
+  endtask
+
+  function automatic logic [RADIX-1:0] random_members();
+    logic [RADIX-1:0] bits;
+    for (int p = 0; p < RADIX; p++) bits[p] = ($urandom % 4 == 0);
+    return bits;
+  endfunction
+
+  task automatic check_live_all(input string what);
+    checks++;
+    for (int g = 0; g < 256; g++) begin
+      if (csr_grp_live[g] !== model_live(g)) begin
+        fail($sformatf(
+             "%s: live bit %0d is %b, expected %b", what, g, csr_grp_live[g], model_live(g)));
+        break;
+      end
+    end
+  endtask
+
+  // Group table writes, reads, busy errors and the live vector
+  task automatic test_group_table();
+    logic [31:0] data;
+    logic [RADIX-1:0] members;
+    int entries[$];
+    seq_read_random = 1'b1;
+
+    for (int i = 0; i < 24; i++) begin
+      int g = (i < 2) ? 255 * i : $urandom % 256;
+      members = random_members();
+      if (i == 3) members = '0;
+      if (i % 2 == 0) apply_hold = 1'b1;
+      grp_write(g, members);
+      if (apply_hold) expect_read(A_STATUS, 32'h2, "STATUS.GRP_BUSY during write");
+
+      // Writes while busy fail and change nothing
+      if (apply_hold) begin
+        expect_error(1'b1, A_GRP_INDEX, 32'(g ^ 1));
+        expect_error(1'b1, A_GRP_DATA, ~port_word(members, 0));
+        expect_error(1'b1, A_GRP_CTRL, 32'h2);
+        expect_read(A_GRP_INDEX, 32'(g), "GRP_INDEX after refused write");
+        expect_read(A_GRP_DATA, port_word(members, 0), "GRP_DATA after refused write");
+      end
+      apply_hold = 1'b0;
+
+      wait_grp_idle();
+      checks++;
+      if (m_grp_write_pending) fail("group write finished before the round boundary");
+      checks++;
+      if (csr_grp_live[g] !== model_live(g)) fail($sformatf("live bit %0d after write", g));
+      entries.push_back(g);
+    end
+    check_live_all("after table writes");
+
+    foreach (entries[i]) if (i % 3 == 0) grp_read_check(entries[i]);
+    for (int i = 0; i < 8; i++) grp_read_check($urandom % 256);
+    seq_read_random = 1'b0;
+  endtask
+
+  // Live vector after an apply that changes the enables, with the sequencer
+  // reading in every phase it may. Entries spread over the table hold only the
+  // last port, so disabling it must clear each of them.
+  task automatic test_live_walk();
+    int lag;
+    int bound = (256 / 2 + 2) * CELL_BEATS;
+    logic [RADIX-1:0] last_port;
+    last_port = '0;
+    last_port[RADIX-1] = 1'b1;
+    for (int g = 7; g < 256; g += 31) begin
+      grp_write(g, last_port);
+      wait_grp_idle();
+    end
+    grp_write(255, last_port);
+    wait_grp_idle();
+
+    seq_read_busy = 1'b1;
+    for (int round = 0; round < 2; round++) begin
+      m_port_en_shadow = '1;
+      if (round == 0) m_port_en_shadow[RADIX-1] = 1'b0;
+      checks++;
+      if (csr_grp_live[255] !== (round == 1 ? 1'b0 : 1'b1)) fail("live bit 255 before the apply");
+      for (int k = 0; k < (RADIX + 31) / 32; k++) begin
+        clear_of_apply(3);
+        reg_write(A_PORT_EN + 16'(4 * k), port_word(m_port_en_shadow, k));
+      end
+      clear_of_apply(3);
+      reg_write(A_CTRL, 32'h1);
+      m_apply_pending = 1'b1;
+      while (m_apply_pending) @(negedge clk);
+      lag = 0;
+      while (lag <= bound) begin
+        bit same = 1'b1;
+        for (int g = 0; g < 256; g++) if (csr_grp_live[g] !== model_live(g)) same = 1'b0;
+        if (same) break;
+        @(negedge clk);
+        lag++;
+      end
+      $display("live vector settled %0d cycles after the apply (bound %0d)", lag, bound);
+      checks++;
+      if (lag > bound) fail("live vector later than its bound");
+      check_live_all("after the live walk");
+    end
+    seq_read_busy = 1'b0;
+  endtask
+
+  // Random events, then every counter, log and interrupt bit
+  task automatic random_events(input int cycles);
+    for (int t = 0; t < cycles; t++) begin
+      @(negedge clk);
+      for (int p = 0; p < RADIX; p++) begin
+        ing_rx_pkt[p] = ($urandom % 5 == 0);
+        ing_drop[p] = ($urandom % 23 == 0);
+        ing_drop_rsn[p*4+:4] = 4'(2 + $urandom % 8);
+        egr_tx_pkt[p] = ($urandom % 5 == 0);
+        egr_err_drop[p] = ($urandom % 97 == 0);
+        egr_discard[p] = ($urandom % 41 == 0);
+        voq_flush_valid[p] = ($urandom % 13 == 0);
+        voq_flush_cells[p*ING_CNT_W+:ING_CNT_W] = ING_CNT_W'($urandom % (ING_CELLS + 1));
+        voq_mc_retire[p] = ($urandom % 17 == 0);
+        voq_ecc_corr[p] = ($urandom % 53 == 0);
+        voq_ecc_uncorr[p] = ($urandom % 89 == 0);
+        voq_ecc_mem[p*3+:3] = 3'($urandom % 4);
+        voq_ecc_addr[p*10+:10] = 10'($urandom);
+        voq_reinit_req[p] = ($urandom % 211 == 0);
+        seq_flush_done[p] = ($urandom % 131 == 0);
+      end
+    end
+    @(negedge clk);
+    quiet_events();
+    wait_cycles(3);
+  endtask
+
+  task automatic check_counters();
+    for (int p = 0; p < RADIX; p++)
+      for (int k = 0; k < 16; k++)
+        expect_read(A_STATS + 16'(64 * p + 4 * k), m_count[p][k], $sformatf(
+                    "port %0d counter %0d", p, k));
+  endtask
+
+  task automatic check_status_regs();
+    expect_read(A_IRQ_RAW, 32'(m_irq_raw), "IRQ_RAW");
+    expect_read(A_CORR_LOG, m_corr_log, "ECC_CORR_LOG");
+    expect_read(A_UNCORR_LOG, m_uncorr_log, "ECC_UNCORR_LOG");
+    expect_read(A_DROP_LOG, m_drop_log, "DROP_LOG");
+    for (int k = 0; k < 4; k++)
+      expect_read(A_FLUSH_DONE + 16'(4 * k), port_word(m_flush_done, k), "FLUSH_DONE");
+  endtask
+
+  task automatic test_counters();
+    random_events(300);
+    check_counters();
+    check_status_regs();
+  endtask
+
+  // A counter read while its event counts returns the old value
+  task automatic test_read_during_event();
+    int p = RADIX - 1;
+    logic [31:0] prior;
+    logic [31:0] data;
+    bit err;
+    prior = m_count[p][0];
+    fork
+      apb(1'b0, A_STATS + 16'(64 * p), '0, 4'h0, data, err);
+      begin
+        @(negedge clk);
+        @(negedge clk);
+        ing_rx_pkt[p] = 1'b1;
+        @(negedge clk);
+        ing_rx_pkt[p] = 1'b0;
+      end
+    join
+    check32("counter read in its event cycle", data, prior);
+    wait_cycles(3);
+    expect_read(A_STATS + 16'(64 * p), prior + 1, "counter after the event");
+  endtask
+
+  // Lowest port logged, W1C clears, and events beat a clear in the same cycle
+  task automatic test_logs_irq();
+    logic [31:0] data;
+    int low = (RADIX > 4) ? 3 : 1;
+
+    @(negedge clk);
+    voq_ecc_corr[RADIX-1] = 1'b1;
+    voq_ecc_corr[low] = 1'b1;
+    voq_ecc_mem[low*3+:3] = 3'd2;
+    voq_ecc_addr[low*10+:10] = 10'h2A5;
+    voq_ecc_uncorr[RADIX-1] = 1'b1;
+    voq_ecc_mem[(RADIX-1)*3+:3] = 3'd1;
+    voq_ecc_addr[(RADIX-1)*10+:10] = 10'h155;
+    ing_drop[RADIX-1] = 1'b1;
+    ing_drop[low+1] = 1'b1;
+    ing_drop_rsn[(low+1)*4+:4] = 4'd7;
+    @(negedge clk);
+    quiet_events();
+    wait_cycles(3);
+    expect_read(A_CORR_LOG, 32'h8000_0000 | (32'd2 << 24) | (32'(low) << 16) | 32'h2A5,
+                "ECC_CORR_LOG lowest port");
+    expect_read(A_UNCORR_LOG, 32'h8000_0000 | (32'd1 << 24) | (32'(RADIX - 1) << 16) | 32'h155,
+                "ECC_UNCORR_LOG");
+    expect_read(A_DROP_LOG, 32'h8000_0000 | (32'(low + 1) << 16) | 32'd7, "DROP_LOG lowest port");
+
+    // VALID clears with strobe 3 only, other bits stay
+    reg_write(A_DROP_LOG, 32'h8000_0000, 4'b0111);
+    expect_read(A_DROP_LOG, m_drop_log, "DROP_LOG after unstrobed clear");
+    reg_write(A_DROP_LOG, 32'hFFFF_FFFF);
+    m_drop_log[31] = 1'b0;
+    expect_read(A_DROP_LOG, m_drop_log, "DROP_LOG after clear");
+
+    // Interrupt enable, status and W1C
+    reg_write(A_IRQ_RAW, 32'h3F);
+    m_irq_raw = '0;
+    expect_read(A_IRQ_RAW, 0, "IRQ_RAW after clear");
+    reg_write(A_IRQ_ENABLE, 32'h0000_002A);
+    m_irq_enable = 6'h2A;
+    expect_read(A_IRQ_ENABLE, 32'h2A, "IRQ_ENABLE");
+    reg_write(A_IRQ_ENABLE, 32'hFFFF_FF15, 4'b0000);
+    expect_read(A_IRQ_ENABLE, 32'h2A, "IRQ_ENABLE after unstrobed write");
+    checks++;
+    if (irq !== 1'b0) fail("irq without a raw bit");
+
+    @(negedge clk);
+    voq_reinit_req[0] = 1'b1;
+    @(negedge clk);
+    quiet_events();
+    wait_cycles(3);
+    m_irq_raw[2] = 1'b1;
+    expect_read(A_IRQ_RAW, 32'h04, "IRQ_RAW.REINIT");
+    expect_read(A_IRQ_STATUS, 32'h00, "IRQ_STATUS with REINIT masked");
+    checks++;
+    if (irq !== 1'b0) fail("irq with a masked bit");
+
+    @(negedge clk);
+    egr_err_drop[0]   = 1'b1;
+    voq_ecc_uncorr[0] = 1'b1;
+    voq_ecc_mem[2:0]  = 3'd0;
+    @(negedge clk);
+    quiet_events();
+    wait_cycles(3);
+    expect_read(A_IRQ_RAW, 32'h26, "IRQ_RAW.EGR_ERR and ECC_UNCORR");
+    expect_read(A_IRQ_STATUS, 32'h22, "IRQ_STATUS");
+    checks++;
+    if (irq !== 1'b1) fail("irq low with a status bit");
+
+    reg_write(A_IRQ_RAW, 32'h22);
+    m_irq_raw = 6'h04;
+    expect_read(A_IRQ_RAW, 32'h04, "IRQ_RAW after partial clear");
+    checks++;
+    if (irq !== 1'b0) fail("irq after clear");
+
+    // An event in the first access cycle of a clearing write wins
+    for (int lead = 0; lead < 3; lead++) begin
+      fork
+        reg_write(A_IRQ_RAW, 32'h08);
+        begin
+          @(negedge clk);
+          repeat (lead) @(negedge clk);
+          ing_drop[0] = 1'b1;
+          ing_drop_rsn[3:0] = 4'd9;
+          @(negedge clk);
+          quiet_events();
+        end
+      join
+      wait_cycles(3);
+      expect_read(A_IRQ_RAW, 32'h0C, $sformatf("IRQ_RAW.DROP after clear and event, %0d", lead));
+      expect_read(A_DROP_LOG, 32'h8000_0009, "DROP_LOG after clear and event");
+      reg_write(A_IRQ_RAW, 32'h08);
+      reg_write(A_DROP_LOG, 32'h8000_0000);
+      m_irq_raw = 6'h04;
+      m_drop_log[31] = 1'b0;
+    end
+
+    // Flush done bits
+    @(negedge clk);
+    seq_flush_done[0] = 1'b1;
+    seq_flush_done[RADIX-1] = 1'b1;
+    @(negedge clk);
+    quiet_events();
+    wait_cycles(3);
+    for (int k = 0; k < 4; k++)
+      expect_read(A_FLUSH_DONE + 16'(4 * k), port_word(m_flush_done, k), "FLUSH_DONE set");
+    reg_write(A_FLUSH_DONE, 32'h1);
+    m_flush_done[0] = 1'b0;
+    reg_write(A_FLUSH_DONE + 16'(4 * ((RADIX - 1) / 32)), 32'hFFFF_FFFF, 4'b0111);
+    for (int p = 0; p < RADIX; p++)
+      if (p / 32 == (RADIX - 1) / 32 && p % 32 < 24) m_flush_done[p] = 1'b0;
+    check_status_regs();
+  endtask
+
+  // Reset in the middle of an access returns every register to its reset value
+  task automatic test_mid_reset();
+    fork
+      begin
+        @(negedge clk);
+        psel   = 1'b1;
+        paddr  = A_STATS;
+        pwrite = 1'b0;
+        @(negedge clk);
+        penable = 1'b1;
+        rst_n   = 1'b0;
+        model_reset();
+        repeat (3) begin
+          @(negedge clk);
+          checks++;
+          if (pready !== 1'b0) fail("pready high in reset");
+        end
+        psel = 1'b0;
+        penable = 1'b0;
+        rst_n = 1'b1;
+      end
+    join
+    test_reset_values();
+  endtask
+
+  initial begin
+    int seed;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    model_reset();
+    quiet_events();
+    rst_n = 1'b0;
+    repeat (4) @(negedge clk);
+    rst_n = 1'b1;
+
+    test_reset_values();
+    test_errors();
+    test_shadow_apply();
+    test_group_table();
+    test_live_walk();
+    test_counters();
+    test_read_during_event();
+    test_logs_irq();
+    test_counters();
+    test_mid_reset();
+
+    $display("%0d checks, %0d errors, at most %0d wait states", checks, errors, max_waits_seen);
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED");
+    $finish;
+  end
+
+endmodule
