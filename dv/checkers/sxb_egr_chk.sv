@@ -1,0 +1,266 @@
+// Bound checker of sxb_egr
+
+module sxb_egr_chk #(
+    parameter RADIX = 64,
+    parameter DATA_W = 128,
+    parameter CELL_BEATS = 8,
+    parameter NUM_CLASSES = 4,
+    parameter EGR_CELLS = 256
+) (
+    input wire clk,
+    input wire rst_n,
+    input wire [$clog2(CELL_BEATS)-1:0] seq_phase,
+
+    // AXI4-Stream master
+    input wire m_tvalid,
+    input wire m_tready,
+    input wire [DATA_W-1:0] m_tdata,
+    input wire [DATA_W/8-1:0] m_tkeep,
+    input wire m_tlast,
+    input wire [7:0] m_tdest,
+    input wire [3:0] m_tuser,
+
+    // Arrivals and contexts
+    input wire xb_eg_sop,
+    input wire hdr_first,
+    input wire arr_alloc,
+    input wire [$clog2(EGR_CELLS)-1:0] arr_new_cell,
+    input wire [$clog2(2*RADIX*NUM_CLASSES)-1:0] arr_ctx,
+    input wire [2*RADIX*NUM_CLASSES-1:0] ctx_active,
+    input wire [2*RADIX*NUM_CLASSES-1:0] ctx_clear,
+
+    // Reassembly memory
+    input wire wr_now,
+    input wire ram_read,
+
+    // Free list
+    input wire [$clog2(EGR_CELLS+1)-1:0] fl_free_cnt,
+    input wire fl_push,
+    input wire [$clog2(EGR_CELLS)-1:0] fl_push_cell,
+    input wire fl_splice,
+    input wire [$clog2(EGR_CELLS)-1:0] fl_splice_head,
+    input wire [$clog2(EGR_CELLS)-1:0] fl_splice_tail,
+    input wire [$clog2(EGR_CELLS+1)-1:0] fl_splice_cells,
+    input wire [$clog2(EGR_CELLS)-1:0] link_next[EGR_CELLS],
+    input wire err_done,
+    input wire sp_err_valid,
+    input wire sp_take_err,
+    input wire sp_take_pg,
+    input wire [$clog2(EGR_CELLS+1)-1:0] pg_reserved,
+
+    // Credits
+    input wire egr_cred_valid,
+    input wire [$clog2(EGR_CELLS+1)-1:0] egr_cred_cnt
+);
+
+  localparam CELL_W = $clog2(EGR_CELLS);
+  localparam CRED_W = $clog2(EGR_CELLS + 1);
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  // Packet state of the master
+  logic in_packet;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) in_packet <= 1'b0;
+    else if (m_tvalid && m_tready) in_packet <= !m_tlast;
+  end
+
+  // AXI4-Stream master rules
+  a_valid_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !m_tvalid)
+  else $error("tvalid high in reset");
+
+  a_valid_held :
+  assert property (m_tvalid && !m_tready |=> m_tvalid)
+  else $error("tvalid dropped before tready");
+
+  a_payload_stable :
+  assert property (m_tvalid && !m_tready |=> $stable(
+      m_tdata
+  ) && $stable(
+      m_tkeep
+  ) && $stable(
+      m_tlast
+  ) && $stable(
+      m_tdest
+  ) && $stable(
+      m_tuser
+  ))
+  else $error("payload changed while tvalid && !tready");
+
+  a_no_gap :
+  assert property (in_packet |-> m_tvalid)
+  else $error("tvalid gap inside a packet");
+
+  a_keep_full :
+  assert property (m_tvalid && !m_tlast |-> &m_tkeep)
+  else $error("tkeep not all ones before the last beat");
+
+  a_keep_last :
+  assert property (m_tvalid && m_tlast |-> m_tkeep[0] && ((m_tkeep & (m_tkeep + 1'b1)) == '0))
+  else $error("tkeep of the last beat is not a run from byte 0");
+
+  a_header_stable :
+  assert property (in_packet && m_tvalid |-> m_tdest == $past(m_tdest) && m_tuser == $past(m_tuser))
+  else $error("tdest or tuser changed inside a packet");
+
+  // Reassembly memory slots
+  a_write_even :
+  assert property (wr_now |-> !seq_phase[0])
+  else $error("reassembly write in an odd slot");
+
+  a_read_odd :
+  assert property (ram_read |-> seq_phase[0])
+  else $error("reassembly read in an even slot");
+
+  a_sop_even :
+  assert property (xb_eg_sop |-> !seq_phase[0])
+  else $error("cell arrived in an odd phase");
+
+  // Contexts
+  a_continuation_active :
+  assert property (arr_alloc && !hdr_first |-> ctx_active[arr_ctx])
+  else $error("continuation cell for context %0d with no packet", arr_ctx);
+
+  a_first_idle :
+  assert property (arr_alloc && hdr_first |-> !ctx_active[arr_ctx] || ctx_clear[arr_ctx])
+  else $error("first cell for context %0d over a partial packet", arr_ctx);
+
+  // Cells held, kept from the allocations and frees
+  logic [EGR_CELLS-1:0] stored;
+  int stored_count;
+  int freed_cells;
+  int walk_cells;
+  int walk_errors;
+  logic [CRED_W-1:0] expected_cred;
+
+  function automatic int chain_length(input logic [CELL_W-1:0] head, input logic [CELL_W-1:0] tail);
+    logic [CELL_W-1:0] cell_id;
+    int length;
+    cell_id = head;
+    length  = 1;
+    while (cell_id != tail && length <= EGR_CELLS) begin
+      cell_id = link_next[cell_id];
+      length++;
+    end
+    return length;
+  endfunction
+
+  always @(posedge clk or negedge rst_n) begin
+    logic [CELL_W-1:0] cell_id;
+    if (!rst_n) begin
+      stored <= '0;
+      stored_count = 0;
+    end else begin
+      freed_cells = 0;
+      if (fl_push) begin
+        if (!stored[fl_push_cell]) $error("cell %0d freed but not held", fl_push_cell);
+        stored[fl_push_cell] = 1'b0;
+        stored_count--;
+        freed_cells = 1;
+      end
+      if (fl_splice) begin
+        walk_cells = chain_length(fl_splice_head, fl_splice_tail);
+        if (walk_cells != int'(fl_splice_cells)) begin
+          $error("spliced chain holds %0d cells, %0d counted", walk_cells, fl_splice_cells);
+        end
+        cell_id = fl_splice_head;
+        for (int step = 0; step < walk_cells && step < EGR_CELLS; step++) begin
+          if (!stored[cell_id]) $error("spliced cell %0d not held", cell_id);
+          stored[cell_id] = 1'b0;
+          stored_count--;
+          cell_id = link_next[cell_id];
+        end
+        freed_cells = walk_cells;
+      end
+      if (arr_alloc) begin
+        if (fl_free_cnt == '0) $error("cell arrived with no free cell");
+        if (stored[arr_new_cell]) $error("cell %0d allocated twice", arr_new_cell);
+        stored[arr_new_cell] = 1'b1;
+        stored_count++;
+      end
+      expected_cred <= CRED_W'(freed_cells + (sp_take_pg ? int'(pg_reserved) - walk_cells : 0));
+    end
+  end
+
+  a_free_plus_stored :
+  assert property (int'(fl_free_cnt) + stored_count == EGR_CELLS)
+  else
+    $error(
+        "free %0d + stored %0d differ from %0d",
+        $sampled(
+            fl_free_cnt
+        ),
+        $sampled(
+            stored_count
+        ),
+        EGR_CELLS
+    );
+
+  a_no_overflow :
+  assert property (arr_alloc |-> fl_free_cnt != '0)
+  else $error("reassembly memory overflow");
+
+  a_one_free_op :
+  assert property (!(fl_push && fl_splice) && !(fl_push && arr_alloc))
+  else $error("two free list operations in one cycle");
+
+  a_error_drop_kept :
+  assert property (err_done |-> !sp_err_valid || sp_take_err)
+  else $error("error drop arrived while the previous one still waits");
+
+  // Credits: cells freed plus the rest of a purged reservation
+  a_credit_return :
+  assert property (fl_push || fl_splice |=> egr_cred_valid && egr_cred_cnt == expected_cred)
+  else $error("credit return %0d, expected %0d", $sampled(egr_cred_cnt), $sampled(expected_cred));
+
+  a_credit_idle :
+  assert property (!(fl_push || fl_splice) |=> !egr_cred_valid)
+  else $error("credit returned with no cell freed");
+
+endmodule
+
+bind sxb_egr sxb_egr_chk #(
+    .RADIX(RADIX),
+    .DATA_W(DATA_W),
+    .CELL_BEATS(CELL_BEATS),
+    .NUM_CLASSES(NUM_CLASSES),
+    .EGR_CELLS(EGR_CELLS)
+) u_egr_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .seq_phase(seq_phase),
+    .m_tvalid(m_tvalid),
+    .m_tready(m_tready),
+    .m_tdata(m_tdata),
+    .m_tkeep(m_tkeep),
+    .m_tlast(m_tlast),
+    .m_tdest(m_tdest),
+    .m_tuser(m_tuser),
+    .xb_eg_sop(xb_eg_sop),
+    .hdr_first(hdr_first),
+    .arr_alloc(arr_alloc),
+    .arr_new_cell(arr_new_cell),
+    .arr_ctx(arr_ctx),
+    .ctx_active(ctx_active),
+    .ctx_clear(ctx_clear),
+    .wr_now(wr_now),
+    .ram_read(tx_ram_read),
+    .fl_free_cnt(fl_free_cnt),
+    .fl_push(fl_push),
+    .fl_push_cell(fl_push_cell),
+    .fl_splice(fl_splice),
+    .fl_splice_head(fl_splice_head),
+    .fl_splice_tail(fl_splice_tail),
+    .fl_splice_cells(fl_splice_cells),
+    .link_next(link_next),
+    .err_done(err_done),
+    .sp_err_valid(sp_err_valid),
+    .sp_take_err(sp_take_err),
+    .sp_take_pg(sp_take_pg),
+    .pg_reserved(pg_reserved),
+    .egr_cred_valid(egr_cred_valid),
+    .egr_cred_cnt(egr_cred_cnt)
+);

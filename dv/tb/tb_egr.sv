@@ -1,0 +1,598 @@
+// Egress unit test against a packet model written from the interface specification
+
+module tb_egr;
+
+  parameter RADIX = 64;
+  parameter DATA_W = 128;
+  parameter CELL_BEATS = 8;
+  parameter NUM_CLASSES = 4;
+  parameter ITERATIONS = 4;
+  parameter ING_CELLS = 128;
+  parameter EGR_CELLS = 256;
+  parameter MAX_PKT_BYTES = 9216;
+
+  `include "sxb_consts.vh"
+  `include "sxb_defs.vh"
+
+  localparam ARRIVE_PHASE = (DEQ_LAT + XBAR_LAT) % CELL_BEATS;
+  localparam NUM_CTX = 2 * RADIX * NUM_CLASSES;
+  localparam WATCHDOG_CYCLES = 400000;
+  localparam START_CYCLES = 8;
+
+  typedef struct {
+    int src;
+    int class_id;
+    bit mc;
+    int bytes;
+    int cells;
+    int err_cell;
+    int sent_cells;
+    bit presented;
+    bit discardable;
+    int done_cycle;
+  } pkt_t;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b1;
+  logic [PHASE_W-1:0] phase;
+
+  logic csr_port_en = 1'b1;
+  logic xb_eg_valid = 1'b0;
+  logic xb_eg_sop = 1'b0;
+  logic [DATA_W-1:0] xb_eg_data = '0;
+  logic [HDR_W-1:0] xb_eg_hdr = '0;
+  logic seq_purge_valid = 1'b0;
+  logic [PORT_W-1:0] seq_purge_src = '0;
+  logic m_tready = 1'b0;
+
+  wire m_tvalid;
+  wire [DATA_W-1:0] m_tdata;
+  wire [BEAT_BYTES-1:0] m_tkeep;
+  wire m_tlast;
+  wire [TDEST_OUT_W-1:0] m_tdest;
+  wire [TUSER_OUT_W-1:0] m_tuser;
+  wire egr_cred_valid;
+  wire [CRED_W-1:0] egr_cred_cnt;
+  wire egr_tx_pkt;
+  wire egr_err_drop;
+  wire egr_discard;
+
+  sxb_egr #(
+      .PORT_ID(3),
+      .RADIX(RADIX),
+      .DATA_W(DATA_W),
+      .CELL_BEATS(CELL_BEATS),
+      .NUM_CLASSES(NUM_CLASSES),
+      .ITERATIONS(ITERATIONS),
+      .ING_CELLS(ING_CELLS),
+      .EGR_CELLS(EGR_CELLS),
+      .MAX_PKT_BYTES(MAX_PKT_BYTES)
+  ) dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .seq_phase(phase),
+      .csr_port_en(csr_port_en),
+      .xb_eg_valid(xb_eg_valid),
+      .xb_eg_sop(xb_eg_sop),
+      .xb_eg_data(xb_eg_data),
+      .xb_eg_hdr(xb_eg_hdr),
+      .seq_purge_valid(seq_purge_valid),
+      .seq_purge_src(seq_purge_src),
+      .m_tvalid(m_tvalid),
+      .m_tready(m_tready),
+      .m_tdata(m_tdata),
+      .m_tkeep(m_tkeep),
+      .m_tlast(m_tlast),
+      .m_tdest(m_tdest),
+      .m_tuser(m_tuser),
+      .egr_cred_valid(egr_cred_valid),
+      .egr_cred_cnt(egr_cred_cnt),
+      .egr_tx_pkt(egr_tx_pkt),
+      .egr_err_drop(egr_err_drop),
+      .egr_discard(egr_discard)
+  );
+
+  always #5 clk = ~clk;
+
+  // Cell-time phase, 0 in the first cycle after reset
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) phase <= '0;
+    else phase <= (phase == PHASE_W'(CELL_BEATS - 1)) ? '0 : phase + 1'b1;
+  end
+
+  // Model state
+  pkt_t pkts[$];
+  int ctx_pkt[NUM_CTX];
+  int expected[$];
+  int credit;
+  int errors;
+  int cycles;
+  int delivered;
+  int err_drops_expected;
+  int err_drops_seen;
+  int discards_expected;
+  int discards_seen;
+  int tx_pkts_seen;
+  int ready_percent = 100;
+  int idle_percent = 10;
+  int err_percent = 0;
+  int mc_percent = 30;
+  int max_cells = 6;
+  int blocked_src = -1;
+  bit traffic_on;
+  bit no_new;
+  bit full_cells;
+  int line_bubbles;
+  int force_cells[$];
+
+  function automatic int ctx_index(bit mc, int src, int class_id);
+    return (int'(mc) * RADIX + src) * NUM_CLASSES + class_id;
+  endfunction
+
+  function automatic logic [7:0] data_byte(int id, int index);
+    int mix;
+    mix = id * 1103 + index * 37 + (index >> 5) * (id + 11);
+    return 8'(mix ^ (mix >> 8));
+  endfunction
+
+  function automatic int cell_bytes(int id, int cell_index);
+    int rest;
+    rest = pkts[id].bytes - cell_index * CELL_BYTES;
+    return (rest > CELL_BYTES) ? CELL_BYTES : rest;
+  endfunction
+
+  task automatic fail(input string text);
+    errors++;
+    $error("%s", text);
+  endtask
+
+  // Drive one cell time, with or without a cell
+  task automatic drive_cell(input int id);
+    int cell_index;
+    int valid_bytes;
+    int valid_beats;
+    logic [HDR_W-1:0] hdr;
+    cell_index = (id >= 0) ? pkts[id].sent_cells : 0;
+    valid_bytes = (id >= 0) ? cell_bytes(id, cell_index) : 0;
+    valid_beats = (valid_bytes + BEAT_BYTES - 1) / BEAT_BYTES;
+    hdr = '0;
+    if (id >= 0) begin
+      hdr[HDR_SRC_LSB+:HDR_SRC_W] = HDR_SRC_W'(pkts[id].src);
+      hdr[HDR_CLASS_LSB+:HDR_CLASS_W] = HDR_CLASS_W'(pkts[id].class_id);
+      hdr[HDR_MC_BIT] = pkts[id].mc;
+      hdr[HDR_FIRST_BIT] = (cell_index == 0);
+      hdr[HDR_LAST_BIT] = (cell_index == pkts[id].cells - 1);
+      hdr[HDR_BYTES_LSB+:HDR_BYTES_W] = HDR_BYTES_W'(valid_bytes);
+      hdr[HDR_LEN_LSB+:HDR_LEN_W] = HDR_LEN_W'(pkts[id].cells);
+      hdr[HDR_DEST_LSB+:HDR_DEST_W] = 8'd3;
+      hdr[HDR_ERR_BIT] = (cell_index == pkts[id].err_cell);
+    end
+    for (int beat = 0; beat < CELL_BEATS; beat++) begin
+      if (id >= 0 && beat < valid_beats) begin
+        xb_eg_valid = 1'b1;
+        for (int k = 0; k < BEAT_BYTES; k++) begin
+          xb_eg_data[k*8+:8] = data_byte(id, cell_index * CELL_BYTES + beat * BEAT_BYTES + k);
+        end
+      end else begin
+        // Padding beats may come with valid set and any data
+        xb_eg_valid = (id >= 0) && ($urandom_range(1) == 1);
+        for (int k = 0; k < DATA_W; k += 32) xb_eg_data[k+:32] = $urandom();
+      end
+      xb_eg_sop = (id >= 0) && (beat == 0);
+      xb_eg_hdr = (beat == 0) ? hdr : HDR_W'({$urandom(), $urandom()});
+      @(negedge clk);
+      // The packet is complete once the valid beats of its last cell are in
+      if (id >= 0 && beat == valid_beats - 1) cell_arrived(id);
+    end
+    xb_eg_valid = 1'b0;
+    xb_eg_sop   = 1'b0;
+  endtask
+
+  task automatic cell_arrived(input int id);
+    pkts[id].sent_cells++;
+    if (pkts[id].sent_cells == pkts[id].cells) begin
+      ctx_pkt[ctx_index(pkts[id].mc, pkts[id].src, pkts[id].class_id)] = -1;
+      if (pkts[id].err_cell >= 0) begin
+        err_drops_expected++;
+      end else begin
+        if (!csr_port_en) pkts[id].discardable = 1'b1;
+        expected.push_back(id);
+        pkts[id].done_cycle = cycles;
+      end
+    end
+  endtask
+
+  // Pick the next cell the way a scheduler could: continue a packet or start one
+  function automatic int pick_cell();
+    int   active[$];
+    int   id;
+    pkt_t pkt;
+    for (int ctx = 0; ctx < NUM_CTX; ctx++) begin
+      if (ctx_pkt[ctx] >= 0 && pkts[ctx_pkt[ctx]].src != blocked_src)
+        active.push_back(ctx_pkt[ctx]);
+    end
+    if ($urandom_range(99) < idle_percent) return -1;
+    if (no_new) return (active.size() > 0) ? active[$urandom_range(active.size()-1)] : -1;
+    if (active.size() > 0 && $urandom_range(2) != 0) return active[$urandom_range(active.size()-1)];
+    pkt.src = $urandom_range(RADIX - 1);
+    pkt.class_id = $urandom_range(NUM_CLASSES - 1);
+    pkt.mc = ($urandom_range(99) < mc_percent);
+    if (pkt.src == blocked_src || ctx_pkt[ctx_index(pkt.mc, pkt.src, pkt.class_id)] >= 0) begin
+      return (active.size() > 0) ? active[0] : -1;
+    end
+    case ($urandom_range(
+        3
+    ))
+      0: pkt.bytes = 64 + $urandom_range(BEAT_BYTES);
+      1: pkt.bytes = $urandom_range(64, CELL_BYTES);
+      default: pkt.bytes = $urandom_range(64, max_cells * CELL_BYTES);
+    endcase
+    if (full_cells) pkt.bytes = $urandom_range(1, max_cells) * CELL_BYTES;
+    if (pkt.bytes > MAX_PKT_BYTES) pkt.bytes = MAX_PKT_BYTES;
+    pkt.cells = (pkt.bytes + CELL_BYTES - 1) / CELL_BYTES;
+    if (pkt.cells > credit) return (active.size() > 0) ? active[0] : -1;
+    pkt.err_cell = ($urandom_range(99) < err_percent) ? $urandom_range(pkt.cells - 1) : -1;
+    pkt.sent_cells = 0;
+    pkt.presented = 1'b0;
+    pkt.discardable = 1'b0;
+    credit -= pkt.cells;
+    id = pkts.size();
+    pkts.push_back(pkt);
+    ctx_pkt[ctx_index(pkt.mc, pkt.src, pkt.class_id)] = id;
+    return id;
+  endfunction
+
+  // Source of cells, one per cell time
+  initial begin
+    foreach (ctx_pkt[ctx]) ctx_pkt[ctx] = -1;
+    @(posedge rst_n);
+    forever begin
+      @(negedge clk);
+      if (phase == PHASE_W'(ARRIVE_PHASE)) begin
+        while (1) begin
+          if (force_cells.size() > 0) drive_cell(force_cells.pop_front());
+          else drive_cell(traffic_on ? pick_cell() : -1);
+          if (phase != PHASE_W'(ARRIVE_PHASE)) break;
+        end
+      end
+    end
+  end
+
+  // Sink readiness
+  always @(negedge clk) begin
+    m_tready <= ($urandom_range(99) < ready_percent);
+  end
+
+  // Credits
+  always @(posedge clk) begin
+    if (rst_n && egr_cred_valid) begin
+      credit += int'(egr_cred_cnt);
+      if (credit > EGR_CELLS) fail($sformatf("credit %0d above EGR_CELLS", credit));
+    end
+    if (rst_n && egr_err_drop) err_drops_seen++;
+    if (rst_n && egr_discard) discards_seen++;
+    if (rst_n && egr_tx_pkt) tx_pkts_seen++;
+  end
+
+  // Egress stream monitor
+  int rx_id = -1;
+  int rx_beat;
+  bit in_packet;
+  bit held;
+  logic [DATA_W-1:0] held_data;
+  logic [BEAT_BYTES-1:0] held_keep;
+  logic held_last;
+  logic [TDEST_OUT_W-1:0] held_dest;
+  logic [TUSER_OUT_W-1:0] held_user;
+
+  task automatic check_beat();
+    int bytes_left;
+    int beat_bytes;
+    logic [BEAT_BYTES-1:0] keep;
+    if (rx_id < 0) begin
+      // A packet starts: skip packets that may have been discarded
+      while (expected.size() > 0 && pkts[expected[0]].discardable &&
+             (m_tdest != TDEST_OUT_W'(pkts[expected[0]].src) ||
+              data_byte(
+          expected[0], 0
+      ) != m_tdata[7:0])) begin
+        void'(expected.pop_front());
+        discards_expected++;
+      end
+      if (expected.size() == 0) begin
+        fail("egress sent a packet that was not expected");
+        return;
+      end
+      rx_id   = expected.pop_front();
+      rx_beat = 0;
+    end
+    bytes_left = pkts[rx_id].bytes - rx_beat * BEAT_BYTES;
+    beat_bytes = (bytes_left > BEAT_BYTES) ? BEAT_BYTES : bytes_left;
+    keep = '0;
+    for (int k = 0; k < beat_bytes; k++) keep[k] = 1'b1;
+    if (m_tkeep !== keep)
+      fail($sformatf("packet %0d beat %0d tkeep %h, expected %h", rx_id, rx_beat, m_tkeep, keep));
+    if (m_tlast !== (bytes_left <= BEAT_BYTES))
+      fail($sformatf("packet %0d beat %0d tlast %b", rx_id, rx_beat, m_tlast));
+    if (m_tdest !== TDEST_OUT_W'(pkts[rx_id].src))
+      fail($sformatf("packet %0d tdest %0d, expected %0d", rx_id, m_tdest, pkts[rx_id].src));
+    if (m_tuser !== {pkts[rx_id].mc, 3'(pkts[rx_id].class_id)})
+      fail($sformatf("packet %0d tuser %h", rx_id, m_tuser));
+    for (int k = 0; k < beat_bytes; k++) begin
+      if (m_tdata[k*8+:8] !== data_byte(rx_id, rx_beat * BEAT_BYTES + k)) begin
+        fail($sformatf(
+             "packet %0d beat %0d byte %0d is %h, expected %h",
+             rx_id,
+             rx_beat,
+             k,
+             m_tdata[k*8+:8],
+             data_byte(
+                 rx_id, rx_beat * BEAT_BYTES + k
+             )
+             ));
+        break;
+      end
+    end
+    rx_beat++;
+    if (m_tlast) begin
+      delivered++;
+      rx_id = -1;
+    end
+  endtask
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      if (m_tvalid) fail("tvalid high in reset");
+      in_packet = 1'b0;
+      held = 1'b0;
+    end else begin
+      if (held) begin
+        if (!m_tvalid) fail("tvalid dropped before tready");
+        else if (m_tdata !== held_data || m_tkeep !== held_keep || m_tlast !== held_last ||
+                 m_tdest !== held_dest || m_tuser !== held_user)
+          fail("payload changed while tvalid && !tready");
+      end
+      if (in_packet && !m_tvalid) fail("tvalid gap inside a packet");
+      if (m_tvalid && expected.size() > 0 && rx_id < 0) pkts[expected[0]].presented = 1'b1;
+      // A packet complete for some cycles must be on its way
+      if (full_cells && !m_tvalid && expected.size() > 0 &&
+          cycles - pkts[expected[0]].done_cycle > START_CYCLES) begin
+        line_bubbles++;
+      end
+      if (m_tvalid && m_tready) begin
+        check_beat();
+        in_packet = !m_tlast;
+      end
+      held = m_tvalid && !m_tready;
+      held_data = m_tdata;
+      held_keep = m_tkeep;
+      held_last = m_tlast;
+      held_dest = m_tdest;
+      held_user = m_tuser;
+    end
+  end
+
+  // Watchdog
+  always @(posedge clk) begin
+    cycles++;
+    if (cycles > WATCHDOG_CYCLES) begin
+      $error("watchdog: no end after %0d cycles", WATCHDOG_CYCLES);
+      $display("TEST FAILED");
+      $finish;
+    end
+  end
+
+  task automatic wait_cycles(input int count);
+    repeat (count) @(negedge clk);
+  endtask
+
+  // Waits until every expected packet has left or was discarded
+  task automatic drain(input int limit);
+    int waited = 0;
+    while ((must_deliver() > 0 || rx_id >= 0) && waited < limit) begin
+      @(negedge clk);
+      waited++;
+    end
+    wait_cycles(EGR_CELLS * 2 + 16 * CELL_BEATS);
+    if (must_deliver() > 0 || rx_id >= 0)
+      fail($sformatf("%0d packets still expected after drain", expected.size()));
+    // Whatever is left was discarded
+    while (expected.size() > 0) begin
+      void'(expected.pop_front());
+      discards_expected++;
+    end
+  endtask
+
+  function automatic int must_deliver();
+    int count = 0;
+    foreach (expected[index]) if (!pkts[expected[index]].discardable) count++;
+    return count;
+  endfunction
+
+  function automatic int active_count();
+    int count = 0;
+    foreach (ctx_pkt[ctx]) if (ctx_pkt[ctx] >= 0 && pkts[ctx_pkt[ctx]].src != blocked_src) count++;
+    return count;
+  endfunction
+
+  // Scenarios
+  task automatic scenario_unicast();
+    $display("scenario: mixed traffic, sink always ready");
+    ready_percent = 100;
+    idle_percent  = 10;
+    err_percent   = 0;
+    run_to_end(600);
+  endtask
+
+  // Full cells every cell time: the output must keep up with the arrivals
+  task automatic scenario_line_rate();
+    $display("scenario: full cells at line rate");
+    ready_percent = 100;
+    idle_percent = 0;
+    full_cells = 1'b1;
+    line_bubbles = 0;
+    run_to_end(1000);
+    full_cells = 1'b0;
+    if (line_bubbles > 0) fail($sformatf("%0d idle cycles with packets waiting", line_bubbles));
+  endtask
+
+  task automatic scenario_slow_sink();
+    $display("scenario: mixed traffic, random sink");
+    ready_percent = 60;
+    idle_percent  = 5;
+    run_to_end(600);
+  endtask
+
+  task automatic scenario_errors();
+    $display("scenario: uncorrectable cells");
+    ready_percent = 80;
+    err_percent   = 25;
+    run_to_end(400);
+    err_percent = 0;
+  endtask
+
+  // Runs traffic, then finishes started packets and drains
+  task automatic run_to_end(input int cell_times);
+    int saved_idle;
+    saved_idle = idle_percent;
+    traffic_on = 1'b1;
+    wait_cycles(cell_times * CELL_BEATS);
+    // From here only packets in progress continue
+    idle_percent = 0;
+    no_new = 1'b1;
+    while (active_count() > 0) wait_cycles(CELL_BEATS);
+    traffic_on = 1'b0;
+    no_new = 1'b0;
+    idle_percent = saved_idle;
+    drain(200000);
+  endtask
+
+  task automatic scenario_purge();
+    int victim;
+    int reserved;
+    int base_credit;
+    $display("scenario: purge of one source");
+    ready_percent = 100;
+    idle_percent = 0;
+    mc_percent = 50;
+    victim = 1;
+    // Partial packets of the victim, then traffic of others
+    reserved = 0;
+    for (int class_id = 0; class_id < NUM_CLASSES; class_id++) begin
+      for (int cast = 0; cast < 2; cast++) begin
+        pkt_t pkt;
+        int   id;
+        pkt.src = victim;
+        pkt.class_id = class_id;
+        pkt.mc = cast[0];
+        pkt.bytes = 3 * CELL_BYTES;
+        pkt.cells = 3;
+        pkt.err_cell = -1;
+        pkt.sent_cells = 0;
+        pkt.presented = 1'b0;
+        pkt.discardable = 1'b0;
+        if (credit < pkt.cells + 8) continue;
+        credit -= pkt.cells;
+        reserved += pkt.cells;
+        id = pkts.size();
+        pkts.push_back(pkt);
+        ctx_pkt[ctx_index(pkt.mc, pkt.src, pkt.class_id)] = id;
+        // One or two cells of it arrive
+        force_cells.push_back(id);
+        if (class_id % 2 == 0) force_cells.push_back(id);
+      end
+    end
+    while (force_cells.size() > 0) @(negedge clk);
+    blocked_src = victim;
+    run_to_end(100);
+    base_credit = credit;
+    @(negedge clk);
+    seq_purge_valid = 1'b1;
+    seq_purge_src   = PORT_W'(victim);
+    @(negedge clk);
+    seq_purge_valid = 1'b0;
+    wait_cycles(40 * CELL_BEATS);
+    if (credit - base_credit != reserved)
+      fail($sformatf("purge returned %0d credits, expected %0d", credit - base_credit, reserved));
+    foreach (ctx_pkt[ctx])
+      if (ctx_pkt[ctx] >= 0 && pkts[ctx_pkt[ctx]].src == victim) ctx_pkt[ctx] = -1;
+    blocked_src = -1;
+    // The freed cells are usable again
+    run_to_end(200);
+  endtask
+
+  task automatic scenario_disable();
+    int delivered_before;
+    int partial;
+    $display("scenario: port disable with stored and partial packets");
+    ready_percent = 0;
+    idle_percent = 0;
+    mc_percent = 30;
+    max_cells = 3;
+    traffic_on = 1'b1;
+    wait_cycles(40 * CELL_BEATS);
+
+    // The scheduler stops at once, so only the cell on the wires completes
+    traffic_on  = 1'b0;
+    csr_port_en = 1'b0;
+    wait_cycles(CELL_BEATS);
+
+    // Partial packets are purged whole, stored ones are discarded unless started
+    partial = 0;
+    foreach (ctx_pkt[ctx]) begin
+      if (ctx_pkt[ctx] >= 0) begin
+        partial++;
+        ctx_pkt[ctx] = -1;
+      end
+    end
+    discards_expected += partial;
+    foreach (expected[index])
+      if (!pkts[expected[index]].presented) pkts[expected[index]].discardable = 1'b1;
+    delivered_before = delivered;
+    ready_percent = 70;
+    drain(200000);
+    wait_cycles(8 * CELL_BEATS + 4 * RADIX);
+    if (credit != EGR_CELLS)
+      fail($sformatf("credit %0d after the disable, expected %0d", credit, EGR_CELLS));
+    csr_port_en = 1'b1;
+    max_cells   = 6;
+    if (discards_seen == 0) fail("no packet was discarded");
+    $display("disable: %0d delivered, %0d partial purged, %0d discarded",
+             delivered - delivered_before, partial, discards_seen);
+    run_to_end(300);
+  endtask
+
+  initial begin
+    int seed;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    credit = EGR_CELLS;
+    #1 rst_n = 1'b0;
+    repeat (5) @(negedge clk);
+    rst_n = 1'b1;
+    scenario_unicast();
+    scenario_line_rate();
+    scenario_slow_sink();
+    scenario_errors();
+    scenario_purge();
+    scenario_disable();
+
+    // Final accounting
+    wait_cycles(20 * CELL_BEATS);
+    if (credit != EGR_CELLS)
+      fail($sformatf("credit %0d at the end, expected %0d", credit, EGR_CELLS));
+    if (err_drops_seen != err_drops_expected)
+      fail($sformatf("%0d error drops, expected %0d", err_drops_seen, err_drops_expected));
+    if (discards_seen != discards_expected)
+      fail($sformatf("%0d discards, expected %0d", discards_seen, discards_expected));
+    if (tx_pkts_seen != delivered)
+      fail($sformatf("%0d tx_pkt pulses for %0d packets", tx_pkts_seen, delivered));
+    if (delivered < 100) fail($sformatf("only %0d packets delivered", delivered));
+    $display("packets %0d, delivered %0d, error drops %0d, discards %0d, errors %0d", pkts.size(),
+             delivered, err_drops_seen, discards_seen, errors);
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED");
+    $finish;
+  end
+
+endmodule

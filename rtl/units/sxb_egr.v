@@ -1,0 +1,698 @@
+// Egress reassembly of one output. Arriving beats are paired into words and
+// written on even slots into cells taken from our own free list, and the cells
+// of each packet are chained per context (source, class and cast). A packet
+// whose last cell has arrived goes to the sender (sxb_egr_tx), and every cell
+// that leaves the memory returns one credit.
+module sxb_egr #(
+    // verilator lint_off UNUSEDPARAM
+    parameter PORT_ID = 0,
+    // verilator lint_on UNUSEDPARAM
+    parameter RADIX = 64,
+    parameter DATA_W = 128,
+    parameter CELL_BEATS = 8,
+    parameter NUM_CLASSES = 4,
+    // verilator lint_off UNUSEDPARAM
+    parameter ITERATIONS = 4,
+    parameter ING_CELLS = 128,
+    // verilator lint_on UNUSEDPARAM
+    parameter EGR_CELLS = 256,
+    // verilator lint_off UNUSEDPARAM
+    parameter MAX_PKT_BYTES = 9216
+    // verilator lint_on UNUSEDPARAM
+) (
+    input wire clk,
+    input wire rst_n,
+    input wire [$clog2(CELL_BEATS)-1:0] seq_phase,
+    input wire csr_port_en,
+
+    // Crossbar output
+    input wire xb_eg_valid,
+    input wire xb_eg_sop,
+    input wire [DATA_W-1:0] xb_eg_data,
+    input wire [41:0] xb_eg_hdr,
+
+    // Purge of one source
+    input wire seq_purge_valid,
+    input wire [$clog2(RADIX)-1:0] seq_purge_src,
+
+    // AXI4-Stream master
+    output wire m_tvalid,
+    input wire m_tready,
+    output wire [DATA_W-1:0] m_tdata,
+    output wire [(DATA_W / 8)-1:0] m_tkeep,
+    output wire m_tlast,
+    output wire [7:0] m_tdest,
+    output wire [3:0] m_tuser,
+
+    // Credits and statistics
+    output wire egr_cred_valid,
+    output wire [$clog2(EGR_CELLS + 1)-1:0] egr_cred_cnt,
+    output wire egr_tx_pkt,
+    output wire egr_err_drop,
+    output wire egr_discard
+);
+
+  `include "sxb_consts.vh"
+  `include "sxb_defs.vh"
+
+  localparam BEAT_SHIFT = $clog2(BEAT_BYTES);
+  localparam RAM_DEPTH = EGR_CELLS * CELL_WORDS;
+  localparam CELL_BYTE_W = BEAT_SHIFT + BEAT_IDX_W;
+
+  // Contexts, one per source, cast and class
+  localparam NUM_CTX = 2 * RADIX * NUM_CLASSES;
+  localparam CTX_W = $clog2(NUM_CTX);
+  localparam CTX_HEAD_LSB = 0;
+  localparam CTX_TAIL_LSB = EGR_CELL_W;
+  localparam CTX_COUNT_LSB = 2 * EGR_CELL_W;
+  localparam CTX_LEN_LSB = 2 * EGR_CELL_W + CRED_W;
+  localparam CTX_ERR_BIT = 2 * EGR_CELL_W + 2 * CRED_W;
+  localparam CTX_REC_W = 2 * EGR_CELL_W + 2 * CRED_W + 1;
+  localparam integer RADIX_INT = RADIX;
+  localparam integer CLASSES_INT = NUM_CLASSES;
+  localparam [CTX_W-1:0] CTX_RADIX = RADIX_INT[CTX_W-1:0];
+  localparam [CTX_W-1:0] CTX_CLASSES = CLASSES_INT[CTX_W-1:0];
+
+  localparam integer CELLS_INT = EGR_CELLS;
+  localparam [CRED_W-1:0] ALL_CELLS = CELLS_INT[CRED_W-1:0];
+
+  function [CTX_W-1:0] ctx_of;
+    input mc;
+    input [PORT_W-1:0] src;
+    input [CLASS_W-1:0] class_id;
+    reg [CTX_W-1:0] src_wide;
+    reg [CTX_W-1:0] class_wide;
+    begin
+      src_wide = {CTX_W{1'b0}};
+      src_wide[PORT_W-1:0] = src;
+      class_wide = {CTX_W{1'b0}};
+      class_wide[CLASS_W-1:0] = class_id;
+      ctx_of = ((mc ? CTX_RADIX : {CTX_W{1'b0}}) + src_wide) * CTX_CLASSES + class_wide;
+    end
+  endfunction
+
+  // Packet lengths fit the credit width, because MAX_PKT_CELLS <= EGR_CELLS / 2
+  function [CRED_W-1:0] len_to_cred;
+    input [LEN_W-1:0] len;
+    integer bit_index;
+    begin
+      len_to_cred = {CRED_W{1'b0}};
+      for (bit_index = 0; bit_index < CRED_W && bit_index < LEN_W; bit_index = bit_index + 1) begin
+        len_to_cred[bit_index] = len[bit_index];
+      end
+    end
+  endfunction
+
+  // Slot parity, registered from the phase of the cycle before to keep the
+  // phase counter off the memory paths
+  reg  slot_odd;
+  wire slot_write = !slot_odd;
+  wire slot_read = slot_odd;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_odd <= 1'b0;
+    end else begin
+      slot_odd <= !seq_phase[0];
+    end
+  end
+
+  // Header fields
+  wire [PORT_W-1:0] hdr_src = xb_eg_hdr[HDR_SRC_LSB+:PORT_W];
+  wire [CLASS_W-1:0] hdr_class = xb_eg_hdr[HDR_CLASS_LSB+:CLASS_W];
+  wire hdr_mc = xb_eg_hdr[HDR_MC_BIT];
+  wire hdr_first = xb_eg_hdr[HDR_FIRST_BIT];
+  wire hdr_last = xb_eg_hdr[HDR_LAST_BIT];
+  wire [HDR_BYTES_W-1:0] hdr_bytes = xb_eg_hdr[HDR_BYTES_LSB+:HDR_BYTES_W];
+  wire [LEN_W-1:0] hdr_len = xb_eg_hdr[HDR_LEN_LSB+:LEN_W];
+  wire hdr_err = xb_eg_hdr[HDR_ERR_BIT];
+  wire [CELL_BYTE_W-1:0] hdr_bytes_less = hdr_bytes[CELL_BYTE_W-1:0] - 1'b1;
+  wire [BEAT_IDX_W-1:0] hdr_last_beat = hdr_bytes_less[BEAT_SHIFT+:BEAT_IDX_W];
+
+  // Fields the egress does not use
+  wire unused_inputs = ^{
+    seq_phase[PHASE_W-1:1],
+    xb_eg_hdr[HDR_SRC_LSB+PORT_W+:HDR_SRC_W-PORT_W],
+    xb_eg_hdr[HDR_DEST_LSB+:HDR_DEST_W],
+    hdr_bytes[HDR_BYTES_W-1:CELL_BYTE_W]
+  };
+
+  // Cell links and per-cell byte counts, in flops
+  reg [EGR_CELL_W-1:0] link_next[0:EGR_CELLS-1];
+  reg [CELL_BYTE_W-1:0] cell_bytes_less[0:EGR_CELLS-1];
+  reg cell_last[0:EGR_CELLS-1];
+
+  // Free list, never-used cells first
+  reg [CRED_W-1:0] fl_never_cnt;
+  reg [EGR_CELL_W-1:0] fl_head;
+  reg [CRED_W-1:0] fl_free_cnt;
+
+  wire fl_never_left = (fl_never_cnt != ALL_CELLS);
+  wire arr_alloc = xb_eg_sop;
+  wire fl_pop = arr_alloc && !fl_never_left;
+
+  wire fl_push;
+  wire [EGR_CELL_W-1:0] fl_push_cell;
+  wire fl_splice;
+  wire [EGR_CELL_W-1:0] fl_splice_head;
+  wire [EGR_CELL_W-1:0] fl_splice_tail;
+  wire [CRED_W-1:0] fl_splice_cells;
+
+  // Cells arrive in even phases and the sender frees them in odd phases, so a
+  // pop never meets a push.
+  wire [EGR_CELL_W-1:0] arr_new_cell = fl_never_left ? fl_never_cnt[EGR_CELL_W-1:0] : fl_head;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fl_never_cnt <= {CRED_W{1'b0}};
+      fl_head <= {EGR_CELL_W{1'b0}};
+      fl_free_cnt <= ALL_CELLS;
+    end else begin
+      if (arr_alloc && fl_never_left) begin
+        fl_never_cnt <= fl_never_cnt + 1'b1;
+      end
+
+      if (fl_pop) begin
+        fl_head <= link_next[fl_head];
+      end else if (fl_push) begin
+        fl_head <= fl_push_cell;
+      end else if (fl_splice) begin
+        fl_head <= fl_splice_head;
+      end
+
+      fl_free_cnt <= fl_free_cnt + {{(CRED_W - 1) {1'b0}}, fl_push} +
+          (fl_splice ? fl_splice_cells : {CRED_W{1'b0}}) - {{(CRED_W - 1) {1'b0}}, arr_alloc};
+    end
+  end
+
+  // Arrival, first cycle: allocate, read the context
+  reg arr_valid_s1;
+  reg [EGR_CELL_W-1:0] arr_cell_s1;
+  reg arr_first_s1;
+  reg arr_last_s1;
+  reg arr_err_s1;
+  reg [CRED_W-1:0] arr_len_s1;
+  reg [CTX_W-1:0] arr_ctx_s1;
+  reg [PORT_W-1:0] arr_src_s1;
+  reg [CLASS_W-1:0] arr_class_s1;
+  reg arr_mc_s1;
+
+  wire [CTX_W-1:0] arr_ctx = ctx_of(hdr_mc, hdr_src, hdr_class);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      arr_valid_s1 <= 1'b0;
+    end else begin
+      arr_valid_s1 <= arr_alloc;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (arr_alloc) begin
+      arr_cell_s1 <= arr_new_cell;
+      arr_first_s1 <= hdr_first;
+      arr_last_s1 <= hdr_last;
+      arr_err_s1 <= hdr_err;
+      arr_len_s1 <= len_to_cred(hdr_len);
+      arr_ctx_s1 <= arr_ctx;
+      arr_src_s1 <= hdr_src;
+      arr_class_s1 <= hdr_class;
+      arr_mc_s1 <= hdr_mc;
+      cell_bytes_less[arr_new_cell] <= hdr_bytes_less;
+      cell_last[arr_new_cell] <= hdr_last;
+    end
+  end
+
+  // Context memory
+  wire ctx_en;
+  wire ctx_we;
+  wire [CTX_W-1:0] ctx_addr;
+  wire [CTX_REC_W-1:0] ctx_wdata;
+  wire [CTX_REC_W-1:0] ctx_rdata;
+
+  sxb_ram_sp #(
+      .DEPTH(NUM_CTX),
+      .WIDTH(CTX_REC_W)
+  ) u_ctx_ram (
+      .clk(clk),
+      .en(ctx_en),
+      .we(ctx_we),
+      .addr(ctx_addr),
+      .wdata(ctx_wdata),
+      .rdata(ctx_rdata)
+  );
+
+  // Arrival, second cycle: update the context and link the new cell
+  wire [EGR_CELL_W-1:0] ctx_old_head = ctx_rdata[CTX_HEAD_LSB+:EGR_CELL_W];
+  wire [EGR_CELL_W-1:0] ctx_old_tail = ctx_rdata[CTX_TAIL_LSB+:EGR_CELL_W];
+  wire [CRED_W-1:0] ctx_old_count = ctx_rdata[CTX_COUNT_LSB+:CRED_W];
+  wire [CRED_W-1:0] ctx_old_len = ctx_rdata[CTX_LEN_LSB+:CRED_W];
+  wire ctx_old_err = ctx_rdata[CTX_ERR_BIT];
+
+  wire [EGR_CELL_W-1:0] arr_head = arr_first_s1 ? arr_cell_s1 : ctx_old_head;
+  wire [CRED_W-1:0] arr_count = arr_first_s1 ? {{(CRED_W - 1) {1'b0}}, 1'b1} : ctx_old_count + 1'b1;
+  wire [CRED_W-1:0] arr_len = arr_first_s1 ? arr_len_s1 : ctx_old_len;
+  wire arr_err = arr_err_s1 || (!arr_first_s1 && ctx_old_err);
+  wire [CTX_REC_W-1:0] arr_ctx_rec = {arr_err, arr_len, arr_count, arr_cell_s1, arr_head};
+
+  // Completion of the arriving cell, held until its last word is written
+  reg cmp_last;
+  reg cmp_err;
+  reg [EGR_CELL_W-1:0] cmp_head;
+  reg [EGR_CELL_W-1:0] cmp_tail;
+  reg [CRED_W-1:0] cmp_count;
+  reg [CTX_W-1:0] cmp_ctx;
+  reg [PORT_W-1:0] cmp_src;
+  reg [CLASS_W-1:0] cmp_class;
+  reg cmp_mc;
+
+  always @(posedge clk) begin
+    if (arr_valid_s1) begin
+      cmp_last <= arr_last_s1;
+      cmp_err <= arr_err;
+      cmp_head <= arr_head;
+      cmp_tail <= arr_cell_s1;
+      cmp_count <= arr_count;
+      cmp_ctx <= arr_ctx_s1;
+      cmp_src <= arr_src_s1;
+      cmp_class <= arr_class_s1;
+      cmp_mc <= arr_mc_s1;
+    end
+  end
+
+  // Beat pairing
+  reg [BEAT_IDX_W-1:0] arr_beat_next;
+  reg [BEAT_IDX_W-1:0] arr_last_beat;
+  reg arr_in_cell;
+  reg wr_pend;
+  reg wr_final;
+  reg [WORD_IDX_W-1:0] wr_word;
+  reg [EGR_CELL_W-1:0] wr_cell;
+  reg [DATA_W-1:0] wr_lo;
+  reg [DATA_W-1:0] wr_hi;
+
+  wire [BEAT_IDX_W-1:0] beat_idx = xb_eg_sop ? {BEAT_IDX_W{1'b0}} : arr_beat_next;
+  wire [BEAT_IDX_W-1:0] beat_last = xb_eg_sop ? hdr_last_beat : arr_last_beat;
+  wire beat_use = xb_eg_valid && (xb_eg_sop || arr_in_cell) && (beat_idx <= beat_last);
+  wire beat_final = (beat_idx == beat_last);
+  wire word_ready = beat_use && (beat_idx[0] || beat_final);
+  wire wr_now = wr_pend && slot_write;
+  wire cell_done = wr_now && wr_final;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      arr_in_cell <= 1'b0;
+      wr_pend <= 1'b0;
+    end else begin
+      if (xb_eg_sop) begin
+        arr_in_cell <= 1'b1;
+      end else if (beat_use && beat_final) begin
+        arr_in_cell <= 1'b0;
+      end
+
+      if (word_ready) begin
+        wr_pend <= 1'b1;
+      end else if (wr_now) begin
+        wr_pend <= 1'b0;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (xb_eg_valid) begin
+      arr_beat_next <= beat_idx + 1'b1;
+    end
+    if (xb_eg_sop) begin
+      arr_last_beat <= hdr_last_beat;
+    end
+    if (beat_use && !beat_idx[0]) begin
+      wr_lo <= xb_eg_data;
+    end
+    if (beat_use && beat_idx[0]) begin
+      wr_hi <= xb_eg_data;
+    end
+    if (word_ready) begin
+      wr_final <= beat_final;
+      wr_word  <= beat_idx[BEAT_IDX_W-1:1];
+      wr_cell  <= xb_eg_sop ? arr_new_cell : arr_cell_s1;
+    end
+  end
+
+  // Error over the whole packet. The input finds a double-bit error of a
+  // later word only after beat 0 has left, so ERR is taken from every beat
+  // of a cell and kept per context until the packet's last cell.
+  reg cell_err_q;
+  reg [NUM_CTX-1:0] ctx_late_err_q;
+  reg wr_err;
+
+  wire [CTX_W-1:0] beat_ctx = xb_eg_sop ? arr_ctx : arr_ctx_s1;
+  wire beat_cell_first = xb_eg_sop ? hdr_first : arr_first_s1;
+  wire beat_err = beat_use && hdr_err;
+  wire cell_err = (cell_err_q && !xb_eg_sop) || beat_err;
+  wire pkt_err_so_far = cell_err || (!beat_cell_first && ctx_late_err_q[beat_ctx]);
+  wire cell_end = beat_use && beat_final;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cell_err_q <= 1'b0;
+      ctx_late_err_q <= {NUM_CTX{1'b0}};
+      wr_err <= 1'b0;
+    end else begin
+      if (word_ready) begin
+        wr_err <= pkt_err_so_far;
+      end
+      if (xb_eg_sop || beat_use) begin
+        cell_err_q <= cell_err;
+      end
+      if (cell_end) begin
+        ctx_late_err_q[beat_ctx] <= pkt_err_so_far;
+      end
+    end
+  end
+
+  // Packet completion
+  wire pkt_done = cell_done && cmp_last;
+  wire pkt_err = cmp_err || wr_err;
+  wire cq_push = pkt_done && !pkt_err;
+  wire err_done = pkt_done && pkt_err;
+
+  // Context state in flops, for purge
+  reg [NUM_CTX-1:0] ctx_active;
+
+  wire pg_clear;
+  wire [CTX_W-1:0] pg_clear_ctx;
+
+  wire [NUM_CTX-1:0] ctx_one = {{(NUM_CTX - 1) {1'b0}}, 1'b1};
+  wire [NUM_CTX-1:0] ctx_set = arr_valid_s1 ? (ctx_one << arr_ctx_s1) : {NUM_CTX{1'b0}};
+  wire [NUM_CTX-1:0] ctx_clear = (pkt_done ? (ctx_one << cmp_ctx) : {NUM_CTX{1'b0}}) |
+      (pg_clear ? (ctx_one << pg_clear_ctx) : {NUM_CTX{1'b0}});
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ctx_active <= {NUM_CTX{1'b0}};
+    end else begin
+      ctx_active <= (ctx_active & ~ctx_clear) | ctx_set;
+    end
+  end
+
+  // Error drop, waiting for a splice slot
+  reg sp_err_valid;
+  reg [EGR_CELL_W-1:0] sp_err_head;
+  reg [EGR_CELL_W-1:0] sp_err_tail;
+  reg [CRED_W-1:0] sp_err_cells;
+
+  // Purge engine
+  localparam PG_IDLE = 2'd0;
+  localparam PG_SCAN = 2'd1;
+  localparam PG_READ = 2'd2;
+  localparam PG_SPLICE = 2'd3;
+
+  reg [1:0] pg_state;
+  reg [RADIX-1:0] pg_pend;
+  reg [PORT_W-1:0] pg_src;
+  reg [CTX_W-1:0] pg_ctx;
+  reg [EGR_CELL_W-1:0] pg_head;
+  reg [EGR_CELL_W-1:0] pg_tail;
+  reg [CRED_W-1:0] pg_cells;
+  reg [CRED_W-1:0] pg_reserved;
+
+  wire [NUM_CLASSES-1:0] pg_uc_active = ctx_active[ctx_of(
+      1'b0, pg_src, {CLASS_W{1'b0}}
+  )+:NUM_CLASSES];
+  wire [NUM_CLASSES-1:0] pg_mc_active = ctx_active[ctx_of(
+      1'b1, pg_src, {CLASS_W{1'b0}}
+  )+:NUM_CLASSES];
+
+  reg pg_found;
+  reg pg_found_mc;
+  reg [CLASS_W-1:0] pg_found_class;
+  integer pg_class;
+  always @(*) begin
+    pg_found = 1'b0;
+    pg_found_mc = 1'b0;
+    pg_found_class = {CLASS_W{1'b0}};
+    for (pg_class = NUM_CLASSES - 1; pg_class >= 0; pg_class = pg_class - 1) begin
+      if (pg_mc_active[pg_class]) begin
+        pg_found = 1'b1;
+        pg_found_mc = 1'b1;
+        pg_found_class = pg_class[CLASS_W-1:0];
+      end
+    end
+    for (pg_class = NUM_CLASSES - 1; pg_class >= 0; pg_class = pg_class - 1) begin
+      if (pg_uc_active[pg_class]) begin
+        pg_found = 1'b1;
+        pg_found_mc = 1'b0;
+        pg_found_class = pg_class[CLASS_W-1:0];
+      end
+    end
+  end
+
+  wire [CTX_W-1:0] pg_found_ctx = ctx_of(pg_found_mc, pg_src, pg_found_class);
+
+  reg pg_any;
+  reg [PORT_W-1:0] pg_next_src;
+  integer pg_port;
+  always @(*) begin
+    pg_any = 1'b0;
+    pg_next_src = {PORT_W{1'b0}};
+    for (pg_port = RADIX - 1; pg_port >= 0; pg_port = pg_port - 1) begin
+      if (pg_pend[pg_port]) begin
+        pg_any = 1'b1;
+        pg_next_src = pg_port[PORT_W-1:0];
+      end
+    end
+  end
+
+  // Port disable. Once the cells in flight have drained, every partial packet
+  // is purged like a source purge, because the inputs drop the rest of it.
+  localparam DRAIN_CYCLES = 6 * CELL_BEATS + DEQ_LAT + XBAR_LAT;
+  localparam DRAIN_W = $clog2(DRAIN_CYCLES);
+  localparam integer DRAIN_LAST_INT = DRAIN_CYCLES - 1;
+  localparam [DRAIN_W-1:0] DRAIN_LAST = DRAIN_LAST_INT[DRAIN_W-1:0];
+
+  reg [DRAIN_W-1:0] dis_wait;
+  reg dis_done;
+
+  wire dis_purge = !csr_port_en && !dis_done && (dis_wait == DRAIN_LAST);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      dis_wait <= {DRAIN_W{1'b0}};
+      dis_done <= 1'b0;
+    end else if (csr_port_en) begin
+      dis_wait <= {DRAIN_W{1'b0}};
+      dis_done <= 1'b0;
+    end else if (dis_purge) begin
+      dis_done <= 1'b1;
+    end else if (!dis_done) begin
+      dis_wait <= dis_wait + 1'b1;
+    end
+  end
+
+  // The context port is taken by arrivals in both of their cycles
+  wire ctx_free = !arr_alloc && !arr_valid_s1;
+  wire pg_read = (pg_state == PG_SCAN) && pg_found && ctx_free;
+  // Splices take even slots without an arrival, so they never meet a push
+  wire sp_slot = slot_write && !arr_alloc;
+  wire sp_take_err = sp_err_valid && sp_slot;
+  wire sp_take_pg = !sp_err_valid && (pg_state == PG_SPLICE) && sp_slot;
+
+  assign pg_clear = (pg_state == PG_READ);
+  assign pg_clear_ctx = pg_ctx;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pg_state <= PG_IDLE;
+      pg_pend  <= {RADIX{1'b0}};
+    end else begin
+      case (pg_state)
+        PG_IDLE: begin
+          if (pg_any) begin
+            pg_state <= PG_SCAN;
+          end
+        end
+        PG_SCAN: begin
+          if (!pg_found) begin
+            pg_state <= PG_IDLE;
+          end else if (pg_read) begin
+            pg_state <= PG_READ;
+          end
+        end
+        PG_READ: begin
+          pg_state <= PG_SPLICE;
+        end
+        default: begin
+          if (sp_take_pg) begin
+            pg_state <= PG_SCAN;
+          end
+        end
+      endcase
+
+      if (pg_state == PG_IDLE && pg_any) begin
+        pg_pend[pg_next_src] <= 1'b0;
+      end
+      if (seq_purge_valid) begin
+        pg_pend[seq_purge_src] <= 1'b1;
+      end
+      if (dis_purge) begin
+        pg_pend <= {RADIX{1'b1}};
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (pg_state == PG_IDLE) begin
+      pg_src <= pg_next_src;
+    end
+    if (pg_read) begin
+      pg_ctx <= pg_found_ctx;
+    end
+    if (pg_state == PG_READ) begin
+      pg_head <= ctx_old_head;
+      pg_tail <= ctx_old_tail;
+      pg_cells <= ctx_old_count;
+      pg_reserved <= ctx_old_len;
+    end
+  end
+
+  assign ctx_en = arr_alloc || arr_valid_s1 || pg_read;
+  assign ctx_we = arr_valid_s1;
+  assign ctx_addr = arr_valid_s1 ? arr_ctx_s1 : arr_alloc ? arr_ctx : pg_found_ctx;
+  assign ctx_wdata = arr_ctx_rec;
+
+  // Splices onto the free list, error drops before purges
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sp_err_valid <= 1'b0;
+    end else begin
+      if (err_done) begin
+        sp_err_valid <= 1'b1;
+      end else if (sp_take_err) begin
+        sp_err_valid <= 1'b0;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (err_done) begin
+      sp_err_head  <= cmp_head;
+      sp_err_tail  <= cmp_tail;
+      sp_err_cells <= cmp_count;
+    end
+  end
+
+  assign fl_splice = sp_take_err || sp_take_pg;
+  assign fl_splice_head = sp_take_err ? sp_err_head : pg_head;
+  assign fl_splice_tail = sp_take_err ? sp_err_tail : pg_tail;
+  assign fl_splice_cells = sp_take_err ? sp_err_cells : pg_cells;
+
+  // Sender
+  wire tx_ram_read;
+  wire [EGR_CELL_W+WORD_IDX_W-1:0] tx_ram_addr;
+  wire [EGR_CELL_W-1:0] tx_meta_cell;
+  wire [WORD_W-1:0] ram_rdata;
+  wire tx_pkt;
+  wire tx_discard;
+
+  sxb_egr_tx #(
+      .RADIX(RADIX),
+      .DATA_W(DATA_W),
+      .CELL_BEATS(CELL_BEATS),
+      .NUM_CLASSES(NUM_CLASSES),
+      .ITERATIONS(ITERATIONS),
+      .ING_CELLS(ING_CELLS),
+      .EGR_CELLS(EGR_CELLS),
+      .MAX_PKT_BYTES(MAX_PKT_BYTES)
+  ) u_tx (
+      .clk(clk),
+      .rst_n(rst_n),
+      .slot_read(slot_read),
+      .csr_port_en(csr_port_en),
+      .cq_push(cq_push),
+      .cq_head(cmp_head),
+      .cq_src(cmp_src),
+      .cq_class(cmp_class),
+      .cq_mc(cmp_mc),
+      .tx_meta_cell(tx_meta_cell),
+      .meta_next(link_next[tx_meta_cell]),
+      .meta_last(cell_last[tx_meta_cell]),
+      .meta_bytes_less(cell_bytes_less[tx_meta_cell]),
+      .tx_ram_read(tx_ram_read),
+      .tx_ram_addr(tx_ram_addr),
+      .ram_rdata(ram_rdata),
+      .tx_free(fl_push),
+      .tx_free_cell(fl_push_cell),
+      .tx_pkt(tx_pkt),
+      .tx_discard(tx_discard),
+      .m_tvalid(m_tvalid),
+      .m_tready(m_tready),
+      .m_tdata(m_tdata),
+      .m_tkeep(m_tkeep),
+      .m_tlast(m_tlast),
+      .m_tdest(m_tdest),
+      .m_tuser(m_tuser)
+  );
+
+  // Link writes: the arrival link and one push or splice per cycle
+  always @(posedge clk) begin
+    if (arr_valid_s1 && !arr_first_s1) begin
+      link_next[ctx_old_tail] <= arr_cell_s1;
+    end
+    if (fl_push) begin
+      link_next[fl_push_cell] <= fl_head;
+    end else if (fl_splice) begin
+      link_next[fl_splice_tail] <= fl_head;
+    end
+  end
+
+  // Reassembly memory, writes on even slots and reads on odd slots
+  sxb_ram_sp #(
+      .DEPTH(RAM_DEPTH),
+      .WIDTH(WORD_W)
+  ) u_data_ram (
+      .clk(clk),
+      .en(wr_now || tx_ram_read),
+      .we(wr_now),
+      .addr(wr_now ? {wr_cell, wr_word} : tx_ram_addr),
+      .wdata({wr_hi, wr_lo}),
+      .rdata(ram_rdata)
+  );
+
+  // Credits and statistics
+  reg egr_cred_valid_q;
+  reg [CRED_W-1:0] egr_cred_cnt_q;
+  reg egr_tx_pkt_q;
+  reg egr_err_drop_q;
+  reg egr_discard_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      egr_cred_valid_q <= 1'b0;
+      egr_cred_cnt_q <= {CRED_W{1'b0}};
+      egr_tx_pkt_q <= 1'b0;
+      egr_err_drop_q <= 1'b0;
+      egr_discard_q <= 1'b0;
+    end else begin
+      egr_cred_valid_q <= fl_push || fl_splice;
+      if (fl_push) begin
+        egr_cred_cnt_q <= {{(CRED_W - 1) {1'b0}}, 1'b1};
+      end else if (sp_take_err) begin
+        egr_cred_cnt_q <= sp_err_cells;
+      end else if (sp_take_pg) begin
+        egr_cred_cnt_q <= pg_reserved;
+      end else begin
+        egr_cred_cnt_q <= {CRED_W{1'b0}};
+      end
+      egr_tx_pkt_q   <= tx_pkt;
+      egr_err_drop_q <= sp_take_err;
+      egr_discard_q  <= tx_discard || (sp_take_pg && !csr_port_en);
+    end
+  end
+
+  assign egr_cred_valid = egr_cred_valid_q;
+  assign egr_cred_cnt = egr_cred_cnt_q;
+  assign egr_tx_pkt = egr_tx_pkt_q;
+  assign egr_err_drop = egr_err_drop_q;
+  assign egr_discard = egr_discard_q;
+
+endmodule
