@@ -1,0 +1,267 @@
+// Bound checker of sxb_seq and of its output slices
+
+module sxb_seq_chk #(
+    parameter RADIX = 64,
+    parameter DATA_W = 128,
+    parameter CELL_BEATS = 8,
+    parameter NUM_CLASSES = 4,
+    parameter ITERATIONS = 4,
+    parameter ING_CELLS = 128,
+    parameter EGR_CELLS = 256,
+    parameter MAX_PKT_BYTES = 9216
+) (
+    input wire clk,
+    input wire rst_n,
+    input wire [$clog2(CELL_BEATS)-1:0] seq_phase,
+    input wire seq_cfg_apply,
+    input wire [RADIX-1:0] csr_port_en,
+    input wire adm_dec_valid,
+    input wire adm_commit,
+    input wire adm_close,
+    input wire adm_hold_go,
+    input wire seq_adm_valid,
+    input wire seq_adm_retire,
+    input wire [RADIX-1:0] seq_adm_fanout,
+    input wire [$clog2(RADIX + 1)-1:0] seq_adm_cnt,
+    input wire [RADIX-1:0] seq_col_hold_valid,
+    input wire [RADIX-1:0] seq_col_hold_mc,
+    input wire [RADIX * $clog2(RADIX)-1:0] seq_col_hold_in,
+    input wire [RADIX * 3-1:0] seq_col_hold_class,
+    input wire [RADIX-1:0] seq_deq_valid,
+    input wire [RADIX-1:0] seq_deq_mc,
+    input wire [RADIX * 3-1:0] seq_deq_class,
+    input wire [RADIX * $clog2(RADIX)-1:0] seq_deq_out,
+    input wire [RADIX * $clog2(RADIX + 1)-1:0] seq_deq_cnt,
+    input wire [RADIX-1:0] seq_xb_valid,
+    input wire [RADIX * $clog2(RADIX)-1:0] seq_xb_src
+);
+
+  `include "sxb_consts.vh"
+  `include "sxb_defs.vh"
+
+  localparam int AFTER_SNAP = (SNAP_PHASE + 1) % CELL_BEATS;
+
+  // Phase
+  logic started_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) started_q <= 1'b0;
+    else started_q <= 1'b1;
+  end
+
+  a_phase_first :
+  assert property (@(posedge clk) disable iff (!rst_n) !started_q |-> seq_phase == 0);
+
+  a_phase_step :
+  assert property (@(posedge clk) disable iff (!rst_n) started_q |=> seq_phase == (($past(
+      seq_phase
+  ) + 1) % CELL_BEATS));
+
+  a_apply_phase :
+  assert property (@(posedge clk) disable iff (!rst_n) seq_cfg_apply |-> seq_phase == SNAP_PHASE);
+
+  a_apply_every_cell :
+  assert property (@(posedge clk) disable iff (!rst_n) seq_phase == SNAP_PHASE |-> seq_cfg_apply);
+
+  // Admission
+  a_adm_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      adm_dec_valid |-> (seq_phase != SNAP_PHASE) && (seq_phase != AFTER_SNAP));
+
+  a_adm_one_outcome :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      {adm_commit, adm_close && !adm_commit, adm_hold_go}
+  ));
+
+  a_adm_outcome_valid :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (adm_close || adm_hold_go) |-> adm_dec_valid);
+
+  a_adm_fanout_enabled :
+  assert property (@(posedge clk) disable iff (!rst_n) seq_adm_valid |-> (seq_adm_fanout & ~$past(
+      csr_port_en, 2
+  )) == '0);
+
+  a_adm_retire_empty :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      seq_adm_valid && seq_adm_retire |-> seq_adm_fanout == '0 && seq_adm_cnt == 0);
+
+  a_adm_cnt :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      seq_adm_valid && !seq_adm_retire |-> seq_adm_fanout != '0 &&
+      seq_adm_cnt == $countones(
+      seq_adm_fanout
+  ));
+
+  // Multicast holds of at most one owner
+  function automatic bit mc_holds_one_owner(
+      input logic [RADIX-1:0] valid, input logic [RADIX-1:0] mc,
+      input logic [RADIX*PORT_W-1:0] hold_in, input logic [RADIX*CLASS_W-1:0] hold_class);
+    bit seen = 1'b0;
+    logic [PORT_W-1:0] first_in;
+    logic first_lane;
+    for (int o = 0; o < RADIX; o++) begin
+      if (valid[o] && mc[o]) begin
+        if (!seen) begin
+          seen = 1'b1;
+          first_in = hold_in[o*PORT_W+:PORT_W];
+          first_lane = hold_class[o*CLASS_W];
+        end else if (first_in != hold_in[o*PORT_W+:PORT_W] || first_lane != hold_class[o*CLASS_W]) begin
+          return 1'b0;
+        end
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  a_mc_hold_owner :
+  assert property (@(posedge clk) disable iff (!rst_n) mc_holds_one_owner(
+      seq_col_hold_valid, seq_col_hold_mc, seq_col_hold_in, seq_col_hold_class
+  ));
+
+  // Matching register
+  a_match_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) started_q && seq_phase != 1 |-> $stable(
+      {seq_deq_valid, seq_deq_mc, seq_deq_class, seq_deq_out, seq_deq_cnt, seq_xb_valid, seq_xb_src}
+  ));
+
+  // Unicast commands name distinct outputs, and every command agrees with the selects
+  function automatic bit match_consistent(
+      input logic [RADIX-1:0] deq_valid, input logic [RADIX-1:0] deq_mc,
+      input logic [RADIX*PORT_W-1:0] deq_out, input logic [RADIX*PORT_CNT_W-1:0] deq_cnt,
+      input logic [RADIX-1:0] xb_valid, input logic [RADIX*PORT_W-1:0] xb_src);
+    int uses  [RADIX];
+    int fanout[RADIX];
+    for (int p = 0; p < RADIX; p++) begin
+      uses[p]   = 0;
+      fanout[p] = 0;
+    end
+    for (int o = 0; o < RADIX; o++) begin
+      if (xb_valid[o]) fanout[xb_src[o*PORT_W+:PORT_W]]++;
+    end
+    for (int i = 0; i < RADIX; i++) begin
+      if (deq_valid[i] && !deq_mc[i]) begin
+        int o = deq_out[i*PORT_W+:PORT_W];
+        uses[o]++;
+        if (uses[o] > 1) return 1'b0;
+        if (!xb_valid[o] || xb_src[o*PORT_W+:PORT_W] != i) return 1'b0;
+        if (fanout[i] != 1) return 1'b0;
+      end else if (deq_valid[i]) begin
+        if (fanout[i] != deq_cnt[i*PORT_CNT_W+:PORT_CNT_W] || fanout[i] == 0) return 1'b0;
+      end else if (fanout[i] != 0) begin
+        return 1'b0;
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  a_match_consistent :
+  assert property (@(posedge clk) disable iff (!rst_n) match_consistent(
+      seq_deq_valid, seq_deq_mc, seq_deq_out, seq_deq_cnt, seq_xb_valid, seq_xb_src
+  ));
+
+endmodule
+
+module sxb_seq_col_chk #(
+    parameter RADIX = 64,
+    parameter DATA_W = 128,
+    parameter CELL_BEATS = 8,
+    parameter NUM_CLASSES = 4,
+    parameter ITERATIONS = 4,
+    parameter ING_CELLS = 128,
+    parameter EGR_CELLS = 256,
+    parameter MAX_PKT_BYTES = 9216
+) (
+    input wire clk,
+    input wire rst_n,
+    input wire seq_rsv_phase,
+    input wire egr_cred_valid,
+    input wire [$clog2(EGR_CELLS + 1)-1:0] egr_cred_cnt,
+    input wire [8:0] xpt_acc_len,
+    input wire [8:0] adm_dec_len,
+    input wire acc_charge,
+    input wire adm_reserve,
+    input wire hold_return,
+    input wire hold_drop,
+    input wire rsv_take,
+    input wire hold_valid_q,
+    input wire hold_rsv_q,
+    input wire hold_top_q,
+    input wire [8:0] hold_len_q,
+    input wire [$clog2(EGR_CELLS + 1)-1:0] credit_q,
+    input wire [(($clog2(EGR_CELLS + 1) > 9) ? $clog2(EGR_CELLS + 1) : 9)+2:0] credit_calc
+);
+
+  `include "sxb_consts.vh"
+  `include "sxb_defs.vh"
+
+  // Cells reserved at this output, counted from the events alone
+  int outstanding_q;
+  int outstanding_next;
+  int credit_signed;
+
+  always_comb begin
+    outstanding_next = outstanding_q;
+    if (egr_cred_valid) outstanding_next -= egr_cred_cnt;
+    if (acc_charge) outstanding_next += xpt_acc_len;
+    if (adm_reserve) outstanding_next += adm_dec_len;
+    if (rsv_take) outstanding_next += hold_len_q;
+    if (hold_return) outstanding_next -= hold_len_q;
+    credit_signed = $signed(credit_calc);
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) outstanding_q <= 0;
+    else outstanding_q <= outstanding_next;
+  end
+
+  a_credit_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      credit_signed >= 0 && credit_signed <= EGR_CELLS);
+
+  a_credit_balance :
+  assert property (@(posedge clk) disable iff (!rst_n) int'(credit_q) == EGR_CELLS - outstanding_q);
+
+  a_outstanding_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      outstanding_q >= 0 && outstanding_q <= EGR_CELLS);
+
+  a_rsv_covered :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rsv_take |-> seq_rsv_phase && hold_valid_q && !hold_rsv_q &&
+      int'(credit_q) >= int'(hold_len_q) + (hold_top_q ? 0 : MAX_PKT_CELLS));
+
+  a_events_exclusive :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      {hold_return, rsv_take}
+  ) && !(adm_reserve && rsv_take));
+
+  a_return_only_dropped :
+  assert property (@(posedge clk) disable iff (!rst_n) hold_return |-> hold_drop && hold_rsv_q);
+
+  a_rsv_only_open :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(hold_rsv_q) |-> $past(rsv_take));
+
+endmodule
+
+bind sxb_seq sxb_seq_chk #(
+    .RADIX(RADIX),
+    .DATA_W(DATA_W),
+    .CELL_BEATS(CELL_BEATS),
+    .NUM_CLASSES(NUM_CLASSES),
+    .ITERATIONS(ITERATIONS),
+    .ING_CELLS(ING_CELLS),
+    .EGR_CELLS(EGR_CELLS),
+    .MAX_PKT_BYTES(MAX_PKT_BYTES)
+) u_seq_chk (.*);
+
+bind sxb_seq_col sxb_seq_col_chk #(
+    .RADIX(RADIX),
+    .DATA_W(DATA_W),
+    .CELL_BEATS(CELL_BEATS),
+    .NUM_CLASSES(NUM_CLASSES),
+    .ITERATIONS(ITERATIONS),
+    .ING_CELLS(ING_CELLS),
+    .EGR_CELLS(EGR_CELLS),
+    .MAX_PKT_BYTES(MAX_PKT_BYTES)
+) u_seq_col_chk (.*);
