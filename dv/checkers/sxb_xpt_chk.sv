@@ -1,0 +1,313 @@
+// Bound checkers of the crosspoint array, its tiles and its grant slices
+
+module sxb_xpt_chk #(
+    parameter RADIX = 64,
+    parameter CELL_BEATS = 8,
+    parameter ITERATIONS = 4
+) (
+    input wire clk,
+    input wire rst_n,
+    input wire [$clog2(CELL_BEATS)-1:0] seq_phase,
+    input wire [RADIX*RADIX-1:0] gnt_uc_q,
+    input wire [RADIX*RADIX*2-1:0] gnt_mc_q,
+    input wire [RADIX*RADIX-1:0] hold_q,
+    input wire [RADIX*RADIX-1:0] acc_uc_q,
+    input wire [RADIX*RADIX*2-1:0] acc_mc_q,
+    input wire [RADIX-1:0] col_upd_valid,
+    input wire [RADIX-1:0] row_upd_valid,
+    input wire [RADIX-1:0] xpt_col_hold_set,
+    input wire xpt_grant_step,
+    input wire xpt_accept_step,
+    input wire xpt_snap
+);
+
+  localparam int SNAP_PHASE = 2 * ITERATIONS - 1;
+
+  // Grant and accept bits per output and per input
+  logic [RADIX-1:0] col_gnt_count_ok;
+  logic [RADIX-1:0] row_uc_ok;
+  logic [RADIX-1:0] row_lane_ok;
+  logic [RADIX-1:0] acc_granted_ok;
+
+  always_comb begin
+    for (int o = 0; o < RADIX; o++) begin
+      int grants;
+      grants = 0;
+      for (int i = 0; i < RADIX; i++) begin
+        int t;
+        t = i * RADIX + o;
+        grants += gnt_uc_q[t] + gnt_mc_q[2*t] + gnt_mc_q[2*t+1] + hold_q[t];
+      end
+      col_gnt_count_ok[o] = (grants <= 1);
+    end
+    for (int i = 0; i < RADIX; i++) begin
+      int unicast;
+      bit lane0;
+      bit lane1;
+      unicast = 0;
+      lane0   = 0;
+      lane1   = 0;
+      for (int o = 0; o < RADIX; o++) begin
+        int t;
+        t = i * RADIX + o;
+        unicast += acc_uc_q[t];
+        lane0 |= acc_mc_q[2*t];
+        lane1 |= acc_mc_q[2*t+1];
+      end
+      row_uc_ok[i]   = (unicast <= 1) && !(unicast != 0 && (lane0 || lane1));
+      row_lane_ok[i] = !(lane0 && lane1);
+    end
+  end
+
+  // Registered step flags follow the phase
+  a_step_flags :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (xpt_grant_step == ((seq_phase % 2 == 0) && (seq_phase < 2 * ITERATIONS))) &&
+      (xpt_accept_step == ((seq_phase % 2 == 1) && (seq_phase <= SNAP_PHASE))) &&
+      (xpt_snap == (seq_phase == SNAP_PHASE)));
+
+  // One grant per output per grant step
+  a_one_grant_per_output :
+  assert property (@(posedge clk) disable iff (!rst_n) &col_gnt_count_ok);
+
+  // One unicast accept per input per accept step, never mixed with multicast
+  a_one_uc_accept_per_input :
+  assert property (@(posedge clk) disable iff (!rst_n) &row_uc_ok);
+
+  a_one_lane_per_input :
+  assert property (@(posedge clk) disable iff (!rst_n) &row_lane_ok);
+
+  // Accepts only where granted in the step before
+  a_accept_granted_uc :
+  assert property (@(posedge clk) disable iff (!rst_n) (acc_uc_q & ~$past(gnt_uc_q)) == '0);
+
+  a_accept_granted_mc :
+  assert property (@(posedge clk) disable iff (!rst_n) (acc_mc_q & ~$past(gnt_mc_q)) == '0);
+
+  // Grants and accepts only right after their steps
+  a_grant_after_step :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ((gnt_uc_q != '0) || (gnt_mc_q != '0) || (hold_q != '0)) |->
+      ($past(
+      seq_phase
+  ) % 2 == 0) && ($past(
+      seq_phase
+  ) < 2 * ITERATIONS));
+
+  a_accept_after_step :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ((acc_uc_q != '0) || (acc_mc_q != '0)) |->
+      ($past(
+      seq_phase
+  ) % 2 == 1) && ($past(
+      seq_phase
+  ) <= SNAP_PHASE));
+
+  a_hold_in_phase1 :
+  assert property (@(posedge clk) disable iff (!rst_n) (xpt_col_hold_set != '0) |-> seq_phase == 1);
+
+  // Pointer updates only in the cycle after an iteration 1 accept
+  a_col_update_phase :
+  assert property (@(posedge clk) disable iff (!rst_n) (col_upd_valid != '0) |-> seq_phase == 2);
+
+  a_row_update_phase :
+  assert property (@(posedge clk) disable iff (!rst_n) (row_upd_valid != '0) |-> seq_phase == 2);
+
+  // The round's accepts: unicast rows and every column form a partial permutation
+  logic [RADIX*RADIX-1:0] round_acc_q;
+  logic [RADIX*RADIX-1:0] round_uc_q;
+  logic [RADIX-1:0] round_col_ok;
+  logic [RADIX-1:0] round_row_ok;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      round_acc_q <= '0;
+      round_uc_q  <= '0;
+    end else begin
+      logic [RADIX*RADIX-1:0] mc_any;
+      for (int t = 0; t < RADIX * RADIX; t++) mc_any[t] = acc_mc_q[2*t] || acc_mc_q[2*t+1];
+      // Reports of a round arrive up to the cycle after its snapshot
+      if (seq_phase == 1) begin
+        round_acc_q <= acc_uc_q | mc_any;
+        round_uc_q  <= acc_uc_q;
+      end else begin
+        round_acc_q <= round_acc_q | acc_uc_q | mc_any;
+        round_uc_q  <= round_uc_q | acc_uc_q;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int o = 0; o < RADIX; o++) begin
+      int count;
+      count = 0;
+      for (int i = 0; i < RADIX; i++) count += round_acc_q[i*RADIX+o];
+      round_col_ok[o] = (count <= 1);
+    end
+    for (int i = 0; i < RADIX; i++) begin
+      int unicast;
+      int total;
+      unicast = 0;
+      total   = 0;
+      for (int o = 0; o < RADIX; o++) begin
+        unicast += round_uc_q[i*RADIX+o];
+        total += round_acc_q[i*RADIX+o];
+      end
+      round_row_ok[i] = (unicast == 0) || (total == 1);
+    end
+  end
+
+  a_round_column_once :
+  assert property (@(posedge clk) disable iff (!rst_n) &round_col_ok);
+
+  a_round_unicast_row_once :
+  assert property (@(posedge clk) disable iff (!rst_n) &round_row_ok);
+
+endmodule
+
+module sxb_xpt_tile_chk #(
+    parameter NUM_CLASSES = 4,
+    parameter ING_CELLS   = 128
+) (
+    input wire clk,
+    input wire rst_n,
+    input wire tile_acc_uc,
+    input wire [2:0] tile_uc_class_q,
+    input wire tile_evt_hit,
+    input wire row_evt_len,
+    input wire [2:0] row_evt_class,
+    input wire tile_clear,
+    input wire [NUM_CLASSES*$clog2(ING_CELLS+1)-1:0] tile_pend_q,
+    input wire [NUM_CLASSES*9-1:0] tile_left_q,
+    input wire [NUM_CLASSES*9-1:0] tile_slot0_q,
+    input wire [NUM_CLASSES*9-1:0] tile_slot1_q
+);
+
+  localparam int CNT_W = $clog2(ING_CELLS + 1);
+
+  logic [NUM_CLASSES-1:0] underflow;
+  logic [NUM_CLASSES-1:0] no_length;
+  logic [NUM_CLASSES-1:0] overflow;
+
+  always_comb begin
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      bit accepted;
+      bit first;
+      bit slot1_busy;
+      accepted = tile_acc_uc && (tile_uc_class_q == c);
+      first = accepted && (tile_left_q[c*9+:9] == 0);
+      underflow[c] = accepted && (tile_pend_q[c*CNT_W+:CNT_W] == 0);
+      no_length[c] = first && (tile_slot0_q[c*9+:9] == 0);
+      // After a first cell the second slot moves up and is free again
+      slot1_busy = first ? 1'b0 : (tile_slot1_q[c*9+:9] != 0);
+      overflow[c] = tile_evt_hit && row_evt_len && (row_evt_class == c) && slot1_busy;
+    end
+  end
+
+  a_pending_underflow :
+  assert property (@(posedge clk) disable iff (!rst_n || tile_clear) underflow == '0);
+
+  a_first_cell_has_length :
+  assert property (@(posedge clk) disable iff (!rst_n || tile_clear) no_length == '0);
+
+  a_length_slot_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n || tile_clear) overflow == '0);
+
+endmodule
+
+module sxb_xpt_garb_chk #(
+    parameter NUM_CLASSES = 4
+) (
+    input wire clk,
+    input wire rst_n,
+    input wire col_upd_valid,
+    input wire [NUM_CLASSES-1:0] garb_gptr_q,
+    input wire [NUM_CLASSES-1:0] garb_mptr_q
+);
+
+  a_pointer_after_accept :
+  assert property (@(posedge clk) disable iff (!rst_n) ($changed(
+      garb_gptr_q
+  ) || $changed(
+      garb_mptr_q
+  )) |-> $past(
+      col_upd_valid
+  ));
+
+endmodule
+
+module sxb_xpt_aarb_chk (
+    input wire clk,
+    input wire rst_n,
+    input wire row_upd_valid,
+    input wire aarb_ptr0_q,
+    input wire aarb_ptrn_q
+);
+
+  a_pointer_after_accept :
+  assert property (@(posedge clk) disable iff (!rst_n) ($changed(
+      aarb_ptr0_q
+  ) || $changed(
+      aarb_ptrn_q
+  )) |-> $past(
+      row_upd_valid
+  ));
+
+endmodule
+
+bind sxb_xpt sxb_xpt_chk #(
+    .RADIX(RADIX),
+    .CELL_BEATS(CELL_BEATS),
+    .ITERATIONS(ITERATIONS)
+) u_xpt_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .seq_phase(seq_phase),
+    .gnt_uc_q(xpt_gnt_uc_q),
+    .gnt_mc_q(xpt_gnt_mc_q),
+    .hold_q(xpt_hold_q),
+    .acc_uc_q(xpt_acc_uc_q),
+    .acc_mc_q(xpt_acc_mc_q),
+    .col_upd_valid(xpt_col_upd_valid),
+    .row_upd_valid(xpt_row_upd_valid),
+    .xpt_col_hold_set(xpt_col_hold_set),
+    .xpt_grant_step(xpt_grant_step),
+    .xpt_accept_step(xpt_accept_step),
+    .xpt_snap(xpt_snap)
+);
+
+bind sxb_tile sxb_xpt_tile_chk #(
+    .NUM_CLASSES(NUM_CLASSES),
+    .ING_CELLS  (ING_CELLS)
+) u_tile_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .tile_acc_uc(tile_acc_uc),
+    .tile_uc_class_q(tile_uc_class_q),
+    .tile_evt_hit(tile_evt_hit),
+    .row_evt_len(row_evt_len),
+    .row_evt_class(row_evt_class),
+    .tile_clear(tile_clear),
+    .tile_pend_q(tile_pend_q),
+    .tile_left_q(tile_left_q),
+    .tile_slot0_q(tile_slot0_q),
+    .tile_slot1_q(tile_slot1_q)
+);
+
+bind sxb_garb sxb_xpt_garb_chk #(
+    .NUM_CLASSES(NUM_CLASSES)
+) u_garb_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .col_upd_valid(col_upd_valid),
+    .garb_gptr_q(garb_gptr_q),
+    .garb_mptr_q(garb_mptr_q)
+);
+
+bind sxb_aarb sxb_xpt_aarb_chk u_aarb_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .row_upd_valid(row_upd_valid),
+    .aarb_ptr0_q(aarb_ptr0_q),
+    .aarb_ptrn_q(aarb_ptrn_q)
+);

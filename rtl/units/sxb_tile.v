@@ -1,0 +1,509 @@
+// Crosspoint tile of one input and one output
+//
+// The tile keeps the request state of its input-output pair per class (pending
+// cells, cells left of the packet in progress, two length slots), the
+// multicast fanout and residue bits of both lanes, and the snapshot that the
+// next round arbitrates on. The snapshot is taken in the last accept step, so
+// we compute it twice, as if the tile's own unicast grant were accepted and as
+// if not, and pick one with the accept decision at the end of the cycle.
+module sxb_tile #(
+    parameter RADIX = 64,
+    parameter NUM_CLASSES = 4,
+    parameter ING_CELLS = 128,
+    parameter EGR_CELLS = 256
+) (
+    input wire clk,
+    input wire rst_n,
+
+    // Position in the array, tied to constants
+    input wire [$clog2(RADIX)-1:0] tile_row,
+    input wire [$clog2(RADIX)-1:0] tile_col,
+
+    // Phase control
+    input wire tile_grant_step,
+    input wire tile_first_grant,
+    input wire tile_accept_step,
+    input wire tile_snap,
+
+    // Row event of the input
+    input wire                     row_evt_valid,
+    input wire                     row_evt_enq,
+    input wire                     row_evt_len,
+    input wire [$clog2(RADIX)-1:0] row_evt_out,
+    input wire [              2:0] row_evt_class,
+    input wire [              8:0] row_evt_cells,
+
+    // Snapshot inputs
+    input wire                           row_en,
+    input wire                           col_en,
+    input wire [$clog2(EGR_CELLS+1)-1:0] col_room0,
+    input wire [$clog2(EGR_CELLS+1)-1:0] col_roomn,
+    input wire                           col_hold_valid,
+    input wire                           col_hold_rsv,
+    input wire                           col_hold_mc,
+    input wire [      $clog2(RADIX)-1:0] col_hold_in,
+    input wire [                    2:0] col_hold_class,
+    input wire [      NUM_CLASSES*3-1:0] col_rank,
+
+    // Grant step
+    input  wire [              2:0] row_lane_class,
+    input  wire                     row_open_uc,
+    input  wire [              1:0] row_open_mc,
+    input  wire                     row_mc_en,
+    input  wire [NUM_CLASSES*3-1:0] col_rank_q,
+    input  wire [  NUM_CLASSES-1:0] col_turn_uc,
+    output wire [              5:0] tile_gkey,
+    input  wire [              5:0] col_prefix_prev,
+    input  wire [              5:0] col_total,
+    input  wire                     col_open,
+    input  wire                     col_upd_valid,
+    input  wire                     col_upd_mc,
+    input  wire [              2:0] col_upd_class,
+    input  wire [$clog2(RADIX)-1:0] col_upd_in,
+
+    // Accept step
+    output wire [              2:0] tile_akey,
+    input  wire [              2:0] row_prefix_prev,
+    input  wire [              2:0] row_total,
+    input  wire                     row_take_uc,
+    input  wire [              1:0] row_take_mc,
+    input  wire                     row_upd_valid,
+    input  wire                     row_upd_tier0,
+    input  wire [$clog2(RADIX)-1:0] row_upd_out,
+
+    // Multicast lanes: admission load and the row's command at the snapshot
+    input wire [1:0] row_adm_load,
+    input wire       col_adm_member,
+    input wire [1:0] row_lane_promote,
+    input wire [1:0] row_lane_reload,
+
+    // Flush of the column and reinitialization of the row
+    input wire col_flush,
+    input wire row_reinit,
+
+    // Grants and accepts
+    output wire       tile_gnt_uc_q,
+    output wire [1:0] tile_gnt_mc_q,
+    output wire       tile_hold_q,
+    output wire       tile_acc_uc_q,
+    output wire [1:0] tile_acc_mc_q,
+
+    // Fields for the column and row reports, zero unless selected
+    output wire [2:0] tile_acc_class,
+    output wire       tile_gnt_first,
+    output wire [8:0] tile_gnt_len,
+    output wire [2:0] tile_hold_class,
+    output wire [8:0] tile_hold_len,
+    output wire       tile_first_pend,
+    output wire [1:0] tile_mc_res,
+    output wire [1:0] tile_mc_res_left
+);
+
+  localparam CNT_W = $clog2(ING_CELLS + 1);
+  localparam CRED_W = $clog2(EGR_CELLS + 1);
+  localparam LEN_W = 9;
+  localparam CLASS_W = 3;
+  localparam NC = NUM_CLASSES;
+
+  // Request state per class
+  reg  [NC*CNT_W-1:0] tile_pend_q;
+  reg  [NC*LEN_W-1:0] tile_left_q;
+  reg  [NC*LEN_W-1:0] tile_slot0_q;
+  reg  [NC*LEN_W-1:0] tile_slot1_q;
+
+  // Multicast lanes
+  reg  [         1:0] tile_fan_q;
+  reg  [         1:0] tile_fan_next_q;
+  reg  [         1:0] tile_res_q;
+
+  // Snapshot
+  reg                 tile_uc_valid_q;
+  reg  [ CLASS_W-1:0] tile_uc_class_q;
+  reg  [ CLASS_W-1:0] tile_uc_pos_q;
+  reg                 tile_uc_first_q;
+  reg  [   LEN_W-1:0] tile_uc_len_q;
+  reg  [ CLASS_W-1:0] tile_hc_class_q;
+  reg  [ CLASS_W-1:0] tile_hc_pos_q;
+  reg  [   LEN_W-1:0] tile_hc_len_q;
+  reg                 tile_hc_best_q;
+
+  reg  [ CLASS_W-1:0] tile_acc_class_q;
+
+  wire                tile_acc_uc;
+  wire [         1:0] tile_acc_mc;
+
+  // Best class of a flag vector by rank position; positions are distinct
+  function automatic [CLASS_W:0] best_class;
+    input [NC-1:0] flags;
+    input [NC*CLASS_W-1:0] ranks;
+    integer cls;
+    integer pos;
+    reg [NC-1:0] hit;
+    reg found;
+    begin
+      hit = {NC{1'b0}};
+      for (pos = 0; pos < NC; pos = pos + 1) begin
+        for (cls = 0; cls < NC; cls = cls + 1) begin
+          if (flags[cls] && (ranks[cls*CLASS_W+:CLASS_W] == pos[CLASS_W-1:0])) hit[pos] = 1'b1;
+        end
+      end
+      best_class = {(CLASS_W + 1) {1'b0}};
+      found = 1'b0;
+      for (pos = 0; pos < NC; pos = pos + 1) begin
+        if (hit[pos] && !found) begin
+          found = 1'b1;
+          for (cls = NC - 1; cls >= 0; cls = cls - 1) begin
+            if (flags[cls] && (ranks[cls*CLASS_W+:CLASS_W] == pos[CLASS_W-1:0]))
+              best_class = {1'b1, cls[CLASS_W-1:0]};
+          end
+        end
+      end
+    end
+  endfunction
+
+  // Snapshot candidates, base and as if the unicast grant were accepted
+  reg [NC-1:0] snap_elig;
+  reg [NC-1:0] snap_hc;
+  reg [NC*LEN_W-1:0] snap_len;
+  reg snap_acc_elig;
+  reg snap_acc_hc;
+  reg [LEN_W-1:0] snap_acc_len;
+
+  wire snap_open = row_en && col_en;
+  wire snap_hold_own_any = col_hold_valid && !col_hold_mc && (col_hold_in == tile_row);
+
+  integer c;
+
+  reg [CNT_W-1:0] cls_pend;
+  reg [LEN_W-1:0] cls_left;
+  reg [LEN_W-1:0] cls_slot0;
+  reg [LEN_W-1:0] cls_slot1;
+  reg [CRED_W-1:0] cls_room;
+  reg cls_own;
+  reg [CNT_W-1:0] gnt_pend;
+  reg [LEN_W-1:0] gnt_left;
+  reg [LEN_W-1:0] gnt_slot0;
+  reg [LEN_W-1:0] gnt_slot1;
+  reg gnt_own;
+  reg [CRED_W-1:0] gnt_room;
+  reg acc_more;
+  reg acc_cont;
+  reg [LEN_W-1:0] acc_slot0;
+
+  always @* begin
+    snap_elig = {NC{1'b0}};
+    snap_hc   = {NC{1'b0}};
+    snap_len  = {NC * LEN_W{1'b0}};
+    gnt_pend  = {CNT_W{1'b0}};
+    gnt_left  = {LEN_W{1'b0}};
+    gnt_slot0 = {LEN_W{1'b0}};
+    gnt_slot1 = {LEN_W{1'b0}};
+    gnt_own   = 1'b0;
+    gnt_room  = col_roomn;
+    for (c = 0; c < NC; c = c + 1) begin
+      cls_pend = tile_pend_q[c*CNT_W+:CNT_W];
+      cls_left = tile_left_q[c*LEN_W+:LEN_W];
+      cls_slot0 = tile_slot0_q[c*LEN_W+:LEN_W];
+      cls_slot1 = tile_slot1_q[c*LEN_W+:LEN_W];
+      cls_room = (c == 0) ? col_room0 : col_roomn;
+      cls_own = snap_hold_own_any && (col_hold_class == c[CLASS_W-1:0]);
+
+      snap_len[c*LEN_W+:LEN_W] = (cls_left != 0) ? {LEN_W{1'b0}} : cls_slot0;
+      if (snap_open && (cls_pend != 0) && ((cls_left != 0) || (cls_slot0 != 0))) begin
+        if (cls_left != 0) snap_elig[c] = 1'b1;
+        else if (cls_own) snap_elig[c] = col_hold_rsv;
+        else if ({{CRED_W{1'b0}}, cls_slot0} <= {{LEN_W{1'b0}}, cls_room}) snap_elig[c] = 1'b1;
+        else snap_hc[c] = !col_hold_valid;
+      end
+
+      // The granted class after its accept
+      if (tile_uc_class_q == c[CLASS_W-1:0]) begin
+        gnt_pend  = cls_pend;
+        gnt_left  = cls_left;
+        gnt_slot0 = cls_slot0;
+        gnt_slot1 = cls_slot1;
+        gnt_own   = cls_own;
+        gnt_room  = cls_room;
+      end
+    end
+
+    snap_acc_elig = 1'b0;
+    snap_acc_hc = 1'b0;
+
+    // The accepted cell was the last of its packet when one cell was left
+    acc_more = (gnt_pend != 1);
+    acc_cont = (gnt_left != 0) ? (gnt_left != 1) : (gnt_slot0 != 1);
+    acc_slot0 = (gnt_left != 0) ? gnt_slot0 : gnt_slot1;
+    snap_acc_len = acc_cont ? {LEN_W{1'b0}} : acc_slot0;
+    if (snap_open && acc_more && (acc_cont || (acc_slot0 != 0))) begin
+      if (acc_cont) snap_acc_elig = 1'b1;
+      else if (gnt_own) snap_acc_elig = col_hold_rsv;
+      else if ({{CRED_W{1'b0}}, acc_slot0} <= {{LEN_W{1'b0}}, gnt_room}) snap_acc_elig = 1'b1;
+      else snap_acc_hc = !col_hold_valid;
+    end
+  end
+
+  // Replace the granted class with its accepted version
+  reg [NC-1:0] snap_granted;
+  always @* begin
+    snap_granted = {NC{1'b0}};
+    for (c = 0; c < NC; c = c + 1) begin
+      if (tile_uc_class_q == c[CLASS_W-1:0]) snap_granted[c] = 1'b1;
+    end
+  end
+
+  wire [NC-1:0] snap_acc_elig_all = (snap_elig & ~snap_granted) | (snap_granted & {NC{snap_acc_elig}});
+  wire [NC-1:0] snap_acc_hc_all = (snap_hc & ~snap_granted) | (snap_granted & {NC{snap_acc_hc}});
+
+  wire [CLASS_W:0] snap_uc_base = best_class(snap_elig, col_rank);
+  wire [CLASS_W:0] snap_hc_base = best_class(snap_hc, col_rank);
+  wire [CLASS_W:0] snap_uc_acc = best_class(snap_acc_elig_all, col_rank);
+  wire [CLASS_W:0] snap_hc_acc = best_class(snap_acc_hc_all, col_rank);
+
+  // Position and length of a chosen class, the granted class as accepted
+  function automatic [CLASS_W+LEN_W-1:0] class_fields;
+    input [CLASS_W-1:0] class_id;
+    input use_acc;
+    input [NC*LEN_W-1:0] lens;
+    input [NC*CLASS_W-1:0] ranks;
+    input [CLASS_W-1:0] granted;
+    input [LEN_W-1:0] acc_len;
+    integer k;
+    begin
+      class_fields = {(CLASS_W + LEN_W) {1'b0}};
+      for (k = 0; k < NC; k = k + 1) begin
+        if (class_id == k[CLASS_W-1:0]) begin
+          if (use_acc && (granted == k[CLASS_W-1:0]))
+            class_fields = {ranks[k*CLASS_W+:CLASS_W], acc_len};
+          else class_fields = {ranks[k*CLASS_W+:CLASS_W], lens[k*LEN_W+:LEN_W]};
+        end
+      end
+    end
+  endfunction
+
+  wire [CLASS_W+LEN_W-1:0] snap_uc_base_f = class_fields(
+      snap_uc_base[CLASS_W-1:0], 1'b0, snap_len, col_rank, tile_uc_class_q, snap_acc_len
+  );
+  wire [CLASS_W+LEN_W-1:0] snap_uc_acc_f = class_fields(
+      snap_uc_acc[CLASS_W-1:0], 1'b1, snap_len, col_rank, tile_uc_class_q, snap_acc_len
+  );
+  wire [CLASS_W+LEN_W-1:0] snap_hc_base_f = class_fields(
+      snap_hc_base[CLASS_W-1:0], 1'b0, snap_len, col_rank, tile_uc_class_q, snap_acc_len
+  );
+  wire [CLASS_W+LEN_W-1:0] snap_hc_acc_f = class_fields(
+      snap_hc_acc[CLASS_W-1:0], 1'b1, snap_len, col_rank, tile_uc_class_q, snap_acc_len
+  );
+
+  wire [CLASS_W:0] snap_uc_sel = tile_acc_uc ? snap_uc_acc : snap_uc_base;
+  wire [CLASS_W:0] snap_hc_sel = tile_acc_uc ? snap_hc_acc : snap_hc_base;
+  wire [CLASS_W+LEN_W-1:0] snap_uc_f = tile_acc_uc ? snap_uc_acc_f : snap_uc_base_f;
+  wire [CLASS_W+LEN_W-1:0] snap_hc_f = tile_acc_uc ? snap_hc_acc_f : snap_hc_base_f;
+
+  wire [CLASS_W-1:0] snap_uc_pos = snap_uc_f[CLASS_W+LEN_W-1:LEN_W];
+  wire [CLASS_W-1:0] snap_hc_pos = snap_hc_f[CLASS_W+LEN_W-1:LEN_W];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tile_uc_valid_q <= 1'b0;
+      tile_uc_class_q <= {CLASS_W{1'b0}};
+      tile_uc_pos_q   <= {CLASS_W{1'b0}};
+      tile_uc_first_q <= 1'b0;
+      tile_uc_len_q   <= {LEN_W{1'b0}};
+      tile_hc_class_q <= {CLASS_W{1'b0}};
+      tile_hc_pos_q   <= {CLASS_W{1'b0}};
+      tile_hc_len_q   <= {LEN_W{1'b0}};
+      tile_hc_best_q  <= 1'b0;
+    end else if (tile_snap) begin
+      tile_uc_valid_q <= snap_uc_sel[CLASS_W];
+      tile_uc_class_q <= snap_uc_sel[CLASS_W-1:0];
+      tile_uc_pos_q <= snap_uc_pos;
+      tile_uc_first_q <= (snap_uc_f[LEN_W-1:0] != 0);
+      tile_uc_len_q <= snap_uc_f[LEN_W-1:0];
+      tile_hc_class_q <= snap_hc_sel[CLASS_W-1:0];
+      tile_hc_pos_q <= snap_hc_pos;
+      tile_hc_len_q <= snap_hc_f[LEN_W-1:0];
+      tile_hc_best_q <= snap_hc_sel[CLASS_W] &&
+          (!snap_uc_sel[CLASS_W] || (snap_hc_pos < snap_uc_pos));
+    end
+  end
+
+  // Request state update
+  wire tile_evt_hit = row_evt_valid && (row_evt_out == tile_col);
+  wire tile_clear = col_flush || row_reinit;
+
+  reg [NC*CNT_W-1:0] tile_pend_d;
+  reg [NC*LEN_W-1:0] tile_left_d;
+  reg [NC*LEN_W-1:0] tile_slot0_d;
+  reg [NC*LEN_W-1:0] tile_slot1_d;
+
+  reg upd_acc;
+  reg upd_evt;
+  reg [CNT_W-1:0] upd_pend;
+  reg [LEN_W-1:0] upd_slot0;
+  reg [LEN_W-1:0] upd_slot1;
+
+  always @* begin
+    for (c = 0; c < NC; c = c + 1) begin
+      upd_acc  = tile_acc_uc && (tile_uc_class_q == c[CLASS_W-1:0]);
+      upd_evt  = tile_evt_hit && (row_evt_class == c[CLASS_W-1:0]);
+
+      upd_pend = tile_pend_q[c*CNT_W+:CNT_W];
+      if (upd_evt && row_evt_enq) upd_pend = upd_pend + row_evt_cells[CNT_W-1:0];
+      tile_pend_d[c*CNT_W+:CNT_W] = upd_acc ? upd_pend - 1'b1 : upd_pend;
+
+      upd_slot0 = tile_slot0_q[c*LEN_W+:LEN_W];
+      upd_slot1 = tile_slot1_q[c*LEN_W+:LEN_W];
+      tile_left_d[c*LEN_W+:LEN_W] = tile_left_q[c*LEN_W+:LEN_W];
+      if (upd_acc) begin
+        if (tile_left_q[c*LEN_W+:LEN_W] == 0) begin
+          tile_left_d[c*LEN_W+:LEN_W] = upd_slot0 - 1'b1;
+          upd_slot0 = upd_slot1;
+          upd_slot1 = {LEN_W{1'b0}};
+        end else begin
+          tile_left_d[c*LEN_W+:LEN_W] = tile_left_q[c*LEN_W+:LEN_W] - 1'b1;
+        end
+      end
+      if (upd_evt && row_evt_len) begin
+        if (upd_slot0 == 0) upd_slot0 = row_evt_cells;
+        else upd_slot1 = row_evt_cells;
+      end
+      tile_slot0_d[c*LEN_W+:LEN_W] = upd_slot0;
+      tile_slot1_d[c*LEN_W+:LEN_W] = upd_slot1;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tile_pend_q  <= {NC * CNT_W{1'b0}};
+      tile_left_q  <= {NC * LEN_W{1'b0}};
+      tile_slot0_q <= {NC * LEN_W{1'b0}};
+      tile_slot1_q <= {NC * LEN_W{1'b0}};
+    end else if (tile_clear) begin
+      tile_pend_q  <= {NC * CNT_W{1'b0}};
+      tile_left_q  <= {NC * LEN_W{1'b0}};
+      tile_slot0_q <= {NC * LEN_W{1'b0}};
+      tile_slot1_q <= {NC * LEN_W{1'b0}};
+    end else begin
+      tile_pend_q  <= tile_pend_d;
+      tile_left_q  <= tile_left_d;
+      tile_slot0_q <= tile_slot0_d;
+      tile_slot1_q <= tile_slot1_d;
+    end
+  end
+
+  // Multicast fanout and residue bits
+  integer lane;
+  reg [1:0] tile_res_d;
+  reg [1:0] tile_fan_d;
+  reg [1:0] tile_fan_next_d;
+
+  always @* begin
+    for (lane = 0; lane < 2; lane = lane + 1) begin
+      tile_res_d[lane] = tile_res_q[lane] && !tile_acc_mc[lane];
+      tile_fan_d[lane] = tile_fan_q[lane];
+      tile_fan_next_d[lane] = tile_fan_next_q[lane];
+      if (tile_snap && row_lane_promote[lane]) begin
+        tile_fan_d[lane] = tile_fan_next_q[lane];
+        tile_res_d[lane] = tile_fan_next_q[lane];
+      end else if (tile_snap && row_lane_reload[lane]) begin
+        tile_res_d[lane] = tile_fan_q[lane];
+      end
+      if (row_adm_load[lane]) tile_fan_next_d[lane] = col_adm_member;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tile_fan_q      <= 2'b00;
+      tile_fan_next_q <= 2'b00;
+      tile_res_q      <= 2'b00;
+    end else if (tile_clear) begin
+      tile_fan_q      <= 2'b00;
+      tile_fan_next_q <= 2'b00;
+      tile_res_q      <= 2'b00;
+    end else begin
+      tile_fan_q      <= tile_fan_d;
+      tile_fan_next_q <= tile_fan_next_d;
+      tile_res_q      <= tile_res_d;
+    end
+  end
+
+  // Arbiter slices
+  sxb_garb #(
+      .RADIX(RADIX),
+      .NUM_CLASSES(NUM_CLASSES)
+  ) u_garb (
+      .clk(clk),
+      .rst_n(rst_n),
+      .garb_row(tile_row),
+      .garb_step(tile_grant_step),
+      .garb_first_step(tile_first_grant),
+      .tile_uc_valid(tile_uc_valid_q),
+      .tile_uc_class(tile_uc_class_q),
+      .tile_uc_pos(tile_uc_pos_q),
+      .tile_hc_class(tile_hc_class_q),
+      .tile_hc_pos(tile_hc_pos_q),
+      .tile_hc_best(tile_hc_best_q),
+      .tile_mc_req(tile_res_q & {2{row_mc_en}}),
+      .row_lane_class(row_lane_class),
+      .row_open_uc(row_open_uc),
+      .row_open_mc(row_open_mc),
+      .col_rank(col_rank_q),
+      .col_turn_uc(col_turn_uc),
+      .garb_key(tile_gkey),
+      .col_prefix_prev(col_prefix_prev),
+      .col_total(col_total),
+      .col_open(col_open),
+      .col_upd_valid(col_upd_valid),
+      .col_upd_mc(col_upd_mc),
+      .col_upd_class(col_upd_class),
+      .col_upd_in(col_upd_in),
+      .garb_uc_q(tile_gnt_uc_q),
+      .garb_mc_q(tile_gnt_mc_q),
+      .garb_hold_q(tile_hold_q)
+  );
+
+  sxb_aarb #(
+      .RADIX(RADIX)
+  ) u_aarb (
+      .clk(clk),
+      .rst_n(rst_n),
+      .aarb_col(tile_col),
+      .aarb_step(tile_accept_step),
+      .garb_uc_q(tile_gnt_uc_q),
+      .garb_mc_q(tile_gnt_mc_q),
+      .tile_uc_tier0(tile_uc_class_q == 3'd0),
+      .aarb_key(tile_akey),
+      .row_prefix_prev(row_prefix_prev),
+      .row_total(row_total),
+      .row_take_uc(row_take_uc),
+      .row_take_mc(row_take_mc),
+      .row_upd_valid(row_upd_valid),
+      .row_upd_tier0(row_upd_tier0),
+      .row_upd_out(row_upd_out),
+      .aarb_acc_uc(tile_acc_uc),
+      .aarb_acc_mc(tile_acc_mc),
+      .aarb_acc_uc_q(tile_acc_uc_q),
+      .aarb_acc_mc_q(tile_acc_mc_q)
+  );
+
+  // Class of the accept, kept for the report after the snapshot moves on
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) tile_acc_class_q <= {CLASS_W{1'b0}};
+    else if (tile_accept_step)
+      tile_acc_class_q <= tile_acc_uc ? tile_uc_class_q :
+          (tile_acc_mc[1] ? row_lane_class : {CLASS_W{1'b0}});
+  end
+
+  // Report fields
+  wire tile_acc_any_q = tile_acc_uc_q || (tile_acc_mc_q != 2'b00);
+  assign tile_acc_class = tile_acc_any_q ? tile_acc_class_q : {CLASS_W{1'b0}};
+  assign tile_gnt_first = tile_gnt_uc_q && tile_uc_first_q;
+  assign tile_gnt_len = tile_gnt_uc_q ? tile_uc_len_q : {LEN_W{1'b0}};
+  assign tile_hold_class = tile_hold_q ? tile_hc_class_q : {CLASS_W{1'b0}};
+  assign tile_hold_len = tile_hold_q ? tile_hc_len_q : {LEN_W{1'b0}};
+  assign tile_first_pend = tile_uc_valid_q && tile_uc_first_q;
+  assign tile_mc_res = tile_res_q;
+  assign tile_mc_res_left = tile_res_q & ~tile_gnt_mc_q;
+
+endmodule
