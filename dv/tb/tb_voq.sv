@@ -1,0 +1,1063 @@
+// Input side unit test: sxb_ing and sxb_voq against a packet and tile model
+module tb_voq #(
+    parameter RADIX = 64,
+    parameter DATA_W = 128,
+    parameter CELL_BEATS = 8,
+    parameter NUM_CLASSES = 4,
+    parameter ITERATIONS = 4,
+    parameter ING_CELLS = 128,
+    parameter EGR_CELLS = 256,
+    parameter MAX_PKT_BYTES = 9216,
+    parameter PORT_ID = 1
+);
+
+  `include "sxb_consts.vh"
+  `include "sxb_defs.vh"
+
+  localparam WATCHDOG_CYCLES = 400000;
+  localparam NUM_VOQ = RADIX * NUM_CLASSES;
+
+  // ------------------------------------------------------------------
+  // Clock, reset and phase
+  // ------------------------------------------------------------------
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b1;
+  logic [PHASE_W-1:0] seq_phase;
+  longint cycle;
+  int errors;
+
+  always #5 clk = ~clk;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) seq_phase <= '0;
+    else seq_phase <= seq_phase + 1'b1;
+  end
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  function automatic void fail(input string msg);
+    errors++;
+    $error("%0d: %s", cycle, msg);
+  endfunction
+
+  // ------------------------------------------------------------------
+  // Device
+  // ------------------------------------------------------------------
+
+  logic s_tvalid;
+  wire s_tready;
+  logic [DATA_W-1:0] s_tdata;
+  logic [BEAT_BYTES-1:0] s_tkeep;
+  logic s_tlast;
+  logic [8:0] s_tdest;
+  logic [2:0] s_tuser;
+
+  logic [RADIX-1:0] csr_port_en;
+  logic [255:0] csr_grp_live;
+  logic [NUM_CLASSES*ING_CNT_W-1:0] csr_thresh;
+
+  wire voq_ready;
+  wire voq_free_valid;
+  wire [ING_CELL_W-1:0] voq_free_cell;
+  wire [NUM_CLASSES*ING_CNT_W-1:0] voq_class_cells;
+  wire voq_wr_ready;
+  wire ing_alloc;
+  wire ing_alloc_first;
+  wire [2:0] ing_alloc_class;
+  wire ing_wr_valid;
+  wire [ING_CELL_W-1:0] ing_wr_cell;
+  wire [WORD_IDX_W-1:0] ing_wr_word;
+  wire [WORD_W-1:0] ing_wr_data;
+  wire ing_hdr_we;
+  wire [ING_CELL_W-1:0] ing_hdr_cell;
+  wire [HDR_W-1:0] ing_hdr_data;
+  wire ing_commit;
+  wire ing_abort;
+  wire ing_abort_keep;
+  wire ing_pkt_mc;
+  wire [7:0] ing_pkt_dest;
+  wire [2:0] ing_pkt_class;
+  wire [8:0] ing_pkt_cells;
+  wire ing_rx_pkt;
+  wire ing_drop;
+  wire [3:0] ing_drop_rsn;
+
+  wire voq_evt_valid;
+  wire voq_evt_enq;
+  wire voq_evt_len;
+  wire [PORT_W-1:0] voq_evt_out;
+  wire [2:0] voq_evt_class;
+  wire [8:0] voq_evt_cells;
+  wire [1:0] voq_adm_req;
+  wire [5:0] voq_adm_class;
+  wire [15:0] voq_adm_group;
+  wire [17:0] voq_adm_len;
+
+  logic seq_adm_valid;
+  logic [PORT_W-1:0] seq_adm_in;
+  logic seq_adm_lane;
+  logic [PORT_CNT_W-1:0] seq_adm_cnt;
+  logic seq_adm_retire;
+  logic seq_deq_valid;
+  logic seq_deq_mc;
+  logic [2:0] seq_deq_class;
+  logic [PORT_W-1:0] seq_deq_out;
+  logic [PORT_CNT_W-1:0] seq_deq_cnt;
+
+  wire voq_xb_valid;
+  wire voq_xb_sop;
+  wire [DATA_W-1:0] voq_xb_data;
+  wire [HDR_W-1:0] voq_xb_hdr;
+  wire voq_reinit_req;
+  wire voq_ecc_corr;
+  wire voq_ecc_uncorr;
+  wire [2:0] voq_ecc_mem;
+  wire [9:0] voq_ecc_addr;
+  wire voq_flush_valid;
+  wire [ING_CNT_W-1:0] voq_flush_cells;
+  wire voq_mc_retire;
+
+  sxb_ing #(
+      .PORT_ID(PORT_ID),
+      .RADIX(RADIX),
+      .DATA_W(DATA_W),
+      .CELL_BEATS(CELL_BEATS),
+      .NUM_CLASSES(NUM_CLASSES),
+      .ITERATIONS(ITERATIONS),
+      .ING_CELLS(ING_CELLS),
+      .EGR_CELLS(EGR_CELLS),
+      .MAX_PKT_BYTES(MAX_PKT_BYTES)
+  ) u_ing (
+      .clk(clk),
+      .rst_n(rst_n),
+      .seq_phase(seq_phase),
+      .s_tvalid(s_tvalid),
+      .s_tready(s_tready),
+      .s_tdata(s_tdata),
+      .s_tkeep(s_tkeep),
+      .s_tlast(s_tlast),
+      .s_tdest(s_tdest),
+      .s_tuser(s_tuser),
+      .csr_port_en(csr_port_en),
+      .csr_grp_live(csr_grp_live),
+      .csr_thresh(csr_thresh),
+      .voq_ready(voq_ready),
+      .voq_free_valid(voq_free_valid),
+      .voq_free_cell(voq_free_cell),
+      .voq_class_cells(voq_class_cells),
+      .voq_wr_ready(voq_wr_ready),
+      .ing_alloc(ing_alloc),
+      .ing_alloc_first(ing_alloc_first),
+      .ing_alloc_class(ing_alloc_class),
+      .ing_wr_valid(ing_wr_valid),
+      .ing_wr_cell(ing_wr_cell),
+      .ing_wr_word(ing_wr_word),
+      .ing_wr_data(ing_wr_data),
+      .ing_hdr_we(ing_hdr_we),
+      .ing_hdr_cell(ing_hdr_cell),
+      .ing_hdr_data(ing_hdr_data),
+      .ing_commit(ing_commit),
+      .ing_abort(ing_abort),
+      .ing_abort_keep(ing_abort_keep),
+      .ing_pkt_mc(ing_pkt_mc),
+      .ing_pkt_dest(ing_pkt_dest),
+      .ing_pkt_class(ing_pkt_class),
+      .ing_pkt_cells(ing_pkt_cells),
+      .ing_rx_pkt(ing_rx_pkt),
+      .ing_drop(ing_drop),
+      .ing_drop_rsn(ing_drop_rsn)
+  );
+
+  sxb_voq #(
+      .PORT_ID(PORT_ID),
+      .RADIX(RADIX),
+      .DATA_W(DATA_W),
+      .CELL_BEATS(CELL_BEATS),
+      .NUM_CLASSES(NUM_CLASSES),
+      .ITERATIONS(ITERATIONS),
+      .ING_CELLS(ING_CELLS),
+      .EGR_CELLS(EGR_CELLS),
+      .MAX_PKT_BYTES(MAX_PKT_BYTES)
+  ) u_voq (
+      .clk(clk),
+      .rst_n(rst_n),
+      .seq_phase(seq_phase),
+      .ing_alloc(ing_alloc),
+      .ing_alloc_first(ing_alloc_first),
+      .ing_alloc_class(ing_alloc_class),
+      .ing_wr_valid(ing_wr_valid),
+      .ing_wr_cell(ing_wr_cell),
+      .ing_wr_word(ing_wr_word),
+      .ing_wr_data(ing_wr_data),
+      .ing_hdr_we(ing_hdr_we),
+      .ing_hdr_cell(ing_hdr_cell),
+      .ing_hdr_data(ing_hdr_data),
+      .ing_commit(ing_commit),
+      .ing_abort(ing_abort),
+      .ing_abort_keep(ing_abort_keep),
+      .ing_pkt_mc(ing_pkt_mc),
+      .ing_pkt_dest(ing_pkt_dest),
+      .ing_pkt_class(ing_pkt_class),
+      .ing_pkt_cells(ing_pkt_cells),
+      .voq_ready(voq_ready),
+      .voq_free_valid(voq_free_valid),
+      .voq_free_cell(voq_free_cell),
+      .voq_class_cells(voq_class_cells),
+      .voq_wr_ready(voq_wr_ready),
+      .voq_evt_valid(voq_evt_valid),
+      .voq_evt_enq(voq_evt_enq),
+      .voq_evt_len(voq_evt_len),
+      .voq_evt_out(voq_evt_out),
+      .voq_evt_class(voq_evt_class),
+      .voq_evt_cells(voq_evt_cells),
+      .voq_adm_req(voq_adm_req),
+      .voq_adm_class(voq_adm_class),
+      .voq_adm_group(voq_adm_group),
+      .voq_adm_len(voq_adm_len),
+      .seq_adm_valid(seq_adm_valid),
+      .seq_adm_in(seq_adm_in),
+      .seq_adm_lane(seq_adm_lane),
+      .seq_adm_cnt(seq_adm_cnt),
+      .seq_adm_retire(seq_adm_retire),
+      .seq_deq_valid(seq_deq_valid),
+      .seq_deq_mc(seq_deq_mc),
+      .seq_deq_class(seq_deq_class),
+      .seq_deq_out(seq_deq_out),
+      .seq_deq_cnt(seq_deq_cnt),
+      .voq_xb_valid(voq_xb_valid),
+      .voq_xb_sop(voq_xb_sop),
+      .voq_xb_data(voq_xb_data),
+      .voq_xb_hdr(voq_xb_hdr),
+      .seq_reinit(1'b0),
+      .seq_flush_valid(1'b0),
+      .seq_flush_port('0),
+      .voq_reinit_req(voq_reinit_req),
+      .voq_ecc_corr(voq_ecc_corr),
+      .voq_ecc_uncorr(voq_ecc_uncorr),
+      .voq_ecc_mem(voq_ecc_mem),
+      .voq_ecc_addr(voq_ecc_addr),
+      .voq_flush_valid(voq_flush_valid),
+      .voq_flush_cells(voq_flush_cells),
+      .voq_mc_retire(voq_mc_retire)
+  );
+
+  // ------------------------------------------------------------------
+  // Packet model
+  // ------------------------------------------------------------------
+
+  typedef struct {
+    int id;
+    bit mc;
+    int dest;
+    int cls;
+    int bytes;
+    int cells;
+    logic [DATA_W-1:0] beats[$];
+  } packet_t;
+
+  // Packets by id, and per VOQ the ids committed, given to the tile and sent
+  packet_t pkts[int];
+  int next_id;
+  int voq_committed[int][$];
+  int voq_enq_seen[int];
+  int voq_len_seen[int];
+
+  // Outcome of every packet in arrival order: reason, or DROP_NONE for accepted
+  int outcome_expected[$];
+  int outcome_seen[$];
+
+  // Cells the model holds in the buffer, by class
+  int held_total;
+  int held_class[int];
+  int cells_sent;
+
+  // Tile model per VOQ
+  int tile_pending[int];
+  int tile_slots[int][$];
+  int tile_left[int];
+  int tile_pkt[int];
+  int tile_cell[int];
+  int deq_next_pkt[int];
+
+  bit deq_enable;
+  int deq_cells_issued;
+
+  // Multicast model: packets waiting per class, admitted packets per lane
+  typedef struct {
+    int id;
+    int fanout;
+    longint ready;
+  } admitted_t;
+  int mc_waiting[int][$];
+  admitted_t lane_pkts[2][$];
+  int lane_cell[2];
+  int lane_left[2];
+  int retire_expected;
+  int retire_seen;
+  int adm_gap;
+  longint release_at[int];
+
+  // Expected beats on the crossbar side, keyed by cycle
+  typedef struct {
+    logic [DATA_W-1:0] data;
+    bit check_data;
+    bit sop;
+    logic [HDR_W-1:0] hdr;
+    int release_id;
+  } beat_t;
+  beat_t beat_expected[longint];
+
+  // Allocation log
+  int alloc_log[$];
+
+  function automatic int voq_index(input int out, input int cls);
+    return out * NUM_CLASSES + cls;
+  endfunction
+
+  function automatic int ceil_div(input int a, input int b);
+    return (a + b - 1) / b;
+  endfunction
+
+  function automatic int class_thresh(input int cls);
+    return int'(csr_thresh[cls*ING_CNT_W+:ING_CNT_W]);
+  endfunction
+
+  function automatic int model_class_held(input int cls);
+    return held_class.exists(cls) ? held_class[cls] : 0;
+  endfunction
+
+  // ------------------------------------------------------------------
+  // Ingress driver
+  // ------------------------------------------------------------------
+
+  typedef enum int {
+    FAULT_NONE,
+    FAULT_KEEP_MID,
+    FAULT_KEEP_LAST,
+    FAULT_DEST_OFF_LATE
+  } fault_t;
+
+  function automatic logic [DATA_W-1:0] random_beat();
+    logic [DATA_W-1:0] value;
+    for (int i = 0; i < DATA_W; i += 32) value = (value << 32) | DATA_W'($urandom());
+    return value;
+  endfunction
+
+  // Drop reason the specification gives for this packet, walking its beats in order
+  function automatic int expected_reason(input bit mc, input int dest, input int cls,
+                                         input int bytes, input fault_t fault,
+                                         input int fault_beat, input bit dest_on_last);
+    int beats;
+    int count;
+    int held;
+    int held_cls;
+    bit dest_ok;
+    beats = ceil_div(bytes, BEAT_BYTES);
+    held = held_total;
+    held_cls = (cls < NUM_CLASSES) ? model_class_held(cls) : 0;
+    dest_ok = mc ? csr_grp_live[dest] : (dest < RADIX && csr_port_en[dest%RADIX]);
+    count = 0;
+    for (int b = 0; b < beats; b++) begin
+      bit last;
+      last = (b == beats - 1);
+      count = last ? bytes : count + BEAT_BYTES;
+      if (!csr_port_en[PORT_ID]) return DROP_DISABLED;
+      if (b == 0 && !dest_ok) return DROP_DEST;
+      if (b == 0 && cls >= NUM_CLASSES) return DROP_CLASS;
+      if ((fault == FAULT_KEEP_MID || fault == FAULT_KEEP_LAST) && b == fault_beat)
+        return DROP_KEEP;
+      if (count > MAX_PKT_BYTES) return DROP_GIANT;
+      if (b % CELL_BEATS == 0) begin
+        if (held_cls >= class_thresh(cls)) return DROP_THRESH;
+        if (held >= ING_CELLS) return DROP_NOBUF;
+        held++;
+        held_cls++;
+      end
+      if (last && !mc && !dest_on_last) return DROP_DEST;
+      if (last && count < 64) return DROP_RUNT;
+    end
+    return DROP_NONE;
+  endfunction
+
+  // Send one packet; the model records its outcome before the first beat
+  task automatic send_packet(input bit mc, input int dest, input int cls, input int bytes,
+                             input fault_t fault = FAULT_NONE, input int gap_pct = 0);
+    packet_t pkt;
+    int beats;
+    int fault_beat;
+    int reason;
+    beats = ceil_div(bytes, BEAT_BYTES);
+    fault_beat = (fault == FAULT_KEEP_LAST) ? beats - 1 :
+        (fault == FAULT_KEEP_MID) ? $urandom_range(beats - 2) : -1;
+    if (fault == FAULT_KEEP_MID && beats < 2) fault_beat = -1;
+    reason = expected_reason(mc, dest, cls, bytes, fault, fault_beat,
+                             fault != FAULT_DEST_OFF_LATE);
+    pkt.id = next_id++;
+    pkt.mc = mc;
+    pkt.dest = dest;
+    pkt.cls = cls;
+    pkt.bytes = bytes;
+    pkt.cells = ceil_div(bytes, CELL_BYTES);
+    for (int b = 0; b < beats; b++) pkt.beats.push_back(random_beat());
+    outcome_expected.push_back(reason);
+    if (reason == DROP_NONE) begin
+      pkts[pkt.id] = pkt;
+      if (mc) mc_waiting[cls].push_back(pkt.id);
+      else voq_committed[voq_index(dest, cls)].push_back(pkt.id);
+      held_total += pkt.cells;
+      held_class[cls] = model_class_held(cls) + pkt.cells;
+    end
+
+    for (int b = 0; b < beats; b++) begin
+      while (gap_pct != 0 && $urandom_range(99) < gap_pct) @(negedge clk);
+      s_tvalid = 1'b1;
+      s_tdata  = pkt.beats[b];
+      s_tlast  = (b == beats - 1);
+      s_tdest  = {mc, 8'(dest)};
+      s_tuser  = 3'(cls);
+      if (b == beats - 1) s_tkeep = BEAT_BYTES'((65'(1) << (bytes - b * BEAT_BYTES)) - 1);
+      else s_tkeep = '1;
+      if (b == fault_beat) begin
+        if (b == beats - 1) s_tkeep = (s_tkeep == '1) ? {1'b0, {(BEAT_BYTES - 2) {1'b1}}, 1'b0} :
+            s_tkeep << 1;
+        else s_tkeep[$urandom_range(BEAT_BYTES - 1)] = 1'b0;
+      end
+      do @(posedge clk); while (!s_tready);
+      @(negedge clk);
+      s_tvalid = 1'b0;
+      if (fault == FAULT_DEST_OFF_LATE && b == 1) csr_port_en[dest] = 1'b0;
+    end
+    if (fault == FAULT_DEST_OFF_LATE) begin
+      wait_cycles(2);
+      csr_port_en[dest] = 1'b1;
+    end
+  endtask
+
+  // Wait until the model's buffer has room for a packet of this size
+  task automatic wait_room(input int cells);
+    int waited;
+    waited = 0;
+    while (held_total + cells > ING_CELLS) begin
+      @(negedge clk);
+      waited++;
+      if (waited > 100000) begin
+        fail("no room in the model buffer");
+        return;
+      end
+    end
+  endtask
+
+  // ------------------------------------------------------------------
+  // Monitors
+  // ------------------------------------------------------------------
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (ing_alloc && voq_free_valid) alloc_log.push_back(int'(voq_free_cell));
+      if (ing_commit && ing_drop) fail("commit and drop in one cycle");
+      if (ing_commit) outcome_seen.push_back(DROP_NONE);
+      if (ing_drop) outcome_seen.push_back(int'(ing_drop_rsn));
+      if (voq_ecc_corr || voq_ecc_uncorr || voq_reinit_req) fail("unexpected ECC report");
+      if (voq_mc_retire) retire_seen++;
+    end
+  end
+
+  // Row events against the committed packets of each VOQ
+  always @(posedge clk) begin
+    if (rst_n && voq_evt_valid) begin
+      int v;
+      int id;
+      v = voq_index(int'(voq_evt_out), int'(voq_evt_class));
+      if (voq_evt_class >= NUM_CLASSES) fail($sformatf("event class %0d", voq_evt_class));
+      if (voq_evt_enq) begin
+        int seen;
+        seen = voq_enq_seen.exists(v) ? voq_enq_seen[v] : 0;
+        if (seen >= voq_committed[v].size()) begin
+          fail($sformatf("enqueue event for VOQ %0d beyond its %0d packets", v,
+                         voq_committed[v].size()));
+        end else begin
+          id = voq_committed[v][seen];
+          if (voq_evt_cells != pkts[id].cells)
+            fail($sformatf("enqueue event VOQ %0d cells %0d, expected %0d", v, voq_evt_cells,
+                           pkts[id].cells));
+          voq_enq_seen[v] = seen + 1;
+          tile_pending[v] = (tile_pending.exists(v) ? tile_pending[v] : 0) + pkts[id].cells;
+        end
+      end
+      if (voq_evt_len) begin
+        int seen;
+        seen = voq_len_seen.exists(v) ? voq_len_seen[v] : 0;
+        if (seen >= (voq_enq_seen.exists(v) ? voq_enq_seen[v] : 0)) begin
+          fail($sformatf("length event for VOQ %0d ahead of its enqueue", v));
+        end else begin
+          id = voq_committed[v][seen];
+          if (voq_evt_cells != pkts[id].cells)
+            fail($sformatf("length event VOQ %0d cells %0d, expected %0d", v, voq_evt_cells,
+                           pkts[id].cells));
+          if (tile_slots.exists(v) && tile_slots[v].size() >= 2) fail($sformatf("third length slot at VOQ %0d", v));
+          tile_slots[v].push_back(pkts[id].cells);
+          voq_len_seen[v] = seen + 1;
+        end
+      end
+    end
+  end
+
+  // A length is owed while the tile has a free slot and a committed packet
+  // has no length event yet. The voq learns of a slot release in phase 1.
+  localparam OWED_LIMIT = 8;
+  int owed_cycles[int];
+  always @(posedge clk) begin
+    if (rst_n) begin
+      foreach (voq_enq_seen[v]) begin
+        int held;
+        int given;
+        held = tile_slots.exists(v) ? tile_slots[v].size() : 0;
+        given = voq_len_seen.exists(v) ? voq_len_seen[v] : 0;
+        if (held < 2 && given < voq_enq_seen[v]) begin
+          owed_cycles[v] = (owed_cycles.exists(v) ? owed_cycles[v] : 0) + 1;
+          if (owed_cycles[v] == OWED_LIMIT)
+            fail($sformatf("VOQ %0d: no length event for %0d cycles with a free slot", v,
+                           OWED_LIMIT));
+        end else begin
+          owed_cycles[v] = 0;
+        end
+      end
+    end
+  end
+
+  // Sequencer model for admissions: check each request against the queues,
+  // admit with a random fanout or retire, and keep lanes at two packets
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      seq_adm_valid <= 1'b0;
+      adm_gap = 0;
+    end else begin
+      int lanes[$];
+      lanes.delete();
+      seq_adm_valid <= 1'b0;
+      for (int lane = 0; lane < 2; lane++) begin
+        if (voq_adm_req[lane]) begin
+          int c;
+          int id;
+          c = int'(voq_adm_class[lane*3+:3]);
+          if ((lane == 0 && c != 0) || (lane == 1 && (c == 0 || c >= NUM_CLASSES)))
+            fail($sformatf("lane %0d requests class %0d", lane, c));
+          else if (!mc_waiting.exists(c) || mc_waiting[c].size() == 0)
+            fail($sformatf("lane %0d requests class %0d with no packet waiting", lane, c));
+          else begin
+            id = mc_waiting[c][0];
+            if (voq_adm_group[lane*8+:8] != pkts[id].dest || voq_adm_len[lane*9+:9] != pkts[id].cells)
+              fail($sformatf("lane %0d request group %0d length %0d, expected %0d and %0d", lane,
+                             voq_adm_group[lane*8+:8], voq_adm_len[lane*9+:9], pkts[id].dest,
+                             pkts[id].cells));
+            else if (lane_pkts[lane].size() < 2) lanes.push_back(lane);
+          end
+        end
+      end
+      if (adm_gap > 0) adm_gap--;
+      else if (lanes.size() > 0) begin
+        int lane;
+        int c;
+        int id;
+        int fanout;
+        lane = lanes[$urandom_range(lanes.size() - 1)];
+        c = int'(voq_adm_class[lane*3+:3]);
+        id = mc_waiting[c].pop_front();
+        fanout = ($urandom_range(4) == 0) ? 0 : $urandom_range(1, (RADIX < 4) ? RADIX : 4);
+        seq_adm_valid <= 1'b1;
+        seq_adm_in <= PORT_W'(PORT_ID);
+        seq_adm_lane <= lane[0];
+        seq_adm_cnt <= PORT_CNT_W'(fanout);
+        seq_adm_retire <= (fanout == 0);
+        adm_gap = $urandom_range(1, 4);
+        if (fanout == 0) begin
+          retire_expected++;
+          release_at[id] = cycle + 16;
+        end else begin
+          admitted_t entry;
+          entry.id = id;
+          entry.fanout = fanout;
+          // The first round that sees an admission is in the next cell time
+          entry.ready = cycle + 2 * CELL_BEATS;
+          if (lane_pkts[lane].size() == 0) begin
+            lane_cell[lane] = 0;
+            lane_left[lane] = fanout;
+          end
+          lane_pkts[lane].push_back(entry);
+        end
+      end
+      // Retired packets are back on the free list within a few cycles
+      foreach (release_at[id]) begin
+        if (release_at[id] <= cycle) begin
+          held_total -= pkts[id].cells;
+          held_class[pkts[id].cls] -= pkts[id].cells;
+          release_at.delete(id);
+        end
+      end
+    end
+  end
+
+  // Tile model: pick one cell per cell time and expect its beats
+  int ready_voqs[$];
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      seq_deq_valid <= 1'b0;
+    end else if (seq_phase == '0) begin
+      seq_deq_valid <= 1'b0;
+      ready_voqs.delete();
+      if (deq_enable) begin
+        foreach (tile_pending[v]) begin
+          if (tile_pending[v] > 0 &&
+              ((tile_left.exists(v) && tile_left[v] > 0) ||
+               (tile_slots.exists(v) && tile_slots[v].size() > 0)))
+            ready_voqs.push_back(v);
+        end
+      end
+      if (deq_enable) begin
+        for (int lane = 0; lane < 2; lane++) begin
+          if (lane_pkts[lane].size() > 0 && lane_pkts[lane][0].ready <= cycle)
+            ready_voqs.push_back(-1 - lane);
+        end
+      end
+      if (ready_voqs.size() > 0 && ready_voqs[$urandom_range(ready_voqs.size() - 1)] < 0) begin
+        int lane;
+        int id;
+        int cnt;
+        bit last_read;
+        do lane = $urandom_range(1);
+        while (!(lane_pkts[lane].size() > 0 && lane_pkts[lane][0].ready <= cycle));
+        id = lane_pkts[lane][0].id;
+        cnt = $urandom_range(1, lane_left[lane]);
+        last_read = (cnt == lane_left[lane]) && (lane_cell[lane] == pkts[id].cells - 1);
+        seq_deq_valid <= 1'b1;
+        seq_deq_mc <= 1'b1;
+        seq_deq_out <= '0;
+        seq_deq_class <= 3'(pkts[id].cls);
+        seq_deq_cnt <= PORT_CNT_W'(cnt);
+        expect_cell(id, lane_cell[lane], cycle + 5, last_read);
+        deq_cells_issued++;
+        lane_left[lane] -= cnt;
+        if (lane_left[lane] == 0) begin
+          lane_cell[lane]++;
+          lane_left[lane] = lane_pkts[lane][0].fanout;
+          if (lane_cell[lane] == pkts[id].cells) begin
+            void'(lane_pkts[lane].pop_front());
+            lane_cell[lane] = 0;
+            if (lane_pkts[lane].size() > 0) lane_left[lane] = lane_pkts[lane][0].fanout;
+          end
+        end
+      end else if (ready_voqs.size() > 0) begin
+        int v;
+        int id;
+        int cell_index;
+        bit first;
+        do v = ready_voqs[$urandom_range(ready_voqs.size() - 1)]; while (v < 0);
+        first = !(tile_left.exists(v) && tile_left[v] > 0);
+        if (first) begin
+          int n;
+          n = deq_next_pkt.exists(v) ? deq_next_pkt[v] : 0;
+          id = voq_committed[v][n];
+          deq_next_pkt[v] = n + 1;
+          tile_pkt[v] = id;
+          tile_cell[v] = 0;
+          tile_left[v] = tile_slots[v].pop_front() - 1;
+          if (pkts[id].cells != tile_left[v] + 1) fail("tile slot length mismatch");
+        end else begin
+          id = tile_pkt[v];
+          tile_cell[v]++;
+          tile_left[v]--;
+        end
+        cell_index = tile_cell[v];
+        tile_pending[v]--;
+        deq_cells_issued++;
+        seq_deq_valid <= 1'b1;
+        seq_deq_mc <= 1'b0;
+        seq_deq_out <= PORT_W'(v / NUM_CLASSES);
+        seq_deq_class <= 3'(v % NUM_CLASSES);
+        seq_deq_cnt <= '0;
+        expect_cell(id, cell_index, cycle + 5, cell_index == pkts[id].cells - 1);
+      end
+    end
+  end
+
+  function automatic void expect_cell(input int id, input int cell_index, input longint start,
+                                      input bit release_pkt);
+    int cell_bytes;
+    int beats;
+    logic [HDR_W-1:0] hdr;
+    cell_bytes = pkts[id].bytes - cell_index * CELL_BYTES;
+    if (cell_bytes > CELL_BYTES) cell_bytes = CELL_BYTES;
+    beats = ceil_div(cell_bytes, BEAT_BYTES);
+    hdr = '0;
+    hdr[HDR_SRC_LSB+:HDR_SRC_W] = PORT_ID;
+    hdr[HDR_CLASS_LSB+:HDR_CLASS_W] = pkts[id].cls;
+    hdr[HDR_MC_BIT] = pkts[id].mc;
+    hdr[HDR_FIRST_BIT] = (cell_index == 0);
+    hdr[HDR_LAST_BIT] = (cell_index == pkts[id].cells - 1);
+    hdr[HDR_BYTES_LSB+:HDR_BYTES_W] = cell_bytes;
+    hdr[HDR_LEN_LSB+:HDR_LEN_W] = pkts[id].cells;
+    hdr[HDR_DEST_LSB+:HDR_DEST_W] = pkts[id].dest;
+    for (int b = 0; b < CELL_BEATS; b++) begin
+      beat_t beat;
+      beat.check_data = (b < beats);
+      beat.data = beat.check_data ? pkts[id].beats[cell_index*CELL_BEATS+b] : '0;
+      beat.sop = (b == 0);
+      beat.hdr = hdr;
+      beat.release_id = (b == CELL_BEATS - 1 && release_pkt) ? id : -1;
+      if (beat_expected.exists(start + b)) fail("two cells expected in one cycle");
+      beat_expected[start+b] = beat;
+    end
+  endfunction
+
+  // Crossbar side: beat b of a cell in phase DEQ_LAT + b
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (beat_expected.exists(cycle)) begin
+        beat_t beat;
+        beat = beat_expected[cycle];
+        beat_expected.delete(cycle);
+        cells_sent += beat.sop;
+        // The cell was freed at its last read, before its last beat leaves
+        if (beat.release_id >= 0) begin
+          held_total -= pkts[beat.release_id].cells;
+          held_class[pkts[beat.release_id].cls] -= pkts[beat.release_id].cells;
+        end
+        if (voq_xb_valid !== 1'b1) fail("crossbar beat missing");
+        else begin
+          if (voq_xb_sop !== beat.sop) fail($sformatf("sop %b, expected %b", voq_xb_sop,
+                                                      beat.sop));
+          if (beat.check_data && voq_xb_data !== beat.data)
+            fail($sformatf("beat data %h, expected %h", voq_xb_data, beat.data));
+          if (beat.sop) check_header(beat.hdr);
+        end
+      end else if (voq_xb_valid !== 1'b0) begin
+        fail("crossbar beat not expected");
+      end
+    end
+  end
+
+  function automatic void check_header(input logic [HDR_W-1:0] expected);
+    logic [HDR_W-1:0] mask;
+    mask = '1;
+    // LEN is meaningful on the first cell only
+    if (!expected[HDR_FIRST_BIT]) mask[HDR_LEN_LSB+:HDR_LEN_W] = '0;
+    if ((voq_xb_hdr & mask) !== (expected & mask))
+      fail($sformatf("header %h, expected %h", voq_xb_hdr, expected));
+  endfunction
+
+  // ------------------------------------------------------------------
+  // Checks at quiet points
+  // ------------------------------------------------------------------
+
+  task automatic wait_cycles(input int n);
+    repeat (n) @(negedge clk);
+  endtask
+
+  task automatic drain();
+    int waited;
+    deq_enable = 1'b1;
+    waited = 0;
+    while ((held_total != 0 || beat_expected.size() != 0 || release_at.size() != 0) &&
+           waited < 200000) begin
+      @(negedge clk);
+      waited++;
+    end
+    wait_cycles(4 * CELL_BEATS);
+    if (held_total != 0 || beat_expected.size() != 0)
+      fail($sformatf("drain stuck: %0d cells held, %0d beats expected", held_total,
+                     beat_expected.size()));
+  endtask
+
+  task automatic check_outcomes(input string step);
+    if (outcome_seen.size() != outcome_expected.size())
+      fail($sformatf("%s: %0d outcomes seen, %0d expected", step, outcome_seen.size(),
+                     outcome_expected.size()));
+    for (int i = 0; i < outcome_seen.size() && i < outcome_expected.size(); i++) begin
+      if (outcome_seen[i] != outcome_expected[i])
+        fail($sformatf("%s: packet %0d outcome %0d, expected %0d", step, i, outcome_seen[i],
+                       outcome_expected[i]));
+    end
+    outcome_seen.delete();
+    outcome_expected.delete();
+  endtask
+
+  // Buffer empty: every cell free and no class holding any
+  task automatic check_empty(input string step);
+    int free_cells;
+    free_cells = int'(u_voq.fl_count_q) + ING_CELLS - int'(u_voq.never_used_q);
+    if (free_cells != ING_CELLS)
+      fail($sformatf("%s: %0d free cells, expected %0d", step, free_cells, ING_CELLS));
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      if (voq_class_cells[c*ING_CNT_W+:ING_CNT_W] != 0)
+        fail($sformatf("%s: class %0d holds %0d cells", step, c,
+                       voq_class_cells[c*ING_CNT_W+:ING_CNT_W]));
+    end
+  endtask
+
+  task automatic check_class_cells(input string step);
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      if (int'(voq_class_cells[c*ING_CNT_W+:ING_CNT_W]) != model_class_held(c))
+        fail($sformatf("%s: class %0d holds %0d cells, expected %0d", step, c,
+                       voq_class_cells[c*ING_CNT_W+:ING_CNT_W], model_class_held(c)));
+    end
+  endtask
+
+  task automatic reset_all();
+    rst_n = 1'b0;
+    s_tvalid = 1'b0;
+    s_tdata = '0;
+    s_tkeep = '0;
+    s_tlast = 1'b0;
+    s_tdest = '0;
+    s_tuser = '0;
+    csr_port_en = '1;
+    csr_grp_live = '0;
+    for (int c = 0; c < NUM_CLASSES; c++) csr_thresh[c*ING_CNT_W+:ING_CNT_W] = ING_CELLS;
+    deq_enable = 1'b0;
+    pkts.delete();
+    voq_committed.delete();
+    voq_enq_seen.delete();
+    voq_len_seen.delete();
+    outcome_expected.delete();
+    outcome_seen.delete();
+    held_total = 0;
+    held_class.delete();
+    tile_pending.delete();
+    tile_slots.delete();
+    tile_left.delete();
+    mc_waiting.delete();
+    lane_pkts[0].delete();
+    lane_pkts[1].delete();
+    release_at.delete();
+    retire_expected = 0;
+    retire_seen = 0;
+    tile_pkt.delete();
+    tile_cell.delete();
+    deq_next_pkt.delete();
+    beat_expected.delete();
+    alloc_log.delete();
+    owed_cycles.delete();
+    wait_cycles(3);
+    if (s_tready !== 1'b0) fail("tready high in reset");
+    @(negedge clk);
+    rst_n = 1'b1;
+    wait_cycles(2);
+  endtask
+
+  // ------------------------------------------------------------------
+  // Steps
+  // ------------------------------------------------------------------
+
+  function automatic int random_bytes(input int max_cells);
+    int limit;
+    limit = max_cells * CELL_BYTES;
+    if (limit > MAX_PKT_BYTES) limit = MAX_PKT_BYTES;
+    case ($urandom_range(3))
+      0: return $urandom_range(64, 64 + BEAT_BYTES);
+      1: return CELL_BYTES * $urandom_range(1, max_cells > 3 ? 3 : max_cells);
+      default: return $urandom_range(64, limit);
+    endcase
+  endfunction
+
+  // Every drop reason once, with accepted packets between
+  task automatic step_drops();
+    int dest;
+    dest = (PORT_ID + 1) % RADIX;
+    reset_all();
+    deq_enable = 1'b1;
+    send_packet(0, dest, 0, 200);
+    send_packet(0, dest, 0, 40);
+    drain();
+    send_packet(0, dest, 0, MAX_PKT_BYTES + 1);
+    send_packet(0, dest, 0, 300, FAULT_KEEP_MID);
+    send_packet(0, dest, 0, 3 * CELL_BYTES + 5, FAULT_KEEP_MID);
+    send_packet(0, dest, 0, 130, FAULT_KEEP_LAST);
+    if (NUM_CLASSES < MAX_CLASSES) send_packet(0, dest, NUM_CLASSES, 100);
+    send_packet(0, 255, 0, 100);
+    send_packet(0, dest, 0, 2 * CELL_BYTES + 70, FAULT_DEST_OFF_LATE);
+    send_packet(1, 7, 0, 100);
+    wait_cycles(2);
+    csr_grp_live[7] = 1'b1;
+    send_packet(1, 7, 0, 100);
+    csr_port_en[dest] = 1'b0;
+    send_packet(0, dest, 0, 100);
+    wait_cycles(2);
+    csr_port_en[dest] = 1'b1;
+    csr_port_en[PORT_ID] = 1'b0;
+    send_packet(0, dest, 0, 100);
+    wait_cycles(2);
+    csr_port_en[PORT_ID] = 1'b1;
+    send_packet(0, dest, NUM_CLASSES - 1, 64);
+    wait_cycles(8);
+    check_outcomes("drops");
+    drain();
+    check_empty("drops");
+  endtask
+
+  // Never-used cells in order, exhaustion, then the abort splice
+  task automatic step_buffer();
+    int pkt_cells;
+    int chain[$];
+    reset_all();
+    pkt_cells = ceil_div(64, CELL_BYTES);
+    for (int i = 0; i < ING_CELLS / pkt_cells; i++) begin
+      int bytes;
+      bytes = pkt_cells * CELL_BYTES;
+      if (pkt_cells == 1 && CELL_BYTES - BEAT_BYTES >= 64 && i % 2 == 1) bytes -= BEAT_BYTES;
+      send_packet(0, i % RADIX, i % NUM_CLASSES, bytes);
+    end
+    wait_cycles(8);
+    if (alloc_log.size() != ING_CELLS)
+      fail($sformatf("%0d allocations, expected %0d", alloc_log.size(), ING_CELLS));
+    for (int i = 0; i < alloc_log.size(); i++) begin
+      if (alloc_log[i] != i) fail($sformatf("allocation %0d got cell %0d", i, alloc_log[i]));
+    end
+    check_class_cells("full");
+    send_packet(0, 0, 0, 100);
+    send_packet(0, 1, 0, 3 * CELL_BYTES);
+    wait_cycles(8);
+    check_outcomes("exhaustion");
+    drain();
+    check_empty("exhaustion");
+
+    // A packet dropped in the first beat of its third cell returns its first
+    // two cells to the head of the free list
+    deq_enable = 1'b0;
+    alloc_log.delete();
+    outcome_expected.push_back(DROP_KEEP);
+    for (int b = 0; b <= 2 * CELL_BEATS; b++) begin
+      s_tvalid = 1'b1;
+      s_tdata = random_beat();
+      s_tlast = (b == 2 * CELL_BEATS);
+      s_tdest = 9'(1);
+      s_tuser = 3'(0);
+      s_tkeep = (b == 2 * CELL_BEATS) ? BEAT_BYTES'(0) : '1;
+      do @(posedge clk); while (!s_tready);
+      @(negedge clk);
+      s_tvalid = 1'b0;
+    end
+    wait_cycles(4);
+    chain = alloc_log;
+    alloc_log.delete();
+    if (chain.size() != 2) fail($sformatf("aborted packet took %0d cells", chain.size()));
+    send_packet(0, 2, 0, 2 * CELL_BYTES);
+    wait_cycles(4);
+    if (alloc_log.size() != 2 || chain.size() != 2 || alloc_log[0] != chain[0] ||
+        alloc_log[1] != chain[1])
+      fail($sformatf("after the abort got cells %p, expected %p first", alloc_log, chain));
+    check_outcomes("abort");
+    drain();
+    check_empty("abort");
+  endtask
+
+  // Class threshold with the dequeue stopped
+  task automatic step_thresh();
+    int cls;
+    int limit;
+    reset_all();
+    cls = NUM_CLASSES - 1;
+    limit = ING_CELLS / 4;
+    csr_thresh[cls*ING_CNT_W+:ING_CNT_W] = limit;
+    for (int i = 0; i < limit / 2 + 2; i++) send_packet(0, i % RADIX, cls, 2 * CELL_BYTES);
+    send_packet(0, 0, 0, CELL_BYTES);
+    wait_cycles(8);
+    check_class_cells("threshold");
+    check_outcomes("threshold");
+    drain();
+    check_empty("threshold");
+  endtask
+
+  // Multicast and unicast mixed: admission, fanout splitting, retirement
+  task automatic step_mc(input int packets);
+    reset_all();
+    deq_enable = 1'b1;
+    csr_grp_live[15:0] = '1;
+    for (int i = 0; i < packets; i++) begin
+      int bytes;
+      int cls;
+      bit mc;
+      bytes = random_bytes((MAX_PKT_CELLS < 6) ? MAX_PKT_CELLS : 6);
+      cls = $urandom_range(NUM_CLASSES - 1);
+      mc = ($urandom_range(2) != 0);
+      wait_room(ceil_div(bytes, CELL_BYTES));
+      send_packet(mc, mc ? $urandom_range(15) : (PORT_ID + $urandom_range(3)) % RADIX, cls, bytes,
+                  FAULT_NONE, (i % 3 == 0) ? 0 : 40);
+    end
+    wait_cycles(8);
+    check_outcomes("multicast");
+    drain();
+    if (retire_seen != retire_expected)
+      fail($sformatf("%0d retirements, expected %0d", retire_seen, retire_expected));
+    foreach (mc_waiting[c]) begin
+      if (mc_waiting[c].size() != 0) fail($sformatf("class %0d multicast left waiting", c));
+    end
+    check_empty("multicast");
+  endtask
+
+  // Random unicast traffic with the dequeue running
+  task automatic step_random(input int packets, input int dests);
+    reset_all();
+    deq_enable = 1'b1;
+    for (int i = 0; i < packets; i++) begin
+      int bytes;
+      int dest;
+      int cls;
+      bytes = random_bytes((MAX_PKT_CELLS < 8) ? MAX_PKT_CELLS : 8);
+      dest = (PORT_ID + $urandom_range(dests - 1)) % RADIX;
+      cls = $urandom_range(NUM_CLASSES - 1);
+      wait_room(ceil_div(bytes, CELL_BYTES));
+      send_packet(0, dest, cls, bytes, FAULT_NONE, (i % 4 == 0) ? 0 : 30);
+    end
+    wait_cycles(8);
+    check_outcomes("random");
+    drain();
+    check_empty("random");
+  endtask
+
+  // ------------------------------------------------------------------
+  // Main
+  // ------------------------------------------------------------------
+
+  initial begin
+    int seed;
+    int packets;
+    if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
+    if (!$value$plusargs("packets=%d", packets)) packets = 400;
+    errors = 0;
+    cycle = 0;
+    next_id = 0;
+    s_tvalid = 1'b0;
+    seq_deq_mc = 1'b0;
+    seq_deq_out = '0;
+    seq_deq_class = '0;
+    seq_deq_cnt = '0;
+    seq_adm_in = '0;
+    seq_adm_lane = 1'b0;
+    seq_adm_cnt = '0;
+    seq_adm_retire = 1'b0;
+
+    step_drops();
+    step_buffer();
+    step_thresh();
+    step_random(packets, (RADIX < 4) ? RADIX : 4);
+    step_random(packets / 2, RADIX);
+    step_mc(packets / 2);
+
+    $display("tb_voq: %0d cells dequeued, %0d errors", cells_sent, errors);
+    if (errors == 0) begin
+      $display("TEST PASSED");
+    end else begin
+      $display("TEST FAILED");
+    end
+    $finish;
+  end
+
+  initial begin
+    #(10 * WATCHDOG_CYCLES);
+    $error("watchdog: %0d cycles", WATCHDOG_CYCLES);
+    $display("TEST FAILED");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,351 @@
+// Ingress port: checks and segments packets into cells, never stalls for space.
+// Beats are registered once, checked against the drop rules in table order and
+// paired into two-beat words that wait in a short queue for the even write
+// slots of sxb_voq. A cell is allocated at its first beat, its header goes out
+// with its last word, and the packet ends with a commit or an abort.
+module sxb_ing #(
+    parameter PORT_ID = 0,
+    parameter RADIX = 64,
+    parameter DATA_W = 128,
+    parameter CELL_BEATS = 8,
+    parameter NUM_CLASSES = 4,
+    parameter ITERATIONS = 4,
+    parameter ING_CELLS = 128,
+    parameter EGR_CELLS = 256,
+    parameter MAX_PKT_BYTES = 9216
+) (
+    input wire clk,
+    input wire rst_n,
+    input wire [$clog2(CELL_BEATS)-1:0] seq_phase,
+
+    // AXI4-Stream slave
+    input wire s_tvalid,
+    output wire s_tready,
+    input wire [DATA_W-1:0] s_tdata,
+    input wire [(DATA_W / 8)-1:0] s_tkeep,
+    input wire s_tlast,
+    input wire [8:0] s_tdest,
+    input wire [2:0] s_tuser,
+
+    // Active configuration
+    input wire [RADIX-1:0] csr_port_en,
+    input wire [255:0] csr_grp_live,
+    input wire [NUM_CLASSES * ($clog2(ING_CELLS + 1))-1:0] csr_thresh,
+
+    // Buffer state
+    input wire voq_ready,
+    input wire voq_free_valid,
+    input wire [$clog2(ING_CELLS)-1:0] voq_free_cell,
+    input wire [NUM_CLASSES * ($clog2(ING_CELLS + 1))-1:0] voq_class_cells,
+    input wire voq_wr_ready,
+
+    // Allocation and writes
+    output wire ing_alloc,
+    output wire ing_alloc_first,
+    output wire [2:0] ing_alloc_class,
+    output wire ing_wr_valid,
+    output wire [$clog2(ING_CELLS)-1:0] ing_wr_cell,
+    output wire [$clog2(CELL_BEATS / 2)-1:0] ing_wr_word,
+    output wire [(2 * DATA_W)-1:0] ing_wr_data,
+    output wire ing_hdr_we,
+    output wire [$clog2(ING_CELLS)-1:0] ing_hdr_cell,
+    output wire [41:0] ing_hdr_data,
+
+    // Packet end
+    output wire ing_commit,
+    output wire ing_abort,
+    output wire ing_abort_keep,
+    output wire ing_pkt_mc,
+    output wire [7:0] ing_pkt_dest,
+    output wire [2:0] ing_pkt_class,
+    output wire [8:0] ing_pkt_cells,
+
+    // Statistics
+    output wire ing_rx_pkt,
+    output wire ing_drop,
+    output wire [3:0] ing_drop_rsn
+);
+
+  `include "sxb_consts.vh"
+  `include "sxb_defs.vh"
+
+  localparam BYTE_CNT_W = PKT_BYTES_W + 1;
+  localparam RUNT_BYTES = 64;
+  localparam WQ_DEPTH = 4;
+  localparam WQ_PTR_W = 2;
+  localparam WQ_CNT_W = 3;
+  localparam WQ_ENTRY_W = ING_CELL_W + WORD_IDX_W + WORD_W + 1 + HDR_W;
+  localparam [WQ_CNT_W-1:0] WQ_READY_MAX = WQ_DEPTH - 2;
+  localparam [BEAT_IDX_W-1:0] LAST_BEAT_IDX = {BEAT_IDX_W{1'b1}};
+  localparam [31:0] MAX_BYTES_32 = MAX_PKT_BYTES;
+  localparam [31:0] BEAT_BYTES_32 = BEAT_BYTES;
+  localparam [31:0] CLASSES_32 = NUM_CLASSES;
+  localparam [BYTE_CNT_W:0] MAX_BYTES = MAX_BYTES_32[BYTE_CNT_W:0];
+  localparam [BYTE_CNT_W:0] RUNT_LIMIT = RUNT_BYTES;
+  localparam [BYTE_CNT_W-1:0] FULL_BEAT_BYTES = BEAT_BYTES_32[BYTE_CNT_W-1:0];
+  localparam [CLASS_W:0] CLASS_LIMIT = CLASSES_32[CLASS_W:0];
+  localparam BEAT_BYTES_SHIFT = $clog2(BEAT_BYTES);
+  localparam CELL_BYTES_W = HDR_BYTES_W + BYTE_CNT_W;
+
+  function [BYTE_CNT_W-1:0] count_ones;
+    input [BEAT_BYTES-1:0] keep;
+    integer index;
+    begin
+      count_ones = {BYTE_CNT_W{1'b0}};
+      for (index = 0; index < BEAT_BYTES; index = index + 1) begin
+        count_ones = count_ones + {{(BYTE_CNT_W - 1) {1'b0}}, keep[index]};
+      end
+    end
+  endfunction
+
+  // Beat register
+  reg beat_valid_q;
+  reg [DATA_W-1:0] beat_data_q;
+  reg [BEAT_BYTES-1:0] beat_keep_q;
+  reg beat_last_q;
+  reg [TDEST_IN_W-1:0] beat_dest_q;
+  reg [TUSER_IN_W-1:0] beat_user_q;
+
+  // Packet state
+  reg pkt_active_q;
+  reg pkt_drop_q;
+  reg pkt_mc_q;
+  reg [GROUP_W-1:0] pkt_dest_q;
+  reg [CLASS_W-1:0] pkt_class_q;
+  reg [BEAT_IDX_W-1:0] beat_idx_q;
+  reg [BYTE_CNT_W-1:0] byte_cnt_q;
+  reg [LEN_W-1:0] cell_cnt_q;
+  reg [ING_CELL_W-1:0] cell_addr_q;
+  reg cell_first_q;
+  reg [DATA_W-1:0] half_data_q;
+
+  // Word queue
+  reg [WQ_ENTRY_W-1:0] wq_mem[0:WQ_DEPTH-1];
+  reg [WQ_PTR_W-1:0] wq_rd_ptr_q;
+  reg [WQ_PTR_W-1:0] wq_wr_ptr_q;
+  reg [WQ_CNT_W-1:0] wq_count_q;
+
+  wire beat_take;
+  wire wq_push;
+  wire wq_pop;
+
+  assign s_tready  = voq_ready && (wq_count_q <= WQ_READY_MAX);
+  assign beat_take = s_tvalid && s_tready;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      beat_valid_q <= 1'b0;
+    end else begin
+      beat_valid_q <= beat_take;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (beat_take) begin
+      beat_data_q <= s_tdata;
+      beat_keep_q <= s_tkeep;
+      beat_last_q <= s_tlast;
+      beat_dest_q <= s_tdest;
+      beat_user_q <= s_tuser;
+    end
+  end
+
+  // Packet fields of this beat
+  wire beat_first = !pkt_active_q;
+  wire beat_mc = beat_first ? beat_dest_q[TDEST_IN_W-1] : pkt_mc_q;
+  wire [GROUP_W-1:0] beat_dest = beat_first ? beat_dest_q[GROUP_W-1:0] : pkt_dest_q;
+  wire [CLASS_W-1:0] beat_class = beat_first ? beat_user_q : pkt_class_q;
+  wire class_ok = {1'b0, beat_class} < CLASS_LIMIT;
+  wire [CLASS_W-1:0] class_idx = class_ok ? beat_class : {CLASS_W{1'b0}};
+  wire new_cell = (beat_idx_q == {BEAT_IDX_W{1'b0}});
+  wire cell_end = beat_last_q || (beat_idx_q == LAST_BEAT_IDX);
+
+  // Byte count
+  wire [BYTE_CNT_W-1:0] beat_bytes = beat_last_q ? count_ones(beat_keep_q) : FULL_BEAT_BYTES;
+  wire [BYTE_CNT_W:0] pkt_bytes = {1'b0, byte_cnt_q} + {1'b0, beat_bytes};
+
+  // Destination state
+  wire dest_port_range = (beat_dest >> PORT_W) == {GROUP_W{1'b0}};
+  wire dest_port_on = csr_port_en[beat_dest[PORT_W-1:0]];
+  wire dest_group_live = csr_grp_live[beat_dest];
+  wire dest_ok = beat_mc ? dest_group_live : (dest_port_range && dest_port_on);
+
+  // Buffer state of the class
+  wire [ING_CNT_W-1:0] class_cells = voq_class_cells[class_idx*ING_CNT_W+:ING_CNT_W];
+  wire [ING_CNT_W-1:0] class_thresh = csr_thresh[class_idx*ING_CNT_W+:ING_CNT_W];
+
+  // Drop rules in table order
+  wire keep_ok = beat_last_q ?
+      ((beat_keep_q != {BEAT_BYTES{1'b0}}) && ((beat_keep_q & (beat_keep_q + 1'b1)) == {BEAT_BYTES{1'b0}})) :
+      (&beat_keep_q);
+  wire chk_disabled = !csr_port_en[PORT_ID];
+  wire chk_dest_first = beat_first && !dest_ok;
+  wire chk_class = beat_first && !class_ok;
+  wire chk_keep = !keep_ok;
+  wire chk_giant = pkt_bytes > MAX_BYTES;
+  wire chk_thresh = new_cell && (class_cells >= class_thresh);
+  wire chk_nobuf = new_cell && !voq_free_valid;
+  wire chk_dest_last = beat_last_q && !dest_ok;
+  wire chk_runt = beat_last_q && (pkt_bytes < RUNT_LIMIT);
+
+  reg [DROP_RSN_W-1:0] drop_rsn;
+  always @(*) begin
+    if (chk_disabled) begin
+      drop_rsn = DROP_DISABLED;
+    end else if (chk_dest_first) begin
+      drop_rsn = DROP_DEST;
+    end else if (chk_class) begin
+      drop_rsn = DROP_CLASS;
+    end else if (chk_keep) begin
+      drop_rsn = DROP_KEEP;
+    end else if (chk_giant) begin
+      drop_rsn = DROP_GIANT;
+    end else if (chk_thresh) begin
+      drop_rsn = DROP_THRESH;
+    end else if (chk_nobuf) begin
+      drop_rsn = DROP_NOBUF;
+    end else if (chk_dest_last) begin
+      drop_rsn = DROP_DEST;
+    end else if (chk_runt) begin
+      drop_rsn = DROP_RUNT;
+    end else begin
+      drop_rsn = DROP_NONE;
+    end
+  end
+
+  wire beat_live = beat_valid_q && !(pkt_drop_q && !beat_first);
+  wire drop_now = beat_live && (drop_rsn != DROP_NONE);
+  wire beat_keep = beat_live && (drop_rsn == DROP_NONE);
+
+  // Cell and word of this beat
+  wire alloc_now = beat_keep && new_cell;
+  wire [ING_CELL_W-1:0] beat_cell = new_cell ? voq_free_cell : cell_addr_q;
+  wire beat_cell_first = new_cell ? beat_first : cell_first_q;
+  wire [LEN_W-1:0] pkt_cells = cell_cnt_q + {{(LEN_W - 1) {1'b0}}, new_cell};
+  wire upper_half = beat_idx_q[0];
+  wire [WORD_IDX_W-1:0] beat_word = beat_idx_q[BEAT_IDX_W-1:1];
+  wire [WORD_W-1:0] word_data = upper_half ? {beat_data_q, half_data_q} :
+      {{DATA_W{1'b0}}, beat_data_q};
+
+  // Cell header, written with the cell's last word
+  wire [CELL_BYTES_W-1:0] cell_bytes_before = {{(CELL_BYTES_W - BEAT_IDX_W) {1'b0}}, beat_idx_q} <<
+      BEAT_BYTES_SHIFT;
+  wire [CELL_BYTES_W-1:0] cell_bytes = cell_bytes_before + {{HDR_BYTES_W{1'b0}}, beat_bytes};
+  wire [LEN_W-1:0] hdr_len = beat_last_q ? pkt_cells : {LEN_W{1'b0}};
+  reg [HDR_W-1:0] hdr_word;
+  always @(*) begin
+    hdr_word = {HDR_W{1'b0}};
+    hdr_word[HDR_CLASS_LSB+:HDR_CLASS_W] = beat_class;
+    hdr_word[HDR_MC_BIT] = beat_mc;
+    hdr_word[HDR_FIRST_BIT] = beat_cell_first;
+    hdr_word[HDR_LAST_BIT] = beat_last_q;
+    hdr_word[HDR_BYTES_LSB+:HDR_BYTES_W] = cell_bytes[HDR_BYTES_W-1:0];
+    hdr_word[HDR_LEN_LSB+:HDR_LEN_W] = hdr_len;
+    hdr_word[HDR_DEST_LSB+:HDR_DEST_W] = beat_dest;
+  end
+
+  // Packet state update
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pkt_active_q <= 1'b0;
+      pkt_drop_q <= 1'b0;
+      pkt_mc_q <= 1'b0;
+      pkt_dest_q <= {GROUP_W{1'b0}};
+      pkt_class_q <= {CLASS_W{1'b0}};
+      beat_idx_q <= {BEAT_IDX_W{1'b0}};
+      byte_cnt_q <= {BYTE_CNT_W{1'b0}};
+      cell_cnt_q <= {LEN_W{1'b0}};
+      cell_addr_q <= {ING_CELL_W{1'b0}};
+      cell_first_q <= 1'b0;
+    end else if (beat_valid_q) begin
+      pkt_active_q <= !beat_last_q;
+      if (beat_first) begin
+        pkt_mc_q <= beat_mc;
+        pkt_dest_q <= beat_dest;
+        pkt_class_q <= beat_class;
+      end
+      if (beat_last_q) begin
+        pkt_drop_q <= 1'b0;
+        beat_idx_q <= {BEAT_IDX_W{1'b0}};
+        byte_cnt_q <= {BYTE_CNT_W{1'b0}};
+        cell_cnt_q <= {LEN_W{1'b0}};
+      end else begin
+        pkt_drop_q <= (pkt_drop_q && !beat_first) || drop_now;
+        beat_idx_q <= beat_idx_q + 1'b1;
+        if (beat_keep) begin
+          byte_cnt_q <= pkt_bytes[BYTE_CNT_W-1:0];
+          cell_cnt_q <= pkt_cells;
+        end
+      end
+      if (alloc_now) begin
+        cell_addr_q  <= voq_free_cell;
+        cell_first_q <= beat_first;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (beat_keep && !upper_half) begin
+      half_data_q <= beat_data_q;
+    end
+  end
+
+  // Word queue
+  assign wq_push = beat_keep && (upper_half || beat_last_q);
+  assign wq_pop  = voq_wr_ready && (wq_count_q != {WQ_CNT_W{1'b0}});
+
+  always @(posedge clk) begin
+    if (wq_push) begin
+      wq_mem[wq_wr_ptr_q] <= {beat_cell, beat_word, word_data, cell_end, hdr_word};
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wq_rd_ptr_q <= {WQ_PTR_W{1'b0}};
+      wq_wr_ptr_q <= {WQ_PTR_W{1'b0}};
+      wq_count_q  <= {WQ_CNT_W{1'b0}};
+    end else begin
+      if (wq_push) begin
+        wq_wr_ptr_q <= wq_wr_ptr_q + 1'b1;
+      end
+      if (wq_pop) begin
+        wq_rd_ptr_q <= wq_rd_ptr_q + 1'b1;
+      end
+      wq_count_q <= wq_count_q + {{(WQ_CNT_W - 1) {1'b0}}, wq_push} -
+          {{(WQ_CNT_W - 1) {1'b0}}, wq_pop};
+    end
+  end
+
+  wire [WQ_ENTRY_W-1:0] wq_head = wq_mem[wq_rd_ptr_q];
+
+  assign ing_wr_valid = wq_pop;
+  assign ing_wr_cell = wq_head[WQ_ENTRY_W-1-:ING_CELL_W];
+  assign ing_wr_word = wq_head[HDR_W+1+WORD_W+:WORD_IDX_W];
+  assign ing_wr_data = wq_head[HDR_W+1+:WORD_W];
+  assign ing_hdr_we = wq_pop && wq_head[HDR_W];
+  assign ing_hdr_cell = ing_wr_cell;
+  assign ing_hdr_data = wq_head[HDR_W-1:0];
+
+  // Allocation
+  assign ing_alloc = alloc_now;
+  assign ing_alloc_first = beat_first;
+  assign ing_alloc_class = beat_class;
+
+  // Packet end
+  assign ing_commit = beat_keep && beat_last_q;
+  assign ing_abort = drop_now && (cell_cnt_q != {LEN_W{1'b0}}) && !beat_first;
+  assign ing_abort_keep = 1'b0;
+  assign ing_pkt_mc = beat_mc;
+  assign ing_pkt_dest = beat_dest;
+  assign ing_pkt_class = beat_class;
+  assign ing_pkt_cells = pkt_cells;
+
+  // Statistics
+  assign ing_rx_pkt = ing_commit;
+  assign ing_drop = drop_now;
+  assign ing_drop_rsn = drop_rsn;
+
+  wire unused_ok = &{1'b0, seq_phase, cell_bytes[CELL_BYTES_W-1:HDR_BYTES_W], EGR_CELLS[0], ITERATIONS[0]};
+
+endmodule
