@@ -179,7 +179,10 @@ module tb_egr;
         for (int k = 0; k < DATA_W; k += 32) xb_eg_data[k+:32] = $urandom();
       end
       xb_eg_sop = (id >= 0) && (beat == 0);
-      xb_eg_hdr = (beat == 0) ? hdr : HDR_W'({$urandom(), $urandom()});
+      // The buffer finds a late word's error after beat 0, so ERR shows only
+      // on the cell's last data beat here
+      xb_eg_hdr = hdr;
+      if (beat < valid_beats - 1) xb_eg_hdr[HDR_ERR_BIT] = 1'b0;
       @(negedge clk);
       // The packet is complete once the valid beats of its last cell are in
       if (id >= 0 && beat == valid_beats - 1) cell_arrived(id);
