@@ -77,6 +77,7 @@ module sxb_seq #(
     output wire [RADIX-1:0] seq_adm_fanout,
     output wire [$clog2(RADIX + 1)-1:0] seq_adm_cnt,
     output wire seq_adm_retire,
+    output wire seq_adm_hold,
 
     // Matching for the current cell time
     output wire [RADIX-1:0] seq_deq_valid,
@@ -242,7 +243,8 @@ module sxb_seq #(
       .seq_adm_len(seq_adm_len),
       .seq_adm_fanout(seq_adm_fanout),
       .seq_adm_cnt(seq_adm_cnt),
-      .seq_adm_retire(seq_adm_retire)
+      .seq_adm_retire(seq_adm_retire),
+      .seq_adm_hold(seq_adm_hold)
   );
 
   // Output slices

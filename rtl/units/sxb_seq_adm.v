@@ -52,7 +52,8 @@ module sxb_seq_adm #(
     output wire [8:0] seq_adm_len,
     output wire [RADIX-1:0] seq_adm_fanout,
     output wire [$clog2(RADIX + 1)-1:0] seq_adm_cnt,
-    output wire seq_adm_retire
+    output wire seq_adm_retire,
+    output wire seq_adm_hold
 );
 
   `include "sxb_consts.vh"
@@ -209,7 +210,8 @@ module sxb_seq_adm #(
 
   assign adm_commit  = adm_dec_valid && !dec_retire_q && all_fit;
   assign adm_close   = adm_dec_valid && (dec_retire_q || all_fit);
-  assign adm_hold_go = adm_dec_valid && !dec_retire_q && !all_fit && !owner_valid_q;
+  // The owner may add holds at members that stopped fitting since its last try
+  assign adm_hold_go = adm_dec_valid && !dec_retire_q && !all_fit && (!owner_valid_q || dec_owner);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -243,6 +245,7 @@ module sxb_seq_adm #(
   reg [RADIX-1:0] bcast_fanout_q;
   reg [PORT_CNT_W-1:0] bcast_cnt_q;
   reg bcast_retire_q;
+  reg bcast_hold_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -253,8 +256,10 @@ module sxb_seq_adm #(
       bcast_fanout_q <= {RADIX{1'b0}};
       bcast_cnt_q    <= {PORT_CNT_W{1'b0}};
       bcast_retire_q <= 1'b0;
+      bcast_hold_q   <= 1'b0;
     end else begin
       bcast_valid_q <= adm_close;
+      bcast_hold_q  <= adm_hold_go && |adm_hold_new;
       if (adm_close) begin
         bcast_lane_q   <= dec_lane;
         bcast_class_q  <= dec_class_q;
@@ -262,6 +267,13 @@ module sxb_seq_adm #(
         bcast_fanout_q <= dec_retire_q ? {RADIX{1'b0}} : dec_member_q;
         bcast_cnt_q    <= dec_retire_q ? {PORT_CNT_W{1'b0}} : count_tree[0];
         bcast_retire_q <= dec_retire_q;
+      end else if (adm_hold_go) begin
+        bcast_lane_q   <= dec_lane;
+        bcast_class_q  <= dec_class_q;
+        bcast_len_q    <= dec_len_q;
+        bcast_fanout_q <= adm_hold_new;
+        bcast_cnt_q    <= {PORT_CNT_W{1'b0}};
+        bcast_retire_q <= 1'b0;
       end
     end
   end
@@ -274,5 +286,6 @@ module sxb_seq_adm #(
   assign seq_adm_fanout = bcast_fanout_q;
   assign seq_adm_cnt = bcast_cnt_q;
   assign seq_adm_retire = bcast_retire_q;
+  assign seq_adm_hold = bcast_hold_q;
 
 endmodule

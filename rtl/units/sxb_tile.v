@@ -184,7 +184,6 @@ module sxb_tile #(
   reg [LEN_W-1:0] gnt_left;
   reg [LEN_W-1:0] gnt_slot0;
   reg [LEN_W-1:0] gnt_slot1;
-  reg gnt_own;
   reg [CRED_W-1:0] gnt_room;
   reg acc_more;
   reg acc_cont;
@@ -198,7 +197,6 @@ module sxb_tile #(
     gnt_left  = {LEN_W{1'b0}};
     gnt_slot0 = {LEN_W{1'b0}};
     gnt_slot1 = {LEN_W{1'b0}};
-    gnt_own   = 1'b0;
     gnt_room  = col_roomn;
     for (c = 0; c < NC; c = c + 1) begin
       cls_pend = tile_pend_q[c*CNT_W+:CNT_W];
@@ -222,7 +220,6 @@ module sxb_tile #(
         gnt_left  = cls_left;
         gnt_slot0 = cls_slot0;
         gnt_slot1 = cls_slot1;
-        gnt_own   = cls_own;
         gnt_room  = cls_room;
       end
     end
@@ -235,9 +232,10 @@ module sxb_tile #(
     acc_cont = (gnt_left != 0) ? (gnt_left != 1) : (gnt_slot0 != 1);
     acc_slot0 = (gnt_left != 0) ? gnt_slot0 : gnt_slot1;
     snap_acc_len = acc_cont ? {LEN_W{1'b0}} : acc_slot0;
+    // The hold belongs to the packet whose first cell was just accepted, so
+    // the next packet of this queue is never taken as its owner
     if (snap_open && acc_more && (acc_cont || (acc_slot0 != 0))) begin
       if (acc_cont) snap_acc_elig = 1'b1;
-      else if (gnt_own) snap_acc_elig = col_hold_rsv;
       else if ({{CRED_W{1'b0}}, acc_slot0} <= {{LEN_W{1'b0}}, gnt_room}) snap_acc_elig = 1'b1;
       else snap_acc_hc = !col_hold_valid;
     end

@@ -125,6 +125,10 @@ sxb_param_check #(
   wire [RADIX-1:0] seq_adm_fanout;
   wire [PORT_CNT_W-1:0] seq_adm_cnt;
   wire seq_adm_retire;
+  // Holds set by an admission, seen only by the reference model
+  // verilator lint_off UNUSEDSIGNAL
+  wire seq_adm_hold;
+  // verilator lint_on UNUSEDSIGNAL
 
   // Buffer to crossbar
   wire [RADIX-1:0] voq_xb_valid;
@@ -488,6 +492,7 @@ sxb_param_check #(
       .seq_adm_fanout(seq_adm_fanout),
       .seq_adm_cnt(seq_adm_cnt),
       .seq_adm_retire(seq_adm_retire),
+      .seq_adm_hold(seq_adm_hold),
       .seq_deq_valid(seq_deq_valid),
       .seq_deq_mc(seq_deq_mc),
       .seq_deq_class(seq_deq_class),
