@@ -190,7 +190,8 @@ def main():
 
     files, tests = parse_suites(args.suites)
     known = read_known(args.known)
-    selected = [t for t in tests if fnmatch.fnmatchcase(t.name, args.select or "*")]
+    patterns = (args.select or "*").split(",")
+    selected = [t for t in tests if any(fnmatch.fnmatchcase(t.name, p) for p in patterns)]
     builds = len({build_key(t) for t in selected if not t.problem}) or 1
     args.build_jobs = max(1, (os.cpu_count() or 1) // min(args.jobs, builds))
     if not selected:

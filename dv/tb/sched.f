@@ -1,0 +1,5 @@
+-f rtl/sxb_sched.f
+dv/checkers/sxb_seq_chk.sv
+dv/checkers/sxb_xpt_chk.sv
+dv/model/sxb_ref_matcher.sv
+dv/tb/tb_sched.sv

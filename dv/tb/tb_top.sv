@@ -1,0 +1,1435 @@
+// Whole-subsystem testbench of sxb_top
+`ifndef SXB_TB_DATA_RAM
+`define SXB_TB_DATA_RAM u_voq.u_read.u_data_ram
+`endif
+
+module tb_top;
+
+  parameter RADIX = 64;
+  parameter DATA_W = 128;
+  parameter CELL_BEATS = 8;
+  parameter NUM_CLASSES = 4;
+  parameter ITERATIONS = 4;
+  parameter ING_CELLS = 128;
+  parameter EGR_CELLS = 256;
+  parameter MAX_PKT_BYTES = 9216;
+
+  localparam BEAT_BYTES = DATA_W / 8;
+  localparam CELL_BYTES = CELL_BEATS * BEAT_BYTES;
+  localparam MAX_PKT_CELLS = (MAX_PKT_BYTES + CELL_BYTES - 1) / CELL_BYTES;
+  localparam CRED_W = $clog2(EGR_CELLS + 1);
+  localparam HDR_W = 42;
+  localparam HDR_SRC_W = 8;
+  localparam PORT_WORDS = (RADIX + 31) / 32;
+  localparam bit DEFAULTS = RADIX == 64 && DATA_W == 128 && CELL_BEATS == 8 && NUM_CLASSES == 4
+      && ITERATIONS == 4 && ING_CELLS == 128 && EGR_CELLS == 256 && MAX_PKT_BYTES == 9216;
+
+  // Register map
+  localparam logic [15:0] REG_ID = 16'h0000;
+  localparam logic [15:0] REG_CONFIG0 = 16'h0004;
+  localparam logic [15:0] REG_CONFIG1 = 16'h0008;
+  localparam logic [15:0] REG_CONFIG2 = 16'h000C;
+  localparam logic [15:0] REG_CTRL = 16'h0010;
+  localparam logic [15:0] REG_STATUS = 16'h0014;
+  localparam logic [15:0] REG_IRQ_RAW = 16'h0020;
+  localparam logic [15:0] REG_IRQ_ENABLE = 16'h0024;
+  localparam logic [15:0] REG_IRQ_STATUS = 16'h0028;
+  localparam logic [15:0] REG_GRP_INDEX = 16'h0030;
+  localparam logic [15:0] REG_GRP_CTRL = 16'h0034;
+  localparam logic [15:0] REG_GRP_DATA0 = 16'h0040;
+  localparam logic [15:0] REG_PORT_EN0 = 16'h0080;
+  localparam logic [15:0] REG_PORT_EN_ACTIVE0 = 16'h0090;
+  localparam logic [15:0] REG_FLUSH_DONE0 = 16'h00A0;
+  localparam logic [15:0] REG_WEIGHT0 = 16'h00C0;
+  localparam logic [15:0] REG_THRESH0 = 16'h00E0;
+  localparam logic [15:0] REG_ECC_CORR_LOG = 16'h0100;
+  localparam logic [15:0] REG_ECC_UNCORR_LOG = 16'h0104;
+  localparam logic [15:0] REG_DROP_LOG = 16'h0108;
+  localparam logic [15:0] REG_STATS = 16'h1000;
+  localparam logic [31:0] ID_VALUE = 32'h5842_0100;
+  localparam IRQ_DROP = 3;
+  localparam IRQ_FLUSH_DONE = 4;
+
+  // Drop codes, as the counter index
+  localparam RSN_RUNT = 2;
+  localparam RSN_GIANT = 3;
+  localparam RSN_KEEP = 4;
+  localparam RSN_DEST = 5;
+  localparam RSN_CLASS = 6;
+  localparam RSN_THRESH = 7;
+  localparam RSN_NOBUF = 8;
+  localparam RSN_DISABLED = 9;
+
+  // Clock and reset
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #5 clk = ~clk;
+
+  longint cycle = 0;
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // Top ports
+  wire [RADIX-1:0] s_axis_tvalid;
+  wire [RADIX-1:0] s_axis_tready;
+  wire [RADIX*DATA_W-1:0] s_axis_tdata;
+  wire [RADIX*DATA_W/8-1:0] s_axis_tkeep;
+  wire [RADIX-1:0] s_axis_tlast;
+  wire [RADIX*9-1:0] s_axis_tdest;
+  wire [RADIX*3-1:0] s_axis_tuser;
+  wire [RADIX-1:0] m_axis_tvalid;
+  wire [RADIX-1:0] m_axis_tready;
+  wire [RADIX*DATA_W-1:0] m_axis_tdata;
+  wire [RADIX*DATA_W/8-1:0] m_axis_tkeep;
+  wire [RADIX-1:0] m_axis_tlast;
+  wire [RADIX*8-1:0] m_axis_tdest;
+  wire [RADIX*4-1:0] m_axis_tuser;
+  wire psel;
+  wire penable;
+  wire pwrite;
+  wire [15:0] paddr;
+  wire [31:0] pwdata;
+  wire [3:0] pstrb;
+  wire [2:0] pprot;
+  wire [31:0] prdata;
+  wire pready;
+  wire pslverr;
+  wire irq;
+
+  sxb_top #(
+      .RADIX(RADIX),
+      .DATA_W(DATA_W),
+      .CELL_BEATS(CELL_BEATS),
+      .NUM_CLASSES(NUM_CLASSES),
+      .ITERATIONS(ITERATIONS),
+      .ING_CELLS(ING_CELLS),
+      .EGR_CELLS(EGR_CELLS),
+      .MAX_PKT_BYTES(MAX_PKT_BYTES)
+  ) u_dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .s_axis_tvalid(s_axis_tvalid),
+      .s_axis_tready(s_axis_tready),
+      .s_axis_tdata(s_axis_tdata),
+      .s_axis_tkeep(s_axis_tkeep),
+      .s_axis_tlast(s_axis_tlast),
+      .s_axis_tdest(s_axis_tdest),
+      .s_axis_tuser(s_axis_tuser),
+      .m_axis_tvalid(m_axis_tvalid),
+      .m_axis_tready(m_axis_tready),
+      .m_axis_tdata(m_axis_tdata),
+      .m_axis_tkeep(m_axis_tkeep),
+      .m_axis_tlast(m_axis_tlast),
+      .m_axis_tdest(m_axis_tdest),
+      .m_axis_tuser(m_axis_tuser),
+      .psel(psel),
+      .penable(penable),
+      .pwrite(pwrite),
+      .paddr(paddr),
+      .pwdata(pwdata),
+      .pstrb(pstrb),
+      .pprot(pprot),
+      .prdata(prdata),
+      .pready(pready),
+      .pslverr(pslverr),
+      .irq(irq)
+  );
+
+  // Packet descriptors on their way to the sources
+  typedef struct packed {
+    logic [31:0] id;
+    logic [31:0] bytes;
+    logic [31:0] dest;
+    logic [31:0] cls;
+    logic [31:0] keep_fault;
+    logic [31:0] gap;
+  } desc_t;
+
+  desc_t feed_q[RADIX][$];
+  event inject_ev;
+  int inject_port;
+  int inject_addr;
+  bit inject_double;
+  int src_backlog[RADIX];
+  int sink_ready[RADIX];
+  int sink_errors[RADIX];
+  int seed;
+
+  // Ports: source, sink and descriptor feed
+  for (genvar p = 0; p < RADIX; p++) begin : g_port
+    sxb_axis_source #(
+        .DATA_W(DATA_W)
+    ) u_src (
+        .clk(clk),
+        .rst_n(rst_n),
+        .tvalid(s_axis_tvalid[p]),
+        .tready(s_axis_tready[p]),
+        .tdata(s_axis_tdata[p*DATA_W+:DATA_W]),
+        .tkeep(s_axis_tkeep[p*BEAT_BYTES+:BEAT_BYTES]),
+        .tlast(s_axis_tlast[p]),
+        .tdest(s_axis_tdest[p*9+:9]),
+        .tuser(s_axis_tuser[p*3+:3])
+    );
+
+    sxb_axis_sink #(
+        .DATA_W(DATA_W)
+    ) u_snk (
+        .clk(clk),
+        .rst_n(rst_n),
+        .tvalid(m_axis_tvalid[p]),
+        .tready(m_axis_tready[p]),
+        .tdata(m_axis_tdata[p*DATA_W+:DATA_W]),
+        .tkeep(m_axis_tkeep[p*BEAT_BYTES+:BEAT_BYTES]),
+        .tlast(m_axis_tlast[p]),
+        .tdest(m_axis_tdest[p*8+:8]),
+        .tuser(m_axis_tuser[p*4+:4])
+    );
+
+    initial begin
+      #1;
+      u_src.configure(seed * 131 + p, 0);
+      u_snk.configure(seed, 100, p);
+    end
+
+    // Descriptors move on the falling edge, so a push is seen at the next rise
+    always @(negedge clk) begin
+      while (feed_q[p].size() != 0) begin
+        desc_t d;
+        d = feed_q[p].pop_front();
+        u_src.push(d.id, d.bytes, d.dest, d.cls, $signed(d.keep_fault), d.gap);
+      end
+      src_backlog[p] = u_src.pending();
+      u_snk.set_ready(sink_ready[p]);
+      sink_errors[p] = u_snk.errors;
+    end
+
+    always @(negedge rst_n) begin
+      feed_q[p].delete();
+      u_src.drop_all();
+    end
+
+    // Memory error injection into this input's data memory. The path is not
+    // part of the specification, so it is a macro that a changed build can set.
+    always @(inject_ev) begin
+      if (inject_port == p) begin
+        u_dut.g_port[p].`SXB_TB_DATA_RAM.u_inject.inject(inject_addr, 5, 6, inject_double);
+      end
+    end
+  end
+
+  // APB master
+  sxb_apb_master u_apb (
+      .clk(clk),
+      .rst_n(rst_n),
+      .psel(psel),
+      .penable(penable),
+      .pwrite(pwrite),
+      .paddr(paddr),
+      .pwdata(pwdata),
+      .pstrb(pstrb),
+      .pprot(pprot),
+      .prdata(prdata),
+      .pready(pready),
+      .pslverr(pslverr)
+  );
+
+  // Packet scoreboard
+  sxb_ref_scoreboard #(
+      .RADIX(RADIX),
+      .DATA_W(DATA_W),
+      .CELL_BEATS(CELL_BEATS),
+      .NUM_CLASSES(NUM_CLASSES),
+      .ITERATIONS(ITERATIONS),
+      .ING_CELLS(ING_CELLS),
+      .EGR_CELLS(EGR_CELLS),
+      .MAX_PKT_BYTES(MAX_PKT_BYTES)
+  ) u_sb (
+      .clk(clk),
+      .rst_n(rst_n),
+      .s_tvalid(s_axis_tvalid),
+      .s_tready(s_axis_tready),
+      .s_tdata(s_axis_tdata),
+      .s_tkeep(s_axis_tkeep),
+      .s_tlast(s_axis_tlast),
+      .s_tdest(s_axis_tdest),
+      .s_tuser(s_axis_tuser),
+      .m_tvalid(m_axis_tvalid),
+      .m_tready(m_axis_tready),
+      .m_tdata(m_axis_tdata),
+      .m_tkeep(m_axis_tkeep),
+      .m_tlast(m_axis_tlast),
+      .m_tdest(m_axis_tdest),
+      .m_tuser(m_axis_tuser),
+      .ing_rx_pkt(u_dut.ing_rx_pkt),
+      .ing_drop(u_dut.ing_drop),
+      .ing_drop_rsn(u_dut.ing_drop_rsn)
+  );
+
+`ifdef SXB_REF_MATCHER
+  // Cell-time matcher, following the scheduler boundary inside the top
+  sxb_ref_matcher #(
+      .RADIX(RADIX),
+      .DATA_W(DATA_W),
+      .CELL_BEATS(CELL_BEATS),
+      .NUM_CLASSES(NUM_CLASSES),
+      .ITERATIONS(ITERATIONS),
+      .ING_CELLS(ING_CELLS),
+      .EGR_CELLS(EGR_CELLS),
+      .MAX_PKT_BYTES(MAX_PKT_BYTES)
+  ) u_matcher (
+      .clk(clk),
+      .rst_n(rst_n),
+      .seq_phase(u_dut.seq_phase),
+      .voq_evt_valid(u_dut.voq_evt_valid),
+      .voq_evt_enq(u_dut.voq_evt_enq),
+      .voq_evt_len(u_dut.voq_evt_len),
+      .voq_evt_out(u_dut.voq_evt_out),
+      .voq_evt_class(u_dut.voq_evt_class),
+      .voq_evt_cells(u_dut.voq_evt_cells),
+      .egr_cred_valid(u_dut.egr_cred_valid),
+      .egr_cred_cnt(u_dut.egr_cred_cnt),
+      .seq_adm_valid(u_dut.seq_adm_valid),
+      .seq_adm_in(u_dut.seq_adm_in),
+      .seq_adm_lane(u_dut.seq_adm_lane),
+      .seq_adm_class(u_dut.seq_adm_class),
+      .seq_adm_len(u_dut.seq_adm_len),
+      .seq_adm_fanout(u_dut.seq_adm_fanout),
+      .seq_adm_retire(u_dut.seq_adm_retire),
+      .seq_adm_hold(u_dut.seq_adm_hold),
+      .seq_cfg_apply(u_dut.seq_cfg_apply),
+      .csr_port_en(u_dut.csr_port_en),
+      .csr_weight(u_dut.csr_weight),
+      .seq_deq_valid(u_dut.seq_deq_valid),
+      .seq_deq_mc(u_dut.seq_deq_mc),
+      .seq_deq_class(u_dut.seq_deq_class),
+      .seq_deq_out(u_dut.seq_deq_out),
+      .seq_deq_cnt(u_dut.seq_deq_cnt),
+      .seq_xb_valid(u_dut.seq_xb_valid),
+      .seq_xb_src(u_dut.seq_xb_src)
+  );
+`endif
+
+  // Test state
+  string test_name;
+  int errors = 0;
+  int max_cycles;
+  int packet_id = 0;
+  bit stop_traffic = 0;
+  int generators_running = 0;
+  logic [RADIX-1:0] active_en;
+  bit expect_flush_stats = 0;
+  bit in_packet_out0 = 0;
+  logic [15:0] stats_skip = '0;
+
+  task automatic fail(input string text);
+    errors++;
+    if (errors <= 20) $display("ERROR: tb: cycle %0d: %s", cycle, text);
+  endtask
+
+  function automatic int urand_range(input int low, input int high);
+    if (high <= low) return low;
+    return low + int'($urandom % (high - low + 1));
+  endfunction
+
+  // Registers
+
+  task automatic reg_read(input logic [15:0] addr, output logic [31:0] data);
+    bit err;
+    u_apb.read(addr, data, err);
+    if (err) fail($sformatf("read of 0x%04h ended with PSLVERR", addr));
+  endtask
+
+  task automatic reg_write(input logic [15:0] addr, input logic [31:0] data);
+    bit err;
+    u_apb.write(addr, data, err);
+    if (err) fail($sformatf("write of 0x%04h ended with PSLVERR", addr));
+  endtask
+
+  task automatic reg_expect(input logic [15:0] addr, input logic [31:0] expected,
+                            input string name);
+    logic [31:0] data;
+    reg_read(addr, data);
+    if (data !== expected) begin
+      fail($sformatf("%s (0x%04h) reads 0x%08h, expected 0x%08h", name, addr, data, expected));
+    end
+  endtask
+
+  task automatic apply_config();
+    logic [31:0] status;
+    int polls;
+    reg_write(REG_CTRL, 32'h1);
+    polls = 0;
+    do begin
+      reg_read(REG_STATUS, status);
+      polls++;
+    end while (status[0] && polls < 64);
+    if (status[0]) fail("APPLY_PENDING did not clear");
+  endtask
+
+  task automatic set_port_enables(input logic [RADIX-1:0] enables);
+    logic [PORT_WORDS*32-1:0] words;
+    words = '0;
+    words[RADIX-1:0] = enables;
+    for (int k = 0; k < PORT_WORDS; k++) reg_write(REG_PORT_EN0 + 4 * k, words[k*32+:32]);
+    apply_config();
+    active_en = enables;
+    u_sb.set_port_en(enables);
+  endtask
+
+  task automatic set_thresholds(input int cls, input int cells);
+    reg_write(REG_THRESH0 + 4 * cls, cells);
+    apply_config();
+    u_sb.set_thresh(cls, cells);
+  endtask
+
+  task automatic wait_group_idle();
+    logic [31:0] ctrl;
+    int polls;
+    polls = 0;
+    do begin
+      reg_read(REG_GRP_CTRL, ctrl);
+      polls++;
+    end while (ctrl[31] && polls < 64);
+    if (ctrl[31]) fail("GRP_CTRL.BUSY did not clear");
+  endtask
+
+  task automatic write_group(input int group, input logic [RADIX-1:0] members);
+    logic [127:0] words;
+    words = '0;
+    words[RADIX-1:0] = members;
+    reg_write(REG_GRP_INDEX, group);
+    for (int k = 0; k < 4; k++) reg_write(REG_GRP_DATA0 + 4 * k, words[k*32+:32]);
+    reg_write(REG_GRP_CTRL, 32'h1);
+    wait_group_idle();
+    u_sb.set_group(group, members);
+  endtask
+
+  // Traffic
+
+  task automatic send(input int port, input int bytes, input int dest, input int cls,
+                      input int keep_fault = -1, input int gap = 0);
+    desc_t d;
+    d.id = packet_id++;
+    d.bytes = bytes;
+    d.dest = dest;
+    d.cls = cls;
+    d.keep_fault = keep_fault;
+    d.gap = gap;
+    feed_q[port].push_back(d);
+  endtask
+
+  function automatic int random_size();
+    int pick;
+    pick = $urandom % 100;
+    if (pick < 35) return urand_range(64, CELL_BYTES > 64 ? CELL_BYTES : 64);
+    if (pick < 65) return urand_range(64, 4 * CELL_BYTES);
+    if (pick < 85)
+      return urand_range(64, 16 * CELL_BYTES < MAX_PKT_BYTES ? 16 * CELL_BYTES : MAX_PKT_BYTES);
+    if (pick < 95) return urand_range(64, MAX_PKT_BYTES);
+    return urand_range(MAX_PKT_BYTES - CELL_BYTES, MAX_PKT_BYTES);
+  endfunction
+
+  function automatic int random_dest();
+    int d;
+    do d = $urandom % RADIX; while (!active_en[d]);
+    return d;
+  endfunction
+
+  int bad_pct = 0;
+  int mc_pct = 0;
+  int mc_groups = 0;
+  int min_gap = 0;
+  int max_gap = 0;
+
+  // Mixed traffic at one input, with a share of malformed packets
+  task automatic gen_random(input int port, input int packets);
+    generators_running++;
+    for (int k = 0; k < packets && !stop_traffic; k++) begin
+      int bytes;
+      int dest;
+      int cls;
+      int fault;
+      while (src_backlog[port] + feed_q[port].size() >= 2 && !stop_traffic) @(posedge clk);
+      if (stop_traffic) break;
+      bytes = random_size();
+      dest  = random_dest();
+      cls   = $urandom % NUM_CLASSES;
+      fault = -1;
+      if (mc_pct != 0 && ($urandom % 100) < mc_pct) dest = 256 + 1 + $urandom % mc_groups;
+      if (bad_pct != 0 && ($urandom % 100) < bad_pct) begin
+        case ($urandom % 5)
+          0: bytes = urand_range(1, 63);
+          1: bytes = urand_range(MAX_PKT_BYTES + 1, MAX_PKT_BYTES + 2 * CELL_BYTES);
+          2: fault = $urandom % ((bytes + BEAT_BYTES - 1) / BEAT_BYTES);
+          3: if (RADIX < 256) dest = urand_range(RADIX, 255);
+          default: if (NUM_CLASSES < 8) cls = urand_range(NUM_CLASSES, 7);
+        endcase
+      end
+      send(port, bytes, dest, cls, fault, urand_range(min_gap, max_gap));
+    end
+    generators_running--;
+  endtask
+
+  task automatic start_random(input int packets);
+    for (int p = 0; p < RADIX; p++) begin
+      automatic int port = p;
+      fork
+        gen_random(port, packets);
+      join_none
+    end
+    #1;
+  endtask
+
+  task automatic wait_generators();
+    while (generators_running != 0) @(posedge clk);
+  endtask
+
+  function automatic bit sources_idle();
+    for (int p = 0; p < RADIX; p++) begin
+      if (src_backlog[p] != 0 || feed_q[p].size() != 0) return 0;
+    end
+    return 1;
+  endfunction
+
+  // Wait until every source is empty and the scoreboard expects nothing more
+  task automatic drain(input int limit);
+    int waited;
+    waited = 0;
+    while ((!sources_idle() || u_sb.outstanding() != 0) && waited < limit) begin
+      repeat (CELL_BEATS) @(posedge clk);
+      waited += CELL_BEATS;
+    end
+    if (waited >= limit) begin
+      fail($sformatf(
+           "traffic did not drain in %0d cycles, %0d packets outstanding", limit, u_sb.outstanding()
+           ));
+    end
+    repeat (8 * CELL_BEATS) @(posedge clk);
+  endtask
+
+  // Common end checks
+
+  task automatic check_credits();
+    for (int o = 0; o < RADIX; o++) begin
+      logic [CRED_W-1:0] room;
+      room = u_dut.seq_col_room0[o*CRED_W+:CRED_W];
+      if (active_en[o] && room !== EGR_CELLS) begin
+        fail($sformatf("output %0d: room0 is %0d at idle, expected %0d", o, room, EGR_CELLS));
+      end
+      if (u_dut.seq_col_hold_valid[o] !== 1'b0) fail($sformatf("output %0d: hold left at idle", o));
+    end
+  endtask
+
+`ifdef SXB_REF_MATCHER
+  // The matcher's own credits must also be back to EGR_CELLS
+  task automatic check_matcher_idle();
+    for (int o = 0; o < RADIX; o++) begin
+      if (active_en[o] && u_matcher.credit_of(o) != EGR_CELLS) begin
+        fail($sformatf(
+             "output %0d: the matcher holds %0d credits at idle", o, u_matcher.credit_of(o)));
+      end
+    end
+  endtask
+`endif
+
+  // Poll FLUSH_DONE of one port for a while
+  task automatic wait_flush_done(input int port, output bit done);
+    logic [31:0] data;
+    int polls;
+    polls = 0;
+    done  = 0;
+    while (!done && polls < 200) begin
+      reg_read(REG_FLUSH_DONE0 + 4 * (port / 32), data);
+      done = data[port%32];
+      polls++;
+      repeat (CELL_BEATS) @(posedge clk);
+    end
+  endtask
+
+  // Counters of every port up to RADIX 16, else of the first and last four,
+  // because each read costs an APB access and large builds simulate slowly
+  task automatic check_stats();
+    int mismatches;
+    int ports[$];
+    mismatches = 0;
+    for (int p = 0; p < RADIX; p++) begin
+      if (RADIX <= 16 || p < 4 || p >= RADIX - 4) ports.push_back(p);
+    end
+    foreach (ports[n]) begin
+      int p;
+      p = ports[n];
+      for (int k = 0; k < 16; k++) begin
+        logic [31:0] data;
+        int expected;
+        if ((k == 10 || k == 15) && expect_flush_stats) continue;
+        if (stats_skip[k]) continue;
+        case (k)
+          0: expected = u_sb.rx_pkts[p];
+          1: expected = u_sb.tx_pkts[p];
+          2, 3, 4, 5, 6, 7, 8, 9: expected = u_sb.drop_cnt[p][k];
+          default: expected = 0;
+        endcase
+        reg_read(REG_STATS + 16'h40 * p + 4 * k, data);
+        if (data !== expected) begin
+          mismatches++;
+          if (mismatches <= 10) begin
+            fail($sformatf(
+                 "port %0d counter %0d reads %0d, the scoreboard counts %0d", p, k, data, expected
+                 ));
+          end
+        end
+      end
+    end
+    if (mismatches > 10) fail($sformatf("%0d statistics counters differ", mismatches));
+  endtask
+
+  // Identity and configuration words, read in every test
+  task automatic check_identity();
+    reg_expect(REG_ID, ID_VALUE, "ID");
+    reg_expect(
+        REG_CONFIG0,
+        RADIX | (NUM_CLASSES << 8) | (ITERATIONS << 12) | (CELL_BEATS << 16) | ((DATA_W / 8) << 24),
+        "CONFIG0");
+    reg_expect(REG_CONFIG1, ING_CELLS | (EGR_CELLS << 16), "CONFIG1");
+    reg_expect(REG_CONFIG2, (MAX_PKT_BYTES & 32'hffff) | (MAX_PKT_CELLS << 16), "CONFIG2");
+  endtask
+
+  task automatic finish_test(input bit with_stats = 1);
+    int sink_total;
+    u_sb.final_check();
+    check_credits();
+    if (with_stats) begin
+      check_identity();
+      check_stats();
+    end
+    sink_total = 0;
+    for (int p = 0; p < RADIX; p++) sink_total += sink_errors[p];
+    errors += sink_total + u_sb.errors + u_apb.errors;
+`ifdef SXB_REF_MATCHER
+    check_matcher_idle();
+    errors += u_matcher.mismatches + u_matcher.checks_failed;
+`endif
+    $display("tb: test %s seed %0d, %0d cycles, %0d errors (scoreboard %0d, sinks %0d, apb %0d)",
+             test_name, seed, cycle, errors, u_sb.errors, sink_total, u_apb.errors);
+    if (errors == 0) begin
+      $display("TEST PASSED");
+    end else begin
+      $display("TEST FAILED");
+      $error("tb: %0d errors", errors);
+    end
+    $finish;
+  endtask
+
+  // Reset
+
+  task automatic do_reset(input int cycles);
+    rst_n = 1'b0;
+    repeat (cycles) @(posedge clk);
+    @(negedge clk);
+    rst_n = 1'b1;
+    active_en = '1;
+  endtask
+
+  // Watchdog
+  initial begin
+    wait (max_cycles > 0);
+    while (cycle < max_cycles) @(posedge clk);
+    $display("TEST FAILED");
+    $error("tb: watchdog at cycle %0d, test %s did not finish", cycle, test_name);
+    $finish;
+  end
+
+  // Tests
+
+  // Random mixed traffic, optionally with backpressure and malformed packets
+  task automatic test_random();
+    int packets;
+    int ready;
+    if (!$value$plusargs("pkts=%d", packets)) packets = 40;
+    if (!$value$plusargs("ready=%d", ready)) ready = -1;
+    if (!$value$plusargs("bad=%d", bad_pct)) bad_pct = 5;
+    if (!$value$plusargs("min_gap=%d", min_gap)) min_gap = 8;
+    if (!$value$plusargs("max_gap=%d", max_gap)) max_gap = 3 * CELL_BEATS;
+    max_cycles = packets * (MAX_PKT_BYTES / BEAT_BYTES) * 4 + 200000;
+    for (int p = 0; p < RADIX; p++) sink_ready[p] = ready < 0 ? urand_range(30, 100) : ready;
+    start_random(packets);
+    wait_generators();
+    drain(max_cycles / 2);
+    for (int p = 0; p < RADIX; p++) sink_ready[p] = 100;
+    finish_test();
+  endtask
+
+  // Every ingress drop reason, packet by packet, with room proven otherwise
+  task automatic test_drops();
+    int in;
+    int out;
+    int big;
+    max_cycles = 400000;
+    in = 1;
+    out = 2;
+    big = MAX_PKT_BYTES;
+
+    // Reasons the model knows exactly
+    send(in, 40, out, 0, -1, 16);
+    send(in, 63, out, 0, -1, 16);
+    send(in, 64, out, 0, -1, 16);
+    send(in, MAX_PKT_BYTES + 1, out, 0, -1, 16);
+    send(in, MAX_PKT_BYTES, out, 0, -1, 16);
+    send(in, 3 * BEAT_BYTES, out, 0, 0, 16);
+    send(in, 3 * BEAT_BYTES + 5, out, 0, 3, 16);
+    send(in, 300, out, 0, 2, 16);
+    if (RADIX < 256) send(in, 200, RADIX, 0, -1, 16);
+    send(in, 200, 255, 0, -1, 16);
+    send(in, 200, 256 + 7, 0, -1, 16);
+    if (NUM_CLASSES < 8) send(in, 200, out, NUM_CLASSES, -1, 16);
+    send(in, 200, out, 7, -1, 16);
+    send(in, 40, RADIX + 3, 0, -1, 16);
+    drain(100000);
+
+    // Threshold: a packet of more cells than its class may hold
+    if (NUM_CLASSES > 1) begin
+      set_thresholds(NUM_CLASSES - 1, 2);
+      send(in, 3 * CELL_BYTES, out, NUM_CLASSES - 1, -1, 16);
+      send(in, 2 * CELL_BYTES, out, NUM_CLASSES - 1, -1, 16);
+      send(in, 3 * CELL_BYTES, out, 0, -1, 16);
+      drain(100000);
+      set_thresholds(NUM_CLASSES - 1, ING_CELLS);
+    end
+
+    // Disabled input and disabled destination
+    if (RADIX > 4) begin
+      logic [RADIX-1:0] enables;
+      enables = '1;
+      enables[RADIX-1] = 1'b0;
+      set_port_enables(enables);
+      send(RADIX - 1, 200, out, 0, -1, 16);
+      send(in, 200, RADIX - 1, 0, -1, 16);
+      send(in, 200, out, 0, -1, 16);
+      drain(100000);
+      set_port_enables('1);
+      expect_flush_stats = 1;
+    end
+
+    // No buffer: a stalled output fills the input buffer. Two classes share
+    // it, because one class alone would reach its threshold first.
+    sink_ready[out] = 0;
+    for (int k = 0; k < 2 * (ING_CELLS + EGR_CELLS) / MAX_PKT_CELLS + 4; k++) begin
+      send(in, MAX_PKT_BYTES, out, k % 2 % NUM_CLASSES, -1, 16);
+    end
+    while (!sources_idle()) @(posedge clk);
+    repeat (200) @(posedge clk);
+    sink_ready[out] = 100;
+    drain(200000);
+    if (NUM_CLASSES > 1 && u_sb.drop_cnt[in][RSN_NOBUF] == 0) begin
+      fail("no NOBUF drop behind a stalled output");
+    end
+    finish_test();
+  endtask
+
+  // Zero-load latency of a 64-byte packet, first ingress beat to first egress beat
+  task automatic test_latency();
+    longint worst;
+    int packets;
+    max_cycles = 100000;
+    worst = 0;
+    if (!$value$plusargs("pkts=%d", packets)) packets = 2 * CELL_BEATS;
+    for (int k = 0; k < packets; k++) begin
+      send(k % RADIX, 64, (k + 1 + k / RADIX) % RADIX, k % NUM_CLASSES, -1, k % CELL_BEATS);
+      drain(5000);
+      $display("tb: latency of packet %0d: %0d cycles", k, u_sb.last_latency);
+      if (u_sb.last_latency > worst) worst = u_sb.last_latency;
+      repeat (50 + k) @(posedge clk);
+    end
+    $display("tb: zero-load latency of a 64-byte packet: worst %0d cycles", worst);
+    if (DEFAULTS && worst > 56) fail($sformatf("zero-load latency %0d cycles, above 56", worst));
+    finish_test();
+  endtask
+
+  // Uniform Bernoulli single-cell traffic, measured after a warm-up
+  int offered[RADIX];
+  bit measuring = 0;
+
+  task automatic test_throughput();
+    int warm;
+    int window;
+    int load;
+    int tx_start[RADIX];
+    int tx_end[RADIX];
+    int drops_start;
+    int drops_end;
+    real worst;
+    if (!$value$plusargs("warm=%d", warm)) warm = 2000;
+    if (!$value$plusargs("window=%d", window)) window = 20000;
+    if (!$value$plusargs("load=%d", load)) load = 90;
+    max_cycles = (warm + window) * CELL_BEATS + 60000;
+    for (int o = 0; o < RADIX; o++) offered[o] = 0;
+    drops_start = 0;
+    for (int t = 0; t < warm + window; t++) begin
+      if (t == warm) begin
+        measuring = 1;
+        for (int o = 0; o < RADIX; o++) tx_start[o] = u_sb.tx_pkts[o];
+      end
+      for (int p = 0; p < RADIX; p++) begin
+        if (($urandom % 1000) < load * 10) begin
+          int dest;
+          dest = $urandom % RADIX;
+          send(p, CELL_BYTES, dest, 0, -1, 0);
+          if (measuring) offered[dest]++;
+        end
+      end
+      repeat (CELL_BEATS) @(posedge clk);
+    end
+    for (int o = 0; o < RADIX; o++) tx_end[o] = u_sb.tx_pkts[o];
+    measuring = 0;
+    drain(20000);
+    worst = 2.0;
+    for (int o = 0; o < RADIX; o++) begin
+      real ratio;
+      ratio = offered[o] == 0 ? 1.0 : real'(tx_end[o] - tx_start[o]) / real'(offered[o]);
+      $display(
+          "tb: output %0d offered %0d delivered %0d ratio %0.4f rate %0.4f cells per cell time", o,
+          offered[o], tx_end[o] - tx_start[o], ratio,
+          real'(tx_end[o] - tx_start[o]) / real'(window));
+      if (ratio < worst) worst = ratio;
+      if (ratio < 89.5 / 90.0)
+        fail($sformatf("output %0d delivered %0.4f of its offered load", o, ratio));
+    end
+    $display("tb: throughput at %0d%% load: worst output delivered %0.4f of its offered cells",
+             load, worst);
+    for (int p = 0; p < RADIX; p++) begin
+      for (int r = 2; r < 10; r++) drops_end += u_sb.drop_cnt[p][r];
+    end
+    if (drops_end != 0) fail($sformatf("%0d drops under the throughput load", drops_end));
+`ifdef SXB_REF_MATCHER
+    begin
+      real share[ITERATIONS+1];
+      for (int k = 1; k <= ITERATIONS; k++) begin
+        share[k] = u_matcher.rounds_with_requests == 0 ? 0.0
+            : 100.0 * u_matcher.maximal_count[k] / u_matcher.rounds_with_requests;
+        $display("tb: matching maximal after %0d iterations in %0.2f%% of cell times", k, share[k]);
+      end
+      if (ITERATIONS >= 4 && share[4] < 97.0) begin
+        fail($sformatf("matching maximal in %0.2f%% of cell times after four iterations", share[4]
+             ));
+      end
+    end
+`else
+    fail("the matcher is not in the build, so matching quality was not measured");
+`endif
+    finish_test();
+  endtask
+
+  // Every input saturates one output: service must be strict round robin
+  int fair_seq[$];
+
+  task automatic test_fairness();
+    int outstanding;
+    int out;
+    int cells;
+    int warm;
+    int bad_windows;
+    out = 0;
+    if (!$value$plusargs("outstanding=%d", outstanding)) outstanding = 6;
+    if (!$value$plusargs("warm=%d", warm)) warm = 4 * RADIX;
+    if (!$value$plusargs("cells=%d", cells)) cells = 12 * RADIX;
+    cells += warm;
+    max_cycles = (cells + 100) * CELL_BEATS * 4 + 20000;
+    fair_seq.delete();
+    fork
+      begin
+        while (fair_seq.size() < cells) begin
+          @(posedge clk);
+          if (m_axis_tvalid[out] && m_axis_tready[out] && !in_packet_out0) begin
+            fair_seq.push_back(m_axis_tdest[out*8+:8]);
+          end
+        end
+      end
+      begin
+        while (fair_seq.size() < cells) begin
+          for (int p = 0; p < RADIX; p++) begin
+            if (u_sb.occ[p] < outstanding && src_backlog[p] + feed_q[p].size() == 0) begin
+              send(p, CELL_BYTES, out, 0, -1, 0);
+            end
+          end
+          @(posedge clk);
+        end
+      end
+    join
+    bad_windows = 0;
+    for (int i = warm; i + RADIX <= fair_seq.size(); i++) begin
+      bit seen[RADIX];
+      bit ok;
+      ok = 1;
+      for (int p = 0; p < RADIX; p++) seen[p] = 0;
+      for (int j = i; j < i + RADIX; j++) begin
+        if (fair_seq[j] >= RADIX || seen[fair_seq[j]]) ok = 0;
+        else seen[fair_seq[j]] = 1;
+      end
+      if (!ok) begin
+        bad_windows++;
+        if (bad_windows <= 3) begin
+          string text;
+          text = "";
+          for (int j = i; j < i + RADIX && j < i + 16; j++)
+          text = {text, $sformatf(" %0d", fair_seq[j])};
+          fail($sformatf(
+               "cells %0d to %0d at output %0d are not one from each input:%s",
+               i,
+               i + RADIX - 1,
+               out,
+               text
+               ));
+        end
+      end
+    end
+    $display("tb: fairness: %0d cells checked after %0d of warm-up, %0d bad windows",
+             fair_seq.size() - warm, warm, bad_windows);
+    drain(50000);
+    finish_test();
+  endtask
+
+  always @(posedge clk) begin
+    if (m_axis_tvalid[0] && m_axis_tready[0]) in_packet_out0 <= !m_axis_tlast[0];
+  end
+
+  // TREADY may drop for single cycles only, from a few cycles after reset on
+  int ready_low_run[RADIX];
+  int ready_faults = 0;
+  int since_reset = 0;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      since_reset <= 0;
+    end else begin
+      since_reset <= since_reset + 1;
+      for (int p = 0; p < RADIX; p++) begin
+        ready_low_run[p] = s_axis_tready[p] === 1'b1 ? 0 : ready_low_run[p] + 1;
+        if (since_reset > 4 && ready_low_run[p] == 2) begin
+          ready_faults++;
+          if (ready_faults <= 5)
+            fail($sformatf("input %0d: TREADY low for two cycles in a row", p));
+        end
+      end
+    end
+  end
+
+  // Memory error events, the first few printed for diagnosis
+  int ecc_events = 0;
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int p = 0; p < RADIX; p++) begin
+        if (u_dut.voq_ecc_corr[p] === 1'b1 || u_dut.voq_ecc_uncorr[p] === 1'b1) begin
+          ecc_events++;
+          if (ecc_events <= 4) begin
+            $display("tb: cycle %0d: input %0d reports a %s error in memory %0d at 0x%03h", cycle,
+                     p, u_dut.voq_ecc_uncorr[p] ? "double-bit" : "single-bit",
+                     u_dut.voq_ecc_mem[p*3+:3], u_dut.voq_ecc_addr[p*10+:10]);
+          end
+        end
+      end
+    end
+  end
+
+  // Multicast admission activity, printed by the multicast test
+  int adm_requests = 0;
+  int admissions = 0;
+  int retirements = 0;
+  int lanes_free = 0;
+  int flush_done_pulses = 0;
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (|u_dut.seq_flush_done) flush_done_pulses++;
+      if (|u_dut.xpt_row_adm_free) lanes_free++;
+      if (|u_dut.voq_adm_req) adm_requests++;
+      if (u_dut.seq_adm_valid === 1'b1) admissions++;
+      if (u_dut.seq_adm_valid === 1'b1 && u_dut.seq_adm_retire === 1'b1) retirements++;
+    end
+  end
+
+  // A jumbo among single-cell packets at an output whose sink takes half the cycles
+  task automatic test_jumbo_hold();
+    int out;
+    int jumbo_in;
+    longint jumbo_sent;
+    longint jumbo_done;
+    longint bound;
+    int small_cells;
+    out = 0;
+    jumbo_in = 1;
+    small_cells = 2 * EGR_CELLS / (RADIX - 2) + 2;
+    bound = 2 * (EGR_CELLS + 2 * MAX_PKT_CELLS) * CELL_BEATS * 2;
+    max_cycles = 40 * bound + 100000;
+    sink_ready[out] = 50;
+    jumbo_sent = -1;
+    jumbo_done = -1;
+    fork
+      begin
+        // Single cells from every other input keep the output memory full
+        while (jumbo_done < 0 && cycle < 20 * bound) begin
+          for (int p = 2; p < RADIX; p++) begin
+            if (u_sb.occ[p] < small_cells && src_backlog[p] + feed_q[p].size() == 0) begin
+              send(p, CELL_BYTES, out, 1 % NUM_CLASSES, -1, 0);
+            end
+          end
+          @(posedge clk);
+        end
+      end
+      begin
+        repeat (4 * EGR_CELLS * CELL_BEATS) @(posedge clk);
+        send(jumbo_in, MAX_PKT_BYTES, out, 1 % NUM_CLASSES, -1, 0);
+        while (src_backlog[jumbo_in] + feed_q[jumbo_in].size() != 0) @(posedge clk);
+        jumbo_sent = cycle;
+        while (jumbo_done < 0 && cycle < 20 * bound) begin
+          @(posedge clk);
+          if (m_axis_tvalid[out] && m_axis_tready[out] && m_axis_tlast[out]
+              && m_axis_tdest[out*8+:8] == jumbo_in) begin
+            jumbo_done = cycle;
+          end
+        end
+      end
+    join
+    if (jumbo_done < 0) fail("the jumbo never left");
+    else begin
+      $display("tb: jumbo left %0d cycles after its last beat arrived, bound %0d",
+               jumbo_done - jumbo_sent, bound);
+      if (jumbo_done - jumbo_sent > bound) fail("jumbo held past its bound");
+    end
+    sink_ready[out] = 100;
+    drain(100000);
+    finish_test();
+  endtask
+
+  // One flow of back-to-back single-cell packets gets a cell every cell time
+  task automatic test_b2b_flow();
+    int in;
+    int out;
+    int packets;
+    longint sop_times[$];
+    int late;
+    in = 1;
+    out = RADIX - 1;
+    packets = 200;
+    max_cycles = packets * CELL_BEATS * 4 + 60000;
+    for (int k = 0; k < packets; k++) send(in, CELL_BYTES, out, 0, -1, 0);
+    fork
+      begin
+        while (sop_times.size() < packets && cycle < max_cycles / 2) begin
+          @(posedge clk);
+          if (u_dut.xb_eg_valid[out] === 1'b1 && u_dut.xb_eg_sop[out] === 1'b1) begin
+            sop_times.push_back(cycle);
+          end
+        end
+      end
+    join
+    if (sop_times.size() < packets) begin
+      fail($sformatf("only %0d of %0d cells of the flow crossed", sop_times.size(), packets));
+    end
+    late = 0;
+    for (int k = 17; k < sop_times.size(); k++) begin
+      if (sop_times[k] - sop_times[k-1] != CELL_BEATS) begin
+        late++;
+        if (late <= 3) begin
+          fail($sformatf(
+               "cell %0d of the flow came %0d cycles after the one before",
+               k,
+               sop_times[k] - sop_times[k-1]
+               ));
+        end
+      end
+    end
+    $display("tb: flow of %0d single-cell packets: %0d cells seen, %0d gaps after warm-up",
+             packets, sop_times.size(), late);
+    drain(20000);
+    finish_test();
+  endtask
+
+  // Back-to-back 64-byte packets at full port rate are all accepted
+  task automatic test_b2b_64();
+    int in;
+    int cells_per;
+    int packets;
+    int stalls;
+    in = 0;
+    cells_per = (64 + CELL_BYTES - 1) / CELL_BYTES;
+    packets = (ING_CELLS - 8) / cells_per;
+    max_cycles = packets * 64 + 40000;
+    for (int k = 0; k < packets; k++) send(in, 64, random_dest(), $urandom % NUM_CLASSES, -1, 0);
+    stalls = 0;
+    @(posedge clk);
+    while (src_backlog[in] + feed_q[in].size() != 0) begin
+      @(posedge clk);
+      if (s_axis_tvalid[in] && !s_axis_tready[in]) stalls++;
+    end
+    $display("tb: %0d back-to-back 64-byte packets, %0d cycles with TREADY low", packets, stalls);
+    if (stalls != 0)
+      fail($sformatf("TREADY low for %0d cycles on packets of an even beat count", stalls));
+    drain(40000);
+    for (int r = 2; r < 10; r++) begin
+      if (u_sb.drop_cnt[in][r] != 0)
+        fail($sformatf("%0d drops of reason %0d", u_sb.drop_cnt[in][r], r));
+    end
+    if (u_sb.rx_pkts[in] != packets)
+      fail($sformatf("%0d of %0d packets accepted", u_sb.rx_pkts[in], packets));
+    finish_test();
+  endtask
+
+  // Registers: identity, reset values, shadow and apply, errors, strobes, group table, IRQ
+  task automatic test_regs();
+    logic [31:0] data;
+    logic [31:0] expected;
+    logic [127:0] words;
+    bit err;
+    int busy_errors;
+    max_cycles = 200000;
+
+    reg_expect(REG_ID, ID_VALUE, "ID");
+    expected = RADIX | (NUM_CLASSES << 8) | (ITERATIONS << 12) | (CELL_BEATS << 16)
+        | ((DATA_W / 8) << 24);
+    reg_expect(REG_CONFIG0, expected, "CONFIG0");
+    reg_expect(REG_CONFIG1, ING_CELLS | (EGR_CELLS << 16), "CONFIG1");
+    reg_expect(REG_CONFIG2, (MAX_PKT_BYTES & 16'hffff) | (MAX_PKT_CELLS << 16), "CONFIG2");
+
+    // Reset values
+    reg_expect(REG_CTRL, 0, "CTRL");
+    reg_expect(REG_STATUS, 0, "STATUS");
+    reg_expect(REG_IRQ_RAW, 0, "IRQ_RAW");
+    reg_expect(REG_IRQ_ENABLE, 0, "IRQ_ENABLE");
+    reg_expect(REG_IRQ_STATUS, 0, "IRQ_STATUS");
+    reg_expect(REG_GRP_INDEX, 0, "GRP_INDEX");
+    reg_expect(REG_GRP_CTRL, 0, "GRP_CTRL");
+    words = '0;
+    words[RADIX-1:0] = '1;
+    for (int k = 0; k < 4; k++) begin
+      reg_expect(REG_PORT_EN0 + 4 * k, words[k*32+:32], $sformatf("PORT_EN%0d", k));
+      reg_expect(REG_PORT_EN_ACTIVE0 + 4 * k, words[k*32+:32], $sformatf("PORT_EN_ACTIVE%0d", k));
+      reg_expect(REG_FLUSH_DONE0 + 4 * k, 0, $sformatf("FLUSH_DONE%0d", k));
+    end
+    for (int c = 0; c < 8; c++) begin
+      reg_expect(REG_WEIGHT0 + 4 * c, c < NUM_CLASSES ? 1 : 0, $sformatf("WEIGHT%0d", c));
+      reg_expect(REG_THRESH0 + 4 * c, c < NUM_CLASSES ? ING_CELLS : 0, $sformatf("THRESH%0d", c));
+    end
+    reg_expect(REG_ECC_CORR_LOG, 0, "ECC_CORR_LOG");
+    reg_expect(REG_ECC_UNCORR_LOG, 0, "ECC_UNCORR_LOG");
+    reg_expect(REG_DROP_LOG, 0, "DROP_LOG");
+    for (int k = 0; k < 16; k++)
+      reg_expect(REG_STATS + 4 * k, 0, $sformatf("port 0 counter %0d", k));
+    if (irq !== 1'b0) fail("irq high after reset");
+
+    // Errors: unmapped addresses and writes to read-only registers
+    u_apb.read(16'h0018, data, err);
+    if (!err || data !== 0) fail($sformatf("unmapped read: PSLVERR %0d data 0x%08h", err, data));
+    u_apb.read(16'h0200, data, err);
+    if (!err || data !== 0)
+      fail($sformatf("unmapped read 0x200: PSLVERR %0d data 0x%08h", err, data));
+    u_apb.write(16'h0FFC, 32'hffff_ffff, err);
+    if (!err) fail("unmapped write without PSLVERR");
+    u_apb.write(REG_ID, 32'h0, err);
+    if (!err) fail("write to ID without PSLVERR");
+    reg_expect(REG_ID, ID_VALUE, "ID after a write");
+    u_apb.write(REG_CONFIG0, 32'h0, err);
+    if (!err) fail("write to CONFIG0 without PSLVERR");
+    u_apb.write(REG_STATS + 4, 32'h5, err);
+    if (!err) fail("write to a counter without PSLVERR");
+    reg_expect(REG_STATS + 4, 0, "counter after a write");
+
+    // Field widths, strobes and classes that do not exist
+    reg_write(REG_WEIGHT0 + 4 * (NUM_CLASSES - 1), 32'hffff_ff35);
+    reg_expect(REG_WEIGHT0 + 4 * (NUM_CLASSES - 1), 32'h35, "WEIGHT field");
+    u_apb.write_strb(REG_WEIGHT0 + 4 * (NUM_CLASSES - 1), 32'h0000_0077, 4'b0010, err);
+    if (err) fail("strobed write ended with PSLVERR");
+    reg_expect(REG_WEIGHT0 + 4 * (NUM_CLASSES - 1), 32'h35, "WEIGHT after a write without byte 0");
+    u_apb.write_strb(REG_THRESH0, 32'h0000_0201, 4'b0001, err);
+    reg_expect(REG_THRESH0, (ING_CELLS & 32'h300) | 32'h01, "THRESH0 after a byte 0 write");
+    reg_write(REG_THRESH0, ING_CELLS);
+    if (NUM_CLASSES < 8) begin
+      reg_write(REG_THRESH0 + 4 * NUM_CLASSES, 32'h5);
+      reg_expect(REG_THRESH0 + 4 * NUM_CLASSES, 0, "THRESH of a class that does not exist");
+    end
+    reg_write(REG_WEIGHT0 + 4 * (NUM_CLASSES - 1), 32'h1);
+
+    // Shadow and apply: the shadow reads back at once, the active enables after apply
+    if (RADIX > 4) begin
+      words = '0;
+      words[RADIX-1:0] = '1;
+      words[2] = 1'b0;
+      reg_write(REG_PORT_EN0, words[31:0]);
+      reg_expect(REG_PORT_EN0, words[31:0], "PORT_EN0 shadow");
+      words[2] = 1'b1;
+      reg_expect(REG_PORT_EN_ACTIVE0, words[31:0], "PORT_EN_ACTIVE0 before apply");
+      apply_config();
+      words[2] = 1'b0;
+      reg_expect(REG_PORT_EN_ACTIVE0, words[31:0], "PORT_EN_ACTIVE0 after apply");
+      active_en = words[RADIX-1:0];
+      u_sb.set_port_en(active_en);
+      wait_flush_done(2, err);
+      reg_read(REG_FLUSH_DONE0, data);
+      if (data !== 32'h4) fail($sformatf("FLUSH_DONE0 reads 0x%08h after disabling port 2", data));
+      reg_read(REG_IRQ_RAW, data);
+      if (!data[IRQ_FLUSH_DONE]) fail("IRQ_RAW.FLUSH_DONE not set");
+      reg_write(REG_FLUSH_DONE0, 32'h4);
+      reg_expect(REG_FLUSH_DONE0, 0, "FLUSH_DONE0 after clearing");
+      reg_write(REG_IRQ_RAW, 32'h3f);
+      set_port_enables('1);
+    end
+
+    // Group table: write, read back, and writes refused while busy
+    busy_errors = 0;
+    for (int g = 0; g < CELL_BEATS; g++) begin
+      logic [127:0] members;
+      members = '0;
+      for (int w = 0; w < 4; w++) members[w*32+:32] = $urandom;
+      members = members & ((128'h1 << RADIX) - 1);
+      reg_write(REG_GRP_INDEX, 10 + g);
+      for (int k = 0; k < 4; k++) reg_write(REG_GRP_DATA0 + 4 * k, members[k*32+:32]);
+      repeat (g) @(posedge clk);
+      reg_write(REG_GRP_CTRL, 32'h1);
+      u_apb.write(REG_GRP_INDEX, 99, err);
+      if (err) busy_errors++;
+      wait_group_idle();
+      u_sb.set_group(10 + g, members[RADIX-1:0]);
+      reg_expect(REG_GRP_INDEX, err ? 10 + g : 99, "GRP_INDEX after a write while busy");
+      reg_write(REG_GRP_INDEX, 0);
+      for (int k = 0; k < 4; k++) reg_write(REG_GRP_DATA0 + 4 * k, 0);
+      reg_write(REG_GRP_INDEX, 10 + g);
+      reg_write(REG_GRP_CTRL, 32'h2);
+      wait_group_idle();
+      for (int k = 0; k < 4; k++) begin
+        reg_expect(REG_GRP_DATA0 + 4 * k, members[k*32+:32], $sformatf(
+                   "group %0d word %0d", 10 + g, k));
+      end
+    end
+    if (busy_errors == 0) fail("no write was refused while GRP_CTRL.BUSY was set");
+
+    // Interrupt and log of a drop
+    reg_write(REG_IRQ_ENABLE, 1 << IRQ_DROP);
+    send(1, 20, 0, 0, -1, 0);
+    drain(5000);
+    if (irq !== 1'b1) fail("irq low after an enabled drop event");
+    reg_read(REG_DROP_LOG, data);
+    if (data !== ((1 << 31) | (1 << 16) | RSN_RUNT)) fail($sformatf("DROP_LOG reads 0x%08h", data));
+    reg_expect(REG_IRQ_STATUS, 1 << IRQ_DROP, "IRQ_STATUS");
+    reg_write(REG_IRQ_RAW, 1 << IRQ_DROP);
+    reg_write(REG_DROP_LOG, 1 << 31);
+    reg_expect(REG_DROP_LOG, (1 << 16) | RSN_RUNT, "DROP_LOG after clearing VALID");
+    if (irq !== 1'b0) fail("irq high after clearing");
+    reg_write(REG_IRQ_ENABLE, 0);
+
+    // Counters against the scoreboard after some traffic
+    for (int k = 0; k < 4 * RADIX; k++) begin
+      send(k % RADIX, random_size(), random_dest(), $urandom % NUM_CLASSES, -1, 4);
+    end
+    drain(200000);
+    expect_flush_stats = 1;
+    finish_test();
+  endtask
+
+  // Reset in mid-traffic, then a transfer and an APB access at once
+  task automatic test_reset_mid();
+    logic [31:0] data;
+    bit err;
+    bit ready_seen;
+    max_cycles = 400000;
+    if (!$value$plusargs("min_gap=%d", min_gap)) min_gap = 8;
+    max_gap = 2 * CELL_BEATS;
+    start_random(1000);
+    repeat (3000 + $urandom % 500) @(posedge clk);
+    #2;
+    stop_traffic = 1;
+    rst_n = 1'b0;
+    wait_generators();
+    repeat (5) @(posedge clk);
+    stop_traffic = 0;
+    @(negedge clk);
+    rst_n = 1'b1;
+    active_en = '1;
+    send(0, 64, 1 % RADIX, 0, -1, 0);
+    fork
+      u_apb.read(REG_ID, data, err);
+      begin
+        @(posedge clk);
+        @(posedge clk);
+        ready_seen = s_axis_tvalid[0] && s_axis_tready[0];
+      end
+    join
+    if (err || data !== ID_VALUE)
+      fail($sformatf("first APB read after reset: 0x%08h err %0d", data, err));
+    if (!ready_seen) fail("no transfer in the first cycle after reset");
+    start_random(20);
+    wait_generators();
+    drain(200000);
+    finish_test();
+  endtask
+
+  // Multicast groups mixed with unicast
+  task automatic test_multicast();
+    int packets;
+    max_cycles = 400000;
+    if (!$value$plusargs("pkts=%d", packets)) packets = 30;
+    mc_groups = 6;
+    write_group(1, 1);
+    write_group(2, '1);
+    write_group(3, (1 << (RADIX / 2)) | 2);
+    write_group(4, {RADIX / 2{2'b01}});
+    write_group(5, 0);
+    write_group(6, {RADIX / 2{2'b10}});
+    // One packet per group first, each on an idle fabric
+    for (int g = 1; g <= mc_groups; g++) begin
+      int delivered_before;
+      delivered_before = u_sb.delivered;
+      send(g % RADIX, 300, 256 + g, g % NUM_CLASSES, -1, 0);
+      drain(4000);
+      $display(
+          "tb: multicast to group %0d: %0d copies delivered, %0d cycles with requests, %0d admissions, %0d retired, %0d cycles with a free lane",
+          g, u_sb.delivered - delivered_before, adm_requests, admissions, retirements, lanes_free);
+    end
+    mc_pct  = 40;
+    bad_pct = 0;
+    min_gap = 8;
+    max_gap = 2 * CELL_BEATS;
+    for (int p = 0; p < RADIX; p++) sink_ready[p] = urand_range(50, 100);
+    start_random(packets);
+    wait_generators();
+    drain(200000);
+    for (int p = 0; p < RADIX; p++) sink_ready[p] = 100;
+    finish_test();
+  endtask
+
+  // Port disable and enable at idle
+  task automatic test_port_disable();
+    logic [RADIX-1:0] enables;
+    int port;
+    bit done;
+    max_cycles = 400000;
+    port = RADIX / 2 + 1;
+    start_random(10);
+    wait_generators();
+    drain(100000);
+    enables = '1;
+    enables[port] = 1'b0;
+    set_port_enables(enables);
+    wait_flush_done(port, done);
+    if (!done) begin
+      fail(
+          $sformatf(
+          "FLUSH_DONE not set after the disable (%0d cycles with seq_flush_done)", flush_done_pulses
+          ));
+    end
+    bad_pct = 0;
+    for (int k = 0; k < 20; k++) begin
+      send(port, random_size(), k % RADIX, 0, -1, 8);
+      send(k % RADIX, random_size(), port, 0, -1, 8);
+    end
+    start_random(10);
+    wait_generators();
+    drain(100000);
+    set_port_enables('1);
+    start_random(10);
+    wait_generators();
+    drain(100000);
+    expect_flush_stats = 1;
+    finish_test();
+  endtask
+
+  // One injection per time step, because the helper keeps one request
+  task automatic g_inject_hook(input int port, input int addr, input bit double_error);
+    inject_port   = port;
+    inject_addr   = addr;
+    inject_double = double_error;
+    ->inject_ev;
+    #1;
+  endtask
+
+  // Memory errors in the input data memory of one input, behind a stalled output
+  task automatic test_ecc();
+    int in;
+    int out;
+    int packets;
+    int lost;
+    bit double_error;
+    logic [31:0] data;
+    logic [31:0] count;
+    max_cycles = 300000;
+    in = 1;
+    out = 2;
+    double_error = $test$plusargs("double");
+    packets = EGR_CELLS / 8 + ING_CELLS / 16;
+    reg_write(REG_IRQ_ENABLE, 32'h3f);
+    sink_ready[out] = 0;
+    for (int k = 0; k < packets; k++) send(in, 8 * CELL_BYTES, out, 0, -1, 4);
+    while (!sources_idle()) @(posedge clk);
+    repeat (200 * CELL_BEATS) @(posedge clk);
+
+    // Flip one or two bits of every word, so each stored cell has an error
+    for (int a = 0; a < ING_CELLS * CELL_BEATS / 2; a++) begin
+      g_inject_hook(in, a, double_error);
+    end
+    repeat (2) @(posedge clk);
+    sink_ready[out] = 100;
+    repeat (400 * CELL_BEATS) @(posedge clk);
+    if (double_error) begin
+      lost = u_sb.forgive(in, out);
+      $display("tb: %0d packets did not arrive", lost);
+    end
+    drain(20000);
+
+    reg_read(REG_STATS + 16'h40 * in + 4 * (double_error ? 13 : 12), count);
+    $display("tb: %s errors: %0d counted at input %0d", double_error ? "double-bit" : "single-bit",
+             count, in);
+    if (count == 0) fail("no memory error counted");
+    reg_read(double_error ? REG_ECC_UNCORR_LOG : REG_ECC_CORR_LOG, data);
+    if (data[31] !== 1'b1 || data[26:24] !== 3'd0 || data[22:16] !== in) begin
+      fail($sformatf("ECC log reads 0x%08h", data));
+    end
+    reg_read(REG_IRQ_RAW, data);
+    if (!data[double_error?1 : 0]) fail($sformatf("IRQ_RAW reads 0x%08h", data));
+    if (irq !== 1'b1) fail("irq low after a memory error");
+    stats_skip[12] = 1;
+    stats_skip[13] = 1;
+    if (double_error) begin
+      reg_read(REG_STATS + 16'h40 * out + 4 * 11, count);
+      $display("tb: %0d packets lost, EGR_ERR_DROP of output %0d reads %0d", lost, out, count);
+      if (lost == 0) fail("no packet was lost to double-bit errors");
+      if (count != lost) fail("EGR_ERR_DROP differs from the packets lost");
+      stats_skip[1]  = 1;
+      stats_skip[11] = 1;
+    end
+    finish_test();
+  endtask
+
+  task automatic run_test();
+    case (test_name)
+      "random": test_random();
+      "drops": test_drops();
+      "latency": test_latency();
+      "throughput": test_throughput();
+      "fairness": test_fairness();
+      "jumbo_hold": test_jumbo_hold();
+      "b2b_flow": test_b2b_flow();
+      "b2b_64": test_b2b_64();
+      "regs": test_regs();
+      "reset_mid": test_reset_mid();
+      "multicast": test_multicast();
+      "port_disable": test_port_disable();
+      "ecc": test_ecc();
+      default: begin
+        fail($sformatf("no test named %s", test_name));
+        finish_test(0);
+      end
+    endcase
+  endtask
+
+  initial begin
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("test=%s", test_name)) test_name = "random";
+    void'($urandom(seed));
+    for (int p = 0; p < RADIX; p++) sink_ready[p] = 100;
+    active_en  = '1;
+    max_cycles = 0;
+    $display(
+        "tb: test %s seed %0d RADIX %0d DATA_W %0d CELL_BEATS %0d NUM_CLASSES %0d ITERATIONS %0d",
+        test_name, seed, RADIX, DATA_W, CELL_BEATS, NUM_CLASSES, ITERATIONS);
+    $display("tb: ING_CELLS %0d EGR_CELLS %0d MAX_PKT_BYTES %0d (%0d cells of %0d bytes)",
+             ING_CELLS, EGR_CELLS, MAX_PKT_BYTES, MAX_PKT_CELLS, CELL_BYTES);
+    do_reset(10);
+    run_test();
+  end
+
+endmodule
