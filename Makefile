@@ -225,3 +225,31 @@ versions:
 
 clean:
 	rm -rf $(BUILD)
+
+# Mutants: every row of dv/mutants/table.tsv on its own copy of rtl/. The tests
+# named in the table run once on the unchanged RTL first, so the rows can run
+# side by side without sharing a log.
+MUTANT_TABLE := dv/mutants/table.tsv
+MUTANT_JOBS ?= 4
+MUTANT_SURVIVORS := dv/mutants/survivors.txt
+
+.PHONY: mutants
+mutants:
+	@rm -rf $(BUILD)/mutants/baseline $(BUILD)/mutants/results.tsv
+	@mkdir -p $(BUILD)/mutants/baseline
+	@tests=$$(tail -n +2 $(MUTANT_TABLE) | cut -f7 | sort -u | paste -sd, -); \
+	$(MAKE) --no-print-directory test T="$$tests" > $(BUILD)/mutants/baseline/run.log 2>&1; \
+	grep -E '^PASS ' $(BUILD)/mutants/baseline/run.log | while read -r verdict name rest; do \
+	  echo pass > $(BUILD)/mutants/baseline/$$name; done; \
+	{ grep -E '^(FAIL|KNOWN FAIL) ' $(BUILD)/mutants/baseline/run.log || true; } | sed 's/^KNOWN //' | \
+	  while read -r verdict name rest; do echo fail > $(BUILD)/mutants/baseline/$${name%:}; done
+	@tail -n +2 $(MUTANT_TABLE) | cut -f1 | xargs -P $(MUTANT_JOBS) -n 1 bash dv/mutants/run.sh > /dev/null
+	@sort $(BUILD)/mutants/results.tsv | grep -v '^id' | column -t -s $$'\t'
+	@killed=$$(grep -c $$'\tkilled\t' $(BUILD)/mutants/results.tsv || true); \
+	total=$$(tail -n +2 $(MUTANT_TABLE) | wc -l); \
+	echo "mutants: $$killed of $$total killed"; \
+	bad=0; for id in $$(grep -v $$'\tkilled\t' $(BUILD)/mutants/results.tsv | grep -v '^id' | cut -f1); do \
+	  reason=$$(grep "^$$id " $(MUTANT_SURVIVORS) | cut -d' ' -f2-); \
+	  if [ -n "$$reason" ]; then echo "listed $$id: $$reason"; else echo "not killed and not listed: $$id"; bad=1; fi; \
+	done; \
+	[ $$bad -eq 0 ] || { echo "FAIL mutants"; exit 1; }

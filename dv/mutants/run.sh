@@ -66,8 +66,14 @@ import os, sys
 path = sys.argv[1]
 lines = open(path).read().split("\n")
 number = int(os.environ["LINE"]) - 1
-if os.environ["OLD"] not in lines[number]:
-    sys.exit(f"{path}:{number + 1} no longer holds the old text")
+# Edits above a row move its line, so the row follows its text to the
+# nearest line that holds it, at most 40 lines away
+if number >= len(lines) or os.environ["OLD"] not in lines[number]:
+    found = [n for n, text in enumerate(lines) if os.environ["OLD"] in text]
+    found = [n for n in found if abs(n - number) <= 40]
+    if not found:
+        sys.exit(f"{path}:{number + 1} no longer holds the old text")
+    number = min(found, key=lambda n: abs(n - number))
 lines[number] = lines[number].replace(os.environ["OLD"], os.environ["NEW"], 1)
 open(path, "w").write("\n".join(lines))
 EOF
