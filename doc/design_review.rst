@@ -27,7 +27,7 @@ case, or says that it has not landed yet.
      - A multicast packet is admitted by the sequencer, one per cycle,
        reserving its length at every member at once or not at all. Its cells
        need no credit test afterwards.
-     - not landed (multicast)
+     - ``sched_mc_pend``, ``sched_r8_random_mc``, ``top_multicast_r8``
    * - DR-2
      - Output 0 drains at half rate. One-cell packets from 15 inputs use
        every returned credit, so the credit never reaches 72 and input 0's
@@ -37,7 +37,7 @@ case, or says that it has not landed yet.
        grant step becomes the hold, other first cells must fit the credit
        less the held length, and the hold turns into a reservation once the
        credit covers it.
-     - ``sched_hold_jumbo``, ``top_dr2_jumbo_slow_sink``
+     - ``sched_jumbo_hold``, ``top_jumbo_hold_r8``
    * - DR-3
      - Output 5 reserves 72 cells for input 3, 10 arrive, then port 3 is
        disabled. The purge returns only 10, so the output rests at 194
@@ -46,7 +46,9 @@ case, or says that it has not landed yet.
      - Each egress context keeps its reserved length and a purge returns all
        of it, including cells not yet arrived. An idle check compares every
        credit with EGR_CELLS.
-     - idle check in every top-level test; purge not landed
+     - idle credit check at the end of every top-level test; the purge of
+       a reinitialized input has no test, because reinitialization is not
+       built
    * - DR-4
      - A link-memory error reinitializes an input while its ingress holds
        cells of a jumbo. The never-used counter restarts and the cells are
@@ -55,7 +57,7 @@ case, or says that it has not landed yet.
      - Reinitialization is sequenced like a port disable: mask, drain, drop
        the packet in progress to its last beat without returning its chain,
        then reset the buffer and purge every egress.
-     - not landed (reinitialization)
+     - none yet, reinitialization is not built
    * - DR-5
      - Port 4 is disabled in the middle of a multicast packet to group {4}.
        The next cell becomes active with an empty residue and a reference
@@ -63,14 +65,15 @@ case, or says that it has not landed yet.
      - high
      - A packet whose masked fanout is empty at admission, or becomes empty
        through a flush, is retired by the buffer, freed and counted.
-     - not landed (multicast)
+     - none yet, flush and retirement through a flush are not built
    * - DR-6
      - A packet for port P is arriving when P is disabled. It commits after
        the flush and sits in the buffer while P stays disabled.
      - medium
      - The destination is checked again at the last beat and the packet is
        dropped as DROP_DEST.
-     - ``top_drops``
+     - none yet: ``top_drops_r8`` disables the destination before the
+       packet starts, not during it
    * - DR-7
      - Output 5 accepts a 72-cell first cell in the last accept step and the
        next round starts one cycle later, before the credit can follow, so
@@ -80,14 +83,15 @@ case, or says that it has not landed yet.
        Credits follow the accepts one cycle later. An output that granted a
        first cell in the last iteration is taken to hold MAX_PKT_CELLS more
        for that snapshot.
-     - ``sched_dr7_overcommit``, matcher credit check
+     - ``sched_overcommit``, ``sched_overcommit_k2``, the matcher's credit
+       check
    * - DR-8
      - Inputs 1 to 3 hold admitted class-1 multicast jumbos when class-0
        multicast arrives. Switching the active class at cell completion
        stops the class-1 continuations, and the output hangs.
      - high
      - A multicast lane changes class only between packets.
-     - not landed (multicast)
+     - none yet, multicast class changes are not tested
    * - DR-9
      - Single-cell packets back to back in one queue are matched only every
        second round because the next length or head reaches the tiles one
@@ -95,7 +99,8 @@ case, or says that it has not landed yet.
      - medium
      - Two length slots per class in each tile, and the next multicast
        packet admitted in advance into a second fanout bit.
-     - ``sched_b2b_single``, ``top_dr9_b2b``
+     - ``sched_back_to_back``, ``top_b2b_flow_r8``; ``sched_back_to_back_it1``
+       fails (one cell in three is lost at ITERATIONS 1, see known issues)
    * - DR-10
      - Back-to-back 64-byte packets arrive while the input is matched every
        cell time. On one single-port link memory that is 9 accesses in 8
@@ -103,7 +108,7 @@ case, or says that it has not landed yet.
      - high
      - The per-input state is split by access side so every access has its
        own port at every parameter end.
-     - ``top_dr10_b2b_min``, buffer port checker
+     - ``top_b2b_64_r8``, the buffer's slot checker
    * - DR-11
      - Each output's offered load in a 20,000 cell-time window varies by
        about 0.65%, so some outputs are offered less than 89.5% in most
@@ -118,14 +123,14 @@ case, or says that it has not landed yet.
      - medium
      - The window property is checked with single-cell packets on the cells
        crossing the crossbar.
-     - ``top_fairness_r*``
+     - ``top_fairness_r4``, ``_r8``, ``_r16``, ``_r64``
    * - DR-13
      - The group table's read ports are all used by admissions, while the
        ingress needs a lookup for every multicast packet.
      - medium
      - The register block keeps a 256-bit vector of groups with an enabled
        member for the ingress check.
-     - not landed (multicast)
+     - ``top_multicast_r8``
    * - DR-14
      - An admission in the middle of a round takes credit already promised
        to a unicast first cell registered as eligible, so the output's
@@ -134,7 +139,7 @@ case, or says that it has not landed yet.
      - Admissions and hold reservations are not made in the snapshot phase
        or the phase after it, and an admission subtracts MAX_PKT_CELLS at an
        output where a registered unicast first cell may still be accepted.
-     - not landed (multicast)
+     - ``sched_mc_pend``
    * - DR-15
      - One grant pointer shared by all classes: with weight 1 for classes 1
        to 3, inputs 0 and 1 in class 1, 2 in class 2 and 3 in class 3, the
@@ -142,7 +147,7 @@ case, or says that it has not landed yet.
      - high
      - Unicast and multicast grant pointers per class at each output, and
        separate accept pointers for class 0 and the other classes.
-     - ``sched_class_pointers``
+     - ``sched_class_weights``, ``sched_class_weights_311``
    * - DR-16
      - Multicast always ranks above unicast. A steady multicast stream at an
        input keeps a unicast packet of another class from ever being
@@ -150,14 +155,14 @@ case, or says that it has not landed yet.
      - high
      - A cast turn per class at each output and per tier at each input,
        moved on a first-iteration accept.
-     - not landed (multicast)
+     - ``sched_mc_turns``
    * - DR-17
      - A class-0 multicast packet waits behind a lower-class multicast packet
        that is stuck, because one active packet serves every class.
      - high
      - Two multicast lanes per input, lane 0 for class 0, each with its own
        admission, fanout and residue.
-     - not landed (multicast)
+     - ``sched_mc_class0``
    * - DR-18
      - Three class-3 jumbos are stopped at output 0 with 40 credits left and
        a class-1 hold of 72 set. A one-cell class-0 packet must fit 40 - 72

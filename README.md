@@ -1,0 +1,81 @@
+# Sullana-XBAR
+
+Sullana-XBAR is an input-queued crossbar switch with `RADIX` AXI4-Stream
+ports (64 by default), 128-byte cells on 128-bit ports, virtual output queues
+in a shared buffer per input, four traffic classes, and an iSLIP scheduler in
+the Cross organization: every grant and accept arbiter is sliced across a
+RADIX x RADIX array of crosspoint tiles, and each arbiter is a
+programmable-priority Brent-Kung priority encoder. The RTL is Verilog-2005
+and the block runs on one clock, aimed at 575 MHz in ASAP7.
+
+```
+ s_axis[p] -> sxb_ing -> sxb_voq ---cells---> sxb_xbar ---> sxb_egr -> m_axis[q]
+                           |  ^                  ^            |
+                row events |  | dequeue          | select     | credits
+                           v  |                  |            v
+                         sxb_xpt <-----------> sxb_seq <------+
+                     (tiles, garb, aarb)   (phase, credits, holds,
+                                            classes, admission)
+                APB4 -> sxb_csr (shadow config, group table, statistics, irq)
+```
+
+## Features
+
+What works and is tested at the top level:
+
+- Unicast packets of 64 to 9,216 bytes in every class, cut into cells and
+  reassembled, with whole-packet reservation at the output.
+- iSLIP with 1 to CELL_BEATS/2 iterations per cell time, pointers per class,
+  strict priority for class 0 and weighted round-robin among the others,
+  credit holds for long packets, and a class-0 reserve at every output.
+- Ingress drops by reason (runt, giant, malformed TKEEP, destination, class,
+  class threshold, no buffer, disabled input), never stalling the line.
+- Multicast through the group table with admission and fanout splitting, at
+  loads below the point where admissions need holds.
+- SECDED on the input buffer's data, link, header and packet-link memories,
+  with single-bit correction and whole-packet drop of uncorrectable data.
+- APB4 registers: shadow configuration applied at a round boundary, the
+  256-entry group table, per-port statistics, logs and interrupts. The
+  software header is `sw/sxb_regs.h`.
+
+Port disable and input reinitialization are not built yet. doc/known_issues.rst
+lists these and every other open point.
+
+## Documents
+
+- doc/interface.rst: ports, packets, drops, scheduling rules and registers.
+- doc/architecture.rst: units, the cell-time pipeline and the scheduler
+  boundary.
+- doc/design_review.rst, doc/verification_plan.rst, doc/known_issues.rst.
+
+## Build and test
+
+```
+make lint     # Verible format check, Verilator -Wall and slang on each shipped build
+make elab     # synthesis read of the whole design: no latch, loop, undriven or multiply driven net
+make test     # every test suite in dv/tests/ on the simulator; T=glob selects, SIM=verilator switches
+make synth    # synthesis of the tile array at RADIX 64 and of the default build (not in CI)
+```
+
+`make test` is the test command, and `.ci/run` runs lint, elab and the
+tests. The tools behind each step, and their versions, are in
+tools/README.rst.
+
+## Measured results
+
+Figures from the tests named, run with `make test` on the simulator. The
+targets are the specification's.
+
+| Figure | Target | Measured | Test |
+| --- | --- | --- | --- |
+| Zero-load latency, 64-byte packet, defaults | at most 56 cycles | 40 cycles worst over 6 phases | `top_latency` |
+| Throughput, RADIX 16, 90% Bernoulli single-cell unicast, 20,000 cell times | every output at least 89.5/90 of its offered cells, no drops | worst output 0.9991 of offered (raw 0.894 to 0.913 cells per cell time), no drops | `top_throughput_r16` |
+| Maximal matchings after 4 iterations, same traffic | at least 97% | 99.99% (1 to 3 iterations: 0.69%, 53.98%, 97.20%) | `top_throughput_r16` |
+| Fairness window, one output saturated by every input | one cell per input in every window of RADIX | no bad window at RADIX 4, 8, 16 and 64 | `top_fairness_r*` |
+| Matching equal to the reference matcher | every cell time | no mismatch in any passing test, RADIX 4 to 128 | `sched_*`, `top_*` |
+| Mutants killed | 30 drawn, at most two waived | 25 killed, 3 proved equivalent, 1 waived, 1 open | `make mutants` |
+
+The clock target of 575 MHz is met by the tile array at RADIX 16 in
+synthesis at the slow corner, and the RADIX 64 build has not been timed (see
+doc/known_issues.rst). `make pnr`, coverage and formal proofs are not part
+of this release.
