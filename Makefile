@@ -11,7 +11,7 @@ JOBS ?= $(shell nproc)
 # most one job per 4 GB available
 MEM_JOBS := $(shell awk '/MemAvailable/ { n = int($$2 / 4194304); print (n < 1) ? 1 : n }' /proc/meminfo)
 LINT_JOBS ?= $(shell j=$(JOBS); m=$(MEM_JOBS); echo $$(( j < m ? j : m )))
-STEP_TIMEOUT ?= 1200
+STEP_TIMEOUT ?= 3600
 T ?= *
 SEED ?=
 SIM ?=
