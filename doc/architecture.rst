@@ -181,9 +181,9 @@ Arbiters
 
 Each arbiter is a programmable-priority parallel-prefix priority encoder on a
 Brent-Kung network, with its pointer held as a thermometer mask, one bit per
-slice. In the grant step a tile's key is its rank followed by its pointer
-bit, and the output grants the first tile in port order with the largest
-key. That is a prefix maximum with leftmost tie-break, computed by one
+slice. In the grant step a tile's key is its inverted rank position, then
+the cast-turn bit of its request, then its pointer bit and a valid bit, and
+the output grants the first tile in port order with the largest key. That is a prefix maximum with leftmost tie-break, computed by one
 Brent-Kung tree along the column (``2 log2 RADIX - 1`` levels) and a compare
 in each tile. The accept arbiter does the same along the row with the tier,
 the cast and the accept pointer bit as key. Multicast accepts need only a row
