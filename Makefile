@@ -31,7 +31,6 @@ comma := ,
 # Builds that ship, as comma-separated top parameters ("default" for none).
 # Every configuration a test runs must be listed here.
 LINT_CONFIGS := \
-  default \
   RADIX=4 \
   RADIX=4,ING_CELLS=16,EGR_CELLS=32,MAX_PKT_BYTES=2048 \
   RADIX=8 \
@@ -45,6 +44,13 @@ LINT_CONFIGS := \
   RADIX=8,NUM_CLASSES=1 \
   RADIX=8,NUM_CLASSES=8 \
   RADIX=8,ING_CELLS=64,EGR_CELLS=128,MAX_PKT_BYTES=8192
+
+# The default build (RADIX 64) is read by slang in every lint. Verilator needs
+# about 20 GB and more than half an hour for its 4,096 tiles, so its run of the
+# default build is in lint-full, outside CI. Every unit is linted by Verilator
+# at the default parameters but RADIX in the RADIX=16 build above.
+TOP_SLANG_CONFIGS := default
+FULL_CONFIGS := default
 
 # Scheduler array alone
 SCHED_TOP := sxb_xpt
@@ -99,7 +105,14 @@ lint:
 
 .PHONY: lint-all
 lint-all: $(addsuffix .ok,$(LINT_TOP_STAMPS) $(LINT_SCHED_STAMPS) $(LINT_RAM_STAMPS) $(LINT_SECDED_STAMPS)) \
-  $(foreach c,$(SCHED_SLANG_CONFIGS),$(BUILD)/lint/$(SCHED_TOP).$(call config_name,$(c)).slang.ok)
+  $(foreach c,$(SCHED_SLANG_CONFIGS),$(BUILD)/lint/$(SCHED_TOP).$(call config_name,$(c)).slang.ok) \
+  $(foreach c,$(TOP_SLANG_CONFIGS),$(BUILD)/lint/sxb_top.$(call config_name,$(c)).slang.ok)
+
+# Lint with Verilator and slang of the builds too large for CI
+.PHONY: lint-full
+lint-full: lint
+	@$(MAKE) --no-print-directory -k $(foreach c,$(FULL_CONFIGS),$(BUILD)/lint/sxb_top.$(call config_name,$(c)).ok)
+	@echo "lint-full passed"
 
 define slang_rule
 $(BUILD)/lint/$(1).$(2).slang.ok:
@@ -114,6 +127,7 @@ $(BUILD)/lint/$(1).$(2).slang.ok:
 endef
 
 $(foreach c,$(SCHED_SLANG_CONFIGS),$(eval $(call slang_rule,$(SCHED_TOP),$(call config_name,$(c)),$(call config_params,$(c)),-f $(SCHED_F))))
+$(foreach c,$(TOP_SLANG_CONFIGS),$(eval $(call slang_rule,sxb_top,$(call config_name,$(c)),$(call config_params,$(c)),-f $(RTL_F))))
 
 define lint_rule
 $(BUILD)/lint/$(1).$(2).ok:
@@ -140,6 +154,7 @@ $(foreach c,$(LINT_CONFIGS),$(eval $(call lint_rule,sxb_top,$(call config_name,$
 $(foreach c,$(SCHED_CONFIGS),$(eval $(call lint_rule,$(SCHED_TOP),$(call config_name,$(c)),$(call config_params,$(c)),-f $(SCHED_F))))
 $(foreach s,$(RAM_SHAPES),$(eval $(call lint_rule,sxb_ram_sp,$(subst $(comma),x,$(s)),-GDEPTH=$(word 1,$(subst $(comma), ,$(s))) -GWIDTH=$(word 2,$(subst $(comma), ,$(s))),$(RAM_SOURCES))))
 $(foreach u,$(SECDED_UNITS),$(foreach w,$(SECDED_WIDTHS),$(eval $(call lint_rule,$(u),$(w),-GDATA_W=$(w),rtl/common/$(u).v))))
+$(foreach c,$(FULL_CONFIGS),$(eval $(call lint_rule,sxb_top,$(call config_name,$(c)),$(call config_params,$(c)),-f $(RTL_F))))
 
 # Every RTL file is listed once, and every listed file exists
 .PHONY: filelist-check

@@ -45,9 +45,13 @@ Targets and runs
   machine and has not completed, so the default build's clock is not
   measured. A Brent-Kung column gains four levels at RADIX 64, and the grant
   step is expected to need its rank key registered at the snapshot.
-* CI takes longer than its ten-minute aim, because Verilator's lint of the
-  RADIX 64 build takes 20 minutes or more. CI runs it beside the other
-  steps.
+* Verilator's lint of the default RADIX 64 build needs about 20 GB and ran
+  for more than half an hour without finishing, so CI reads that build with
+  slang only and runs Verilator on every other shipped build, including the
+  RADIX 16 build with the other parameters at their defaults. ``make
+  lint-full`` adds the Verilator run of the default build and has not
+  completed here.
+* CI takes longer than its ten-minute aim, at about twenty minutes.
 * Verilator does not lint ``sxb_xpt`` at RADIX 128 (slang does), because it
   would take hours. The array's RADIX 128 test runs on the simulator only.
 * ``make pnr``, coverage and formal proofs are not part of this release.

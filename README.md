@@ -51,7 +51,7 @@ lists these and every other open point.
 ## Build and test
 
 ```
-make lint     # Verible format check, Verilator -Wall and slang on each shipped build
+make lint     # Verible format check, Verilator -Wall and slang on the shipped builds (see doc/known_issues.rst)
 make elab     # synthesis read of the whole design: no latch, loop, undriven or multiply driven net
 make test     # every test suite in dv/tests/ on the simulator; T=glob selects, SIM=verilator switches
 make synth    # synthesis of the tile array at RADIX 64 and of the default build (not in CI)
