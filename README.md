@@ -32,8 +32,9 @@ What works and is tested at the top level:
   class threshold, no buffer, disabled input), never stalling the line.
 - Multicast through the group table with admission and fanout splitting, at
   loads below the point where admissions need holds.
-- SECDED on the input buffer's data, link, header and packet-link memories,
-  with single-bit correction and whole-packet drop of uncorrectable data.
+- SECDED on the input buffer's data memory, with single-bit correction and
+  whole-packet drop of uncorrectable data. The link, header and packet-link
+  memories carry SECDED as well, but their error paths are not tested yet.
 - APB4 registers: shadow configuration applied at a round boundary, the
   256-entry group table, per-port statistics, logs and interrupts. The
   software header is `sw/sxb_regs.h`.
