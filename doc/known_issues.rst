@@ -51,7 +51,8 @@ Targets and runs
   RADIX 16 build with the other parameters at their defaults. ``make
   lint-full`` adds the Verilator run of the default build and has not
   completed here.
-* CI takes longer than its ten-minute aim, at about twenty minutes.
+* CI took 10.4 minutes on 8 cores from a fresh clone, just over its
+  ten-minute aim. On a 2-core machine it will take several times as long.
 * Verilator does not lint ``sxb_xpt`` at RADIX 128 (slang does), because it
   would take hours. The array's RADIX 128 test runs on the simulator only.
 * ``make pnr``, coverage and formal proofs are not part of this release.
