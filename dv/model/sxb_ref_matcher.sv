@@ -542,8 +542,7 @@ module sxb_ref_matcher #(
           end else if (slot_count[ui] > 0) begin
             first = 1;
             len   = slot_len[ui][0];
-            if (hold_valid[o] && !hold_used[o] && !hold_mc[o] && hold_in[o] == i &&
-                hold_class[o] == c) begin
+            if (uc_owner(o, i, c) && !hold_used[o]) begin
               elig = hold_rsv[o];
             end else if (len <= ((c == 0) ? room0[o] : roomn[o])) begin
               elig = 1;
@@ -749,8 +748,7 @@ module sxb_ref_matcher #(
           fx.mc = grant_mc[o];
           fx.first = !grant_mc[o] && (left[ui] == 0);
           fx.len = fx.first ? slot_len[ui][0] : 0;
-          if (fx.first && hold_valid[o] && !hold_mc[o] && hold_in[o] == i && hold_class[o] == cls)
-            hold_used[o] = 1;
+          if (fx.first && uc_owner(o, i, cls)) hold_used[o] = 1;
           fx.round = round_id;
           if (trace)
             $display(
@@ -991,9 +989,7 @@ module sxb_ref_matcher #(
       if (adm_members[o] && !(own && hold_rsv[o])) credit[o] -= int'(seq_adm_len);
       if (own) begin
         if (hold_rsv[o] && !adm_members[o]) credit[o] += hold_len[o];
-        hold_valid[o] = 0;
-        hold_rsv[o]   = 0;
-        hold_used[o]  = 0;
+        end_hold(o);
       end
       if (seq_adm_hold === 1'b1 && seq_adm_fanout[o]) begin
         if (hold_valid[o]) fail($sformatf("admission hold set at held output %0d", o));
@@ -1082,6 +1078,16 @@ module sxb_ref_matcher #(
     return hold_valid[o] && hold_mc[o] && hold_in[o] == i && hold_class[o] == l;
   endfunction
 
+  function automatic bit uc_owner(int o, int i, int c);
+    return hold_valid[o] && !hold_mc[o] && hold_in[o] == i && hold_class[o] == c;
+  endfunction
+
+  function automatic void end_hold(int o);
+    hold_valid[o] = 0;
+    hold_rsv[o]   = 0;
+    hold_used[o]  = 0;
+  endfunction
+
   task automatic apply_effect(fx_t fx);
     int o;
     o = fx.out;
@@ -1117,11 +1123,9 @@ module sxb_ref_matcher #(
         // hold won in the previous round is recorded after the snapshot that made
         // its owner eligible by room, and may not be reserved yet.
         if (fx.first) begin
-          if (hold_valid[o] && !hold_mc[o] && hold_in[o] == fx.in && hold_class[o] == fx.cls) begin
+          if (uc_owner(o, fx.in, fx.cls)) begin
             if (!hold_rsv[o]) credit[o] -= fx.len;
-            hold_valid[o] = 0;
-            hold_rsv[o]   = 0;
-            hold_used[o]  = 0;
+            end_hold(o);
           end else begin
             credit[o] -= fx.len;
           end

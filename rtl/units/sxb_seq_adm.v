@@ -212,6 +212,7 @@ module sxb_seq_adm #(
   assign adm_close   = adm_dec_valid && (dec_retire_q || all_fit);
   // The owner may add holds at members that stopped fitting since its last try
   assign adm_hold_go = adm_dec_valid && !dec_retire_q && !all_fit && (!owner_valid_q || dec_owner);
+  wire adm_hold_set = adm_hold_go && |adm_hold_new;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -219,7 +220,7 @@ module sxb_seq_adm #(
       owner_lane_q  <= {LANE_W{1'b0}};
     end else if ((adm_close && dec_owner) || (flush_act && (owner_lane_q[LANE_W-1:1] == flush_port))) begin
       owner_valid_q <= 1'b0;
-    end else if (adm_hold_go && |adm_hold_new) begin
+    end else if (adm_hold_set) begin
       owner_valid_q <= 1'b1;
       owner_lane_q  <= dec_lane;
     end
@@ -259,21 +260,16 @@ module sxb_seq_adm #(
       bcast_hold_q   <= 1'b0;
     end else begin
       bcast_valid_q <= adm_close;
-      bcast_hold_q  <= adm_hold_go && |adm_hold_new;
-      if (adm_close) begin
-        bcast_lane_q   <= dec_lane;
-        bcast_class_q  <= dec_class_q;
-        bcast_len_q    <= dec_len_q;
-        bcast_fanout_q <= dec_retire_q ? {RADIX{1'b0}} : dec_member_q;
-        bcast_cnt_q    <= dec_retire_q ? {PORT_CNT_W{1'b0}} : count_tree[0];
-        bcast_retire_q <= dec_retire_q;
-      end else if (adm_hold_go) begin
-        bcast_lane_q   <= dec_lane;
-        bcast_class_q  <= dec_class_q;
-        bcast_len_q    <= dec_len_q;
-        bcast_fanout_q <= adm_hold_new;
-        bcast_cnt_q    <= {PORT_CNT_W{1'b0}};
-        bcast_retire_q <= 1'b0;
+      bcast_hold_q  <= adm_hold_set;
+      // A hold broadcast carries the outputs it held, not the members
+      if (adm_close || adm_hold_go) begin
+        bcast_lane_q  <= dec_lane;
+        bcast_class_q <= dec_class_q;
+        bcast_len_q   <= dec_len_q;
+        if (adm_close) bcast_fanout_q <= dec_retire_q ? {RADIX{1'b0}} : dec_member_q;
+        else bcast_fanout_q <= adm_hold_new;
+        bcast_cnt_q    <= adm_commit ? count_tree[0] : {PORT_CNT_W{1'b0}};
+        bcast_retire_q <= adm_close && dec_retire_q;
       end
     end
   end
