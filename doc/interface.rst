@@ -494,7 +494,7 @@ Offset   Name               Access Fields
 0x00C0   WEIGHT0..7         RW     [7:0] shadow weight of class k, reset 1
 0x00E0   THRESH0..7         RW     [9:0] shadow threshold of class k, reset ING_CELLS
 0x0100   ECC_CORR_LOG       RO/W1C [31] VALID (W1C), [26:24] MEM, [22:16] PORT,
-                                   [9:0] ADDR
+                                   [10:0] ADDR
 0x0104   ECC_UNCORR_LOG     RO/W1C same layout
 0x0108   DROP_LOG           RO/W1C [31] VALID (W1C), [22:16] PORT, [3:0] REASON
 0x1000   STATS              RO     per-port counters, below

@@ -1409,12 +1409,12 @@ module tb_top;
       "multicast": test_multicast();
       "port_disable": test_port_disable();
       "ecc": test_ecc();
-      default: begin
-        fail($sformatf("no test named %s", test_name));
-        finish_test(0);
-      end
+      default: run_case();
     endcase
   endtask
+
+  // Further top-level cases, in their own file
+  `include "tb_top_cases.svh"
 
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;

@@ -1,3 +1,4 @@
++incdir+dv/tb
 -f rtl/sxb.f
 -f dv/models/models.f
 dv/checkers/sxb_csr_chk.sv

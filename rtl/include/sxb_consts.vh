@@ -12,6 +12,8 @@ localparam LEN_W = 9;
 localparam MAX_CLASSES = 8;
 localparam DROP_RSN_W = 4;
 localparam ECC_MEM_W = 3;
+localparam ECC_ADDR_W = 11;
+localparam ECC_CNT_W = 3;
 
 // Header lane fields
 localparam HDR_SRC_LSB = 0;
@@ -46,3 +48,4 @@ localparam ECC_MEM_DATA = 3'd0;
 localparam ECC_MEM_LINK = 3'd1;
 localparam ECC_MEM_HDR = 3'd2;
 localparam ECC_MEM_PKT = 3'd3;
+localparam ECC_MEM_MC = 3'd4;

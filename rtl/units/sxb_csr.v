@@ -54,7 +54,7 @@ module sxb_csr #(
     input wire [RADIX-1:0] voq_ecc_corr,
     input wire [RADIX-1:0] voq_ecc_uncorr,
     input wire [RADIX * 3-1:0] voq_ecc_mem,
-    input wire [RADIX * 10-1:0] voq_ecc_addr,
+    input wire [RADIX * 11-1:0] voq_ecc_addr,
     input wire [RADIX-1:0] voq_reinit_req,
     input wire [RADIX-1:0] seq_flush_done
 );
@@ -66,7 +66,7 @@ module sxb_csr #(
   localparam MAX_PORTS = 128;
   localparam THRESH_FIELD_W = 10;
   localparam LOG_PORT_W = 7;
-  localparam LOG_ADDR_W = 10;
+  localparam LOG_ADDR_W = ECC_ADDR_W;
   localparam STAT_WORD_W = PORT_W + 4;
   localparam CLASS_IDX_W = (NUM_CLASSES > 1) ? $clog2(NUM_CLASSES) : 1;
   localparam [31:0] STATS_END = {16'd0, REG_STATS_BASE} + RADIX * {16'd0, REG_STATS_STRIDE};
@@ -490,14 +490,14 @@ module sxb_csr #(
     end else begin
       if (corr_seen) begin
         corr_log_q <= (32'd1 << LOG_VALID_BIT) | ({29'd0, corr_mem} << LOG_MEM_LSB) |
-            ({25'd0, corr_port} << LOG_PORT_LSB) | ({22'd0, corr_addr} << LOG_ADDR_LSB);
+            ({25'd0, corr_port} << LOG_PORT_LSB) | ({21'd0, corr_addr} << LOG_ADDR_LSB);
       end else if (log_clear && hit_corr_log) begin
         corr_log_q[LOG_VALID_BIT] <= 1'b0;
       end
 
       if (uncorr_seen) begin
         uncorr_log_q <= (32'd1 << LOG_VALID_BIT) | ({29'd0, uncorr_mem} << LOG_MEM_LSB) |
-            ({25'd0, uncorr_port} << LOG_PORT_LSB) | ({22'd0, uncorr_addr} << LOG_ADDR_LSB);
+            ({25'd0, uncorr_port} << LOG_PORT_LSB) | ({21'd0, uncorr_addr} << LOG_ADDR_LSB);
       end else if (log_clear && hit_uncorr_log) begin
         uncorr_log_q[LOG_VALID_BIT] <= 1'b0;
       end

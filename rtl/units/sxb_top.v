@@ -141,7 +141,7 @@ sxb_param_check #(
   wire [RADIX-1:0] voq_ecc_corr;
   wire [RADIX-1:0] voq_ecc_uncorr;
   wire [RADIX*ECC_MEM_W-1:0] voq_ecc_mem;
-  wire [RADIX*10-1:0] voq_ecc_addr;
+  wire [RADIX*ECC_ADDR_W-1:0] voq_ecc_addr;
   wire [RADIX-1:0] voq_flush_valid;
   wire [RADIX*ING_CNT_W-1:0] voq_flush_cells;
   wire [RADIX-1:0] voq_mc_retire;
@@ -329,7 +329,7 @@ sxb_param_check #(
           .voq_ecc_corr(voq_ecc_corr[port]),
           .voq_ecc_uncorr(voq_ecc_uncorr[port]),
           .voq_ecc_mem(voq_ecc_mem[port*ECC_MEM_W+:ECC_MEM_W]),
-          .voq_ecc_addr(voq_ecc_addr[port*10+:10]),
+          .voq_ecc_addr(voq_ecc_addr[port*ECC_ADDR_W+:ECC_ADDR_W]),
           .voq_flush_valid(voq_flush_valid[port]),
           .voq_flush_cells(voq_flush_cells[port*ING_CNT_W+:ING_CNT_W]),
           .voq_mc_retire(voq_mc_retire[port])

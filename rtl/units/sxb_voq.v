@@ -88,7 +88,7 @@ module sxb_voq #(
     output wire voq_ecc_corr,
     output wire voq_ecc_uncorr,
     output wire [2:0] voq_ecc_mem,
-    output wire [9:0] voq_ecc_addr,
+    output wire [10:0] voq_ecc_addr,
     output wire voq_flush_valid,
     output wire [$clog2(ING_CELLS + 1)-1:0] voq_flush_cells,
     output wire voq_mc_retire
@@ -108,7 +108,6 @@ module sxb_voq #(
   localparam PLEN_CHECK_W = $clog2(LEN_W + $clog2(LEN_W) + 1) + 1;
   localparam PLEN_W = LEN_W + PLEN_CHECK_W;
   localparam LINK_W = ING_CELL_W + LINK_CHECK_W;
-  localparam ECC_ADDR_W = 10;
 
   localparam [PHASE_W-1:0] DEQ_PHASE = 1;
   localparam [PHASE_W-1:0] READ_PHASE = 3;
