@@ -10,8 +10,12 @@ input ce_in;
 
 reg [BITS-1:0] mem[0:WORD_DEPTH-1];
 
-// The output holds while ce_in is low and during writes, as the wrapper
-// expects of the macro's output latch.
+// By default the output holds while ce_in is low and during writes. With
+// +fakeram_no_hold it behaves as the platform's own models do: unknown after a
+// cycle without ce_in, and the old word of the address after a write.
+bit no_hold;
+initial no_hold = $test$plusargs("fakeram_no_hold");
+
 always @(posedge clk) begin
   if ($isunknown(ce_in)) begin
     $warning("%m: ce_in is unknown");
@@ -22,9 +26,12 @@ always @(posedge clk) begin
       rd_out <= 'x;
     end else if (we_in) begin
       mem[addr_in] <= wd_in;
+      if (no_hold) rd_out <= mem[addr_in];
     end else begin
       rd_out <= mem[addr_in];
     end
+  end else if (no_hold) begin
+    rd_out <= 'x;
   end
 end
 

@@ -13,6 +13,7 @@ module tb_ram_unit #(
 );
 
   localparam ADDR_W = $clog2(DEPTH);
+  localparam HOLD_CYCLES = 12;
 
   logic en;
   logic we;
@@ -25,6 +26,7 @@ module tb_ram_unit #(
   bit expected_valid;
   int reads_checked;
   int injections;
+  bit hold_checked;
 
   sxb_ram_sp #(
       .DEPTH(DEPTH),
@@ -85,6 +87,7 @@ module tb_ram_unit #(
 
   initial begin
     int op;
+    int target;
     en = 1'b0;
     we = 1'b0;
     addr = '0;
@@ -117,9 +120,35 @@ module tb_ram_unit #(
       end
     end
 
+    // Held read data: one read, then writes over that word and idle cycles
+    target = random_written_addr();
+    if (target >= 0) begin
+      @(negedge clk);
+      en   = 1'b1;
+      we   = 1'b0;
+      addr = ADDR_W'(target);
+      @(posedge clk);
+      expected = model[target];
+      expected_valid = 1'b1;
+      for (int cycle = 0; cycle < HOLD_CYCLES; cycle++) begin
+        @(negedge clk);
+        en = (cycle % 3) != 2;
+        we = 1'b1;
+        addr = (cycle % 2 == 0) ? ADDR_W'(target) : ADDR_W'($urandom_range(DEPTH - 1));
+        wdata = random_word();
+        @(posedge clk);
+        if (en) model[int'(addr)] = wdata;
+      end
+      hold_checked = 1'b1;
+    end
+
     @(negedge clk);
     en = 1'b0;
     repeat (2) @(posedge clk);
+    if (!hold_checked) begin
+      errors++;
+      $error("%m: held read data not checked");
+    end
     if (reads_checked < OPS / 10) begin
       errors++;
       $error("%m: only %0d reads checked", reads_checked);

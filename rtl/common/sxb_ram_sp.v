@@ -1,8 +1,8 @@
 // Single-port RAM wrapper that keeps arrays of up to 4096 bits in flops and tiles
 // larger ones onto ASAP7 fakeram macros (64x256, 128x64, or rows of 256 words
 // made of 256x256 and 256x32 slices). Read data arrives the cycle after the read
-// and holds until the next read, because the read-row select only moves on a read
-// and the macros are taken to hold their output while ce_in is low.
+// and holds until the next read. The macros drive their output only in the
+// cycle after a read, so we keep the last word read in a register of our own.
 module sxb_ram_sp #(
     parameter DEPTH = 256,
     parameter WIDTH = 32
@@ -59,6 +59,20 @@ module sxb_ram_sp #(
       wire [PAD_W-1:0] row_rdata[0:ROW_SLOTS-1];
       wire [TILE_ADDR_W-1:0] tile_addr;
       wire [ROW_W-1:0] row_sel;
+      wire [WIDTH-1:0] macro_rdata;
+      reg rd_fresh_q;
+      reg [WIDTH-1:0] rd_hold_q;
+
+      // Last word read. The flag needs no reset because it follows en from
+      // the first clock, and en is low while the users are in reset.
+      always @(posedge clk) begin
+        rd_fresh_q <= en && !we;
+        if (rd_fresh_q) begin
+          rd_hold_q <= macro_rdata;
+        end
+      end
+
+      assign rdata = rd_fresh_q ? macro_rdata : rd_hold_q;
 
       assign wdata_pad = {{(PAD_W - WIDTH) {1'b0}}, wdata};
 
@@ -73,17 +87,17 @@ module sxb_ram_sp #(
 
         assign row_sel = addr[ADDR_W-1:TILE_ADDR_W];
 
-        // Read row, held between reads
+        // Read row
         always @(posedge clk) begin
           if (en && !we) begin
             rd_row_q <= row_sel;
           end
         end
 
-        assign rdata = row_rdata[rd_row_q][WIDTH-1:0];
+        assign macro_rdata = row_rdata[rd_row_q][WIDTH-1:0];
       end else begin : g_one_row
         assign row_sel = 1'b0;
-        assign rdata   = row_rdata[0][WIDTH-1:0];
+        assign macro_rdata = row_rdata[0][WIDTH-1:0];
       end
 
       // Unused mux inputs of a row count that is not a power of two
