@@ -66,9 +66,10 @@ ELAB_CONFIGS := default RADIX=8,ING_CELLS=64,EGR_CELLS=128,MAX_PKT_BYTES=8192
 # RAM wrapper shapes that the parameter ranges produce, as DEPTH,WIDTH
 RAM_SHAPES := 32,144 256,288 512,288 2048,576 64,128 512,256 1024,256 4096,512 256,13
 
-# SECDED data widths
+# SECDED data widths. Both units include the code layout from rtl/include.
 SECDED_WIDTHS := 8 64 128 256
 SECDED_UNITS := sxb_secded_enc sxb_secded_dec
+SECDED_INCDIR := +incdir+rtl/include
 
 config_name = $(if $(filter default,$(1)),default,$(subst $(comma),-,$(subst =,,$(1))))
 config_params = $(if $(filter default,$(1)),,$(addprefix -G,$(subst $(comma), ,$(1))))
@@ -153,7 +154,7 @@ endef
 $(foreach c,$(LINT_CONFIGS),$(eval $(call lint_rule,sxb_top,$(call config_name,$(c)),$(call config_params,$(c)),-f $(RTL_F))))
 $(foreach c,$(SCHED_CONFIGS),$(eval $(call lint_rule,$(SCHED_TOP),$(call config_name,$(c)),$(call config_params,$(c)),-f $(SCHED_F))))
 $(foreach s,$(RAM_SHAPES),$(eval $(call lint_rule,sxb_ram_sp,$(subst $(comma),x,$(s)),-GDEPTH=$(word 1,$(subst $(comma), ,$(s))) -GWIDTH=$(word 2,$(subst $(comma), ,$(s))),$(RAM_SOURCES))))
-$(foreach u,$(SECDED_UNITS),$(foreach w,$(SECDED_WIDTHS),$(eval $(call lint_rule,$(u),$(w),-GDATA_W=$(w),rtl/common/$(u).v))))
+$(foreach u,$(SECDED_UNITS),$(foreach w,$(SECDED_WIDTHS),$(eval $(call lint_rule,$(u),$(w),-GDATA_W=$(w),$(SECDED_INCDIR) rtl/common/$(u).v))))
 $(foreach c,$(FULL_CONFIGS),$(eval $(call lint_rule,sxb_top,$(call config_name,$(c)),$(call config_params,$(c)),-f $(RTL_F))))
 
 # Every RTL file is listed once, and every listed file exists
@@ -209,7 +210,7 @@ endef
 
 $(foreach c,$(ELAB_CONFIGS),$(eval $(call elab_rule,sxb_top,$(call config_name,$(c)),$(call config_params,$(c)),-f $(RTL_F))))
 $(foreach s,$(RAM_SHAPES),$(eval $(call elab_rule,sxb_ram_sp,$(subst $(comma),x,$(s)),-GDEPTH=$(word 1,$(subst $(comma), ,$(s))) -GWIDTH=$(word 2,$(subst $(comma), ,$(s))),$(RAM_SOURCES))))
-$(foreach u,$(SECDED_UNITS),$(foreach w,$(SECDED_WIDTHS),$(eval $(call elab_rule,$(u),$(w),-GDATA_W=$(w),rtl/common/$(u).v))))
+$(foreach u,$(SECDED_UNITS),$(foreach w,$(SECDED_WIDTHS),$(eval $(call elab_rule,$(u),$(w),-GDATA_W=$(w),$(SECDED_INCDIR) rtl/common/$(u).v))))
 
 # Tests
 

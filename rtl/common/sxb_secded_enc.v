@@ -10,35 +10,7 @@ module sxb_secded_enc #(
 
   localparam HAM_W = CHECK_W - 1;
 
-  // Codeword position of data bit, skipping the powers of two
-  function integer data_pos;
-    input integer index;
-    integer pos;
-    integer count;
-    begin
-      pos   = 3;
-      count = 0;
-      while (count < index) begin
-        pos = pos + 1;
-        if ((pos & (pos - 1)) != 0) begin
-          count = count + 1;
-        end
-      end
-      data_pos = pos;
-    end
-  endfunction
-
-  function [DATA_W-1:0] check_mask;
-    input integer check_bit;
-    integer index;
-    integer pos;
-    begin
-      for (index = 0; index < DATA_W; index = index + 1) begin
-        pos = data_pos(index);
-        check_mask[index] = ((pos >> check_bit) & 1) != 0;
-      end
-    end
-  endfunction
+  `include "sxb_secded_fn.vh"
 
   wire [HAM_W-1:0] ham;
 
