@@ -147,7 +147,7 @@ bind sxb_voq sxb_voq_chk #(
     .EGR_CELLS(EGR_CELLS),
     .MAX_PKT_BYTES(MAX_PKT_BYTES),
     .VOQ_W(VOQ_W),
-    .NUM_VOQ(NUM_VOQ)
+    .NUM_VOQ(1 << VOQ_W)
 ) u_voq_chk (
     .clk(clk),
     .rst_n(rst_n),
@@ -162,12 +162,12 @@ bind sxb_voq sxb_voq_chk #(
     .deq_take(deq_take),
     .deq_first(deq_first),
     .deq_voq(deq_voq),
-    .slots(slots_q),
-    .in_pkt(in_pkt_q),
-    .op_commit(commit_q),
-    .op_release(op_release),
-    .op_slots(op_slots),
-    .op_slots_new(op_slots_new),
+    .slots(u_queue.slots_q),
+    .in_pkt(u_queue.in_pkt_q),
+    .op_commit(u_queue.commit_q),
+    .op_release(u_queue.op_release),
+    .op_slots(u_queue.op_slots),
+    .op_slots_new(u_queue.op_slots_new),
     .evt_valid(voq_evt_valid),
     .evt_enq(voq_evt_enq),
     .evt_len(voq_evt_len),

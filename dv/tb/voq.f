@@ -5,6 +5,7 @@ rtl/common/sxb_secded_dec.v
 -f dv/models/models.f
 rtl/units/sxb_ing.v
 rtl/units/sxb_voq_read.v
+rtl/units/sxb_voq_queue.v
 rtl/units/sxb_voq_mc.v
 rtl/units/sxb_voq.v
 dv/tb/tb_voq.sv

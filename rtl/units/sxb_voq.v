@@ -2,9 +2,8 @@
 // The ingress writes words in even phases and the dequeue reads them in odd
 // phases. Cells of the packet in progress are chained as they are allocated,
 // so a commit only links the packet into its VOQ and an abort returns the
-// whole chain to the free list in one link write. Per VOQ we keep which
-// packets the tile has lengths for (at most two) and send row events as
-// packets commit and slots free up.
+// whole chain to the free list in one link write. The per-VOQ state and the
+// row events are in sxb_voq_queue, the read-out in sxb_voq_read.
 module sxb_voq #(
     parameter PORT_ID = 0,
     parameter RADIX = 64,
@@ -100,13 +99,10 @@ module sxb_voq #(
   // VOQ index is {output, class}
   localparam CLS_IDX_W = (NUM_CLASSES > 1) ? $clog2(NUM_CLASSES) : 1;
   localparam VOQ_W = PORT_W + CLS_IDX_W;
-  localparam NUM_VOQ = 1 << VOQ_W;
 
   // Memory shapes
   localparam DATA_ADDR_W = ING_CELL_W + WORD_IDX_W;
   localparam LINK_CHECK_W = $clog2(ING_CELL_W + $clog2(ING_CELL_W) + 1) + 1;
-  localparam PLEN_CHECK_W = $clog2(LEN_W + $clog2(LEN_W) + 1) + 1;
-  localparam PLEN_W = LEN_W + PLEN_CHECK_W;
   localparam LINK_W = ING_CELL_W + LINK_CHECK_W;
 
   localparam [PHASE_W-1:0] DEQ_PHASE = 1;
@@ -115,7 +111,6 @@ module sxb_voq #(
   localparam [ING_CNT_W-1:0] CELLS_ALL = CELLS_32[ING_CNT_W-1:0];
   localparam [ING_CNT_W-1:0] CELL_ONE = 1;
   localparam [ING_CNT_W-1:0] CELL_NONE = 0;
-  localparam [1:0] SLOTS_FULL = 2'd2;
 
   integer cls;
 
@@ -389,291 +384,77 @@ module sxb_voq #(
   assign voq_class_cells = class_cells_flat;
 
   // ------------------------------------------------------------------
-  // Packet links: length of each queued packet at its first cell, and
-  // the first cell of the packet behind it
+  // Unicast queues
   // ------------------------------------------------------------------
-
-  reg [PLEN_W-1:0] pkt_len_mem[0:ING_CELLS-1];
-  reg [LINK_W-1:0] pkt_next_mem[0:ING_CELLS-1];
-  wire [PLEN_CHECK_W-1:0] pkt_len_check;
-
-  sxb_secded_enc #(
-      .DATA_W (LEN_W),
-      .CHECK_W(PLEN_CHECK_W)
-  ) u_plen_enc (
-      .data (ing_pkt_cells),
-      .check(pkt_len_check)
-  );
-
-  always @(posedge clk) begin
-    if (uc_commit) begin
-      pkt_len_mem[chain_head_now] <= {pkt_len_check, ing_pkt_cells};
-    end
-  end
-
-  // ------------------------------------------------------------------
-  // Queue operations: one commit or slot release per cycle
-  // ------------------------------------------------------------------
-
-  reg commit_q;
-  reg [VOQ_W-1:0] commit_voq_q;
-  reg [ING_CELL_W-1:0] commit_first_q;
-  reg [LEN_W-1:0] commit_len_q;
-  reg release_q;
-  reg [VOQ_W-1:0] release_voq_q;
-  wire release_start;
-  wire [VOQ_W-1:0] release_start_voq;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      commit_q <= 1'b0;
-      commit_voq_q <= {VOQ_W{1'b0}};
-      commit_first_q <= {ING_CELL_W{1'b0}};
-      commit_len_q <= {LEN_W{1'b0}};
-    end else begin
-      commit_q <= uc_commit;
-      if (uc_commit) begin
-        commit_voq_q   <= {ing_pkt_dest[PORT_W-1:0], ing_pkt_class[CLS_IDX_W-1:0]};
-        commit_first_q <= chain_head_now;
-        commit_len_q   <= ing_pkt_cells;
-      end
-    end
-  end
-
-  wire op_release = release_q && !commit_q;
-  wire [VOQ_W-1:0] op_voq = commit_q ? commit_voq_q : release_voq_q;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      release_q <= 1'b0;
-      release_voq_q <= {VOQ_W{1'b0}};
-    end else if (release_start) begin
-      release_q <= 1'b1;
-      release_voq_q <= release_start_voq;
-    end else if (op_release) begin
-      release_q <= 1'b0;
-    end
-  end
-
-  // Delivery side: length slots held by the tile and undelivered packets
-  reg [2*NUM_VOQ-1:0] slots_q;
-  reg [NUM_VOQ-1:0] pend_valid_q;
-  reg [ING_CELL_W-1:0] pend_first_mem[0:NUM_VOQ-1];
-  reg [ING_CELL_W-1:0] slot0_mem[0:NUM_VOQ-1];
-  reg [ING_CELL_W-1:0] slot1_mem[0:NUM_VOQ-1];
-
-  // Enqueue side: first cell of the last committed packet
-  reg [ING_CELL_W-1:0] last_first_mem[0:NUM_VOQ-1];
-
-  wire [1:0] op_slots = slots_q[op_voq*2+:2];
-  wire op_pend = pend_valid_q[op_voq];
-  wire [ING_CELL_W-1:0] op_pend_first = pend_first_mem[op_voq];
-  wire [ING_CELL_W-1:0] op_last_first = last_first_mem[op_voq];
-  wire [ING_CELL_W-1:0] op_slot1 = slot1_mem[op_voq];
-  wire [PLEN_W-1:0] op_pend_len_raw = pkt_len_mem[op_pend_first];
-  wire [LINK_W-1:0] op_pend_next_raw = pkt_next_mem[op_pend_first];
-  wire [LEN_W-1:0] op_pend_len;
-  wire [ING_CELL_W-1:0] op_pend_next;
-  wire pend_len_single;
-  wire pend_len_double;
-  wire pend_next_single;
-  wire pend_next_double;
-  wire [LINK_CHECK_W-1:0] pkt_next_check;
-
-  sxb_secded_dec #(
-      .DATA_W (LEN_W),
-      .CHECK_W(PLEN_CHECK_W)
-  ) u_pend_len_dec (
-      .data(op_pend_len_raw[LEN_W-1:0]),
-      .check(op_pend_len_raw[PLEN_W-1:LEN_W]),
-      .data_fixed(op_pend_len),
-      .err_single(pend_len_single),
-      .err_double(pend_len_double)
-  );
-
-  sxb_secded_dec #(
-      .DATA_W (ING_CELL_W),
-      .CHECK_W(LINK_CHECK_W)
-  ) u_pend_next_dec (
-      .data(op_pend_next_raw[ING_CELL_W-1:0]),
-      .check(op_pend_next_raw[LINK_W-1:ING_CELL_W]),
-      .data_fixed(op_pend_next),
-      .err_single(pend_next_single),
-      .err_double(pend_next_double)
-  );
-
-  sxb_secded_enc #(
-      .DATA_W (ING_CELL_W),
-      .CHECK_W(LINK_CHECK_W)
-  ) u_pnext_enc (
-      .data (commit_first_q),
-      .check(pkt_next_check)
-  );
-
-  reg [1:0] op_slots_new;
-  reg op_pend_new;
-  reg op_pend_first_we;
-  reg [ING_CELL_W-1:0] op_pend_first_new;
-  reg op_slot0_we;
-  reg [ING_CELL_W-1:0] op_slot0_new;
-  reg op_slot1_we;
-  reg [ING_CELL_W-1:0] op_slot1_new;
-  reg op_next_we;
-  reg op_evt_valid;
-  reg op_evt_enq;
-  reg op_evt_len;
-  reg [LEN_W-1:0] op_evt_cells;
-
-  always @(*) begin
-    op_slots_new = op_slots;
-    op_pend_new = op_pend;
-    op_pend_first_we = 1'b0;
-    op_pend_first_new = commit_first_q;
-    op_slot0_we = 1'b0;
-    op_slot0_new = commit_first_q;
-    op_slot1_we = 1'b0;
-    op_slot1_new = commit_first_q;
-    op_next_we = 1'b0;
-    op_evt_valid = 1'b0;
-    op_evt_enq = 1'b0;
-    op_evt_len = 1'b0;
-    op_evt_cells = commit_len_q;
-    if (commit_q) begin
-      // Commit: give the tile the length now if a slot is free and nothing waits
-      op_evt_valid = 1'b1;
-      op_evt_enq   = 1'b1;
-      if (op_pend) begin
-        op_next_we = 1'b1;
-      end else if (op_slots != SLOTS_FULL) begin
-        op_evt_len   = 1'b1;
-        op_slots_new = op_slots + 1'b1;
-        if (op_slots == 2'd0) begin
-          op_slot0_we = 1'b1;
-        end else begin
-          op_slot1_we = 1'b1;
-        end
-      end else begin
-        op_pend_new = 1'b1;
-        op_pend_first_we = 1'b1;
-      end
-    end else if (op_release) begin
-      // Slot release: shift the slots and refill from the undelivered packets
-      op_slot0_new = op_slot1;
-      op_slot0_we  = (op_slots == SLOTS_FULL);
-      op_slot1_new = op_pend_first;
-      op_evt_cells = op_pend_len;
-      if (op_pend) begin
-        op_evt_valid = 1'b1;
-        op_evt_len   = 1'b1;
-        if (op_slots == SLOTS_FULL) begin
-          op_slot1_we = 1'b1;
-        end else begin
-          op_slot0_we  = 1'b1;
-          op_slot0_new = op_pend_first;
-        end
-        if (op_pend_first == op_last_first) begin
-          op_pend_new = 1'b0;
-        end else begin
-          op_pend_first_we  = 1'b1;
-          op_pend_first_new = op_pend_next;
-        end
-      end else begin
-        op_slots_new = op_slots - 1'b1;
-      end
-    end
-  end
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      slots_q <= {2 * NUM_VOQ{1'b0}};
-      pend_valid_q <= {NUM_VOQ{1'b0}};
-    end else begin
-      slots_q[op_voq*2+:2] <= op_slots_new;
-      pend_valid_q[op_voq] <= op_pend_new;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (op_pend_first_we) begin
-      pend_first_mem[op_voq] <= op_pend_first_new;
-    end
-    if (op_slot0_we) begin
-      slot0_mem[op_voq] <= op_slot0_new;
-    end
-    if (op_slot1_we) begin
-      slot1_mem[op_voq] <= op_slot1_new;
-    end
-    if (op_next_we) begin
-      pkt_next_mem[op_last_first] <= {pkt_next_check, commit_first_q};
-    end
-    if (commit_q) begin
-      last_first_mem[op_voq] <= commit_first_q;
-    end
-  end
-
-  // Row event
-  reg evt_valid_q;
-  reg evt_enq_q;
-  reg evt_len_q;
-  reg [VOQ_W-1:0] evt_voq_q;
-  reg [LEN_W-1:0] evt_cells_q;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      evt_valid_q <= 1'b0;
-      evt_enq_q   <= 1'b0;
-      evt_len_q   <= 1'b0;
-      evt_voq_q   <= {VOQ_W{1'b0}};
-      evt_cells_q <= {LEN_W{1'b0}};
-    end else begin
-      evt_valid_q <= op_evt_valid;
-      evt_enq_q   <= op_evt_enq;
-      evt_len_q   <= op_evt_len;
-      if (op_evt_valid) begin
-        evt_voq_q   <= op_voq;
-        evt_cells_q <= op_evt_cells;
-      end
-    end
-  end
-
-  wire [CLS_IDX_W-1:0] evt_class_idx = evt_voq_q[CLS_IDX_W-1:0];
-
-  assign voq_evt_valid = evt_valid_q;
-  assign voq_evt_enq   = evt_enq_q;
-  assign voq_evt_len   = evt_len_q;
-  assign voq_evt_out   = evt_voq_q[VOQ_W-1:CLS_IDX_W];
-  assign voq_evt_class = {{(CLASS_W - CLS_IDX_W) {1'b0}}, evt_class_idx};
-  assign voq_evt_cells = evt_cells_q;
-
-  // ------------------------------------------------------------------
-  // Dequeue side: cell of the head packet being sent
-  // ------------------------------------------------------------------
-
-  reg [NUM_VOQ-1:0] in_pkt_q;
-  reg [ING_CELL_W-1:0] cur_cell_mem[0:NUM_VOQ-1];
 
   wire [VOQ_W-1:0] deq_voq = {seq_deq_out, seq_deq_class[CLS_IDX_W-1:0]};
   wire deq_slot = ready_q && (seq_phase == DEQ_PHASE) && seq_deq_valid;
   wire deq_take = deq_slot && !seq_deq_mc;
   wire mc_take = deq_slot && seq_deq_mc && mc_deq_ok;
-  wire deq_first = !in_pkt_q[deq_voq];
-  wire [ING_CELL_W-1:0] deq_cell = deq_first ? slot0_mem[deq_voq] : cur_cell_mem[deq_voq];
-
-  wire [PLEN_W-1:0] deq_len_raw = pkt_len_mem[deq_cell];
+  wire deq_first;
+  wire [ING_CELL_W-1:0] deq_cell;
   wire [LEN_W-1:0] deq_len;
+  wire [VOQ_W-1:0] evt_voq;
+  wire pend_check;
+  wire pend_single;
+  wire pend_double;
+  wire [ING_CELL_W-1:0] pend_addr;
+  wire deq_len_check;
   wire deq_len_single;
   wire deq_len_double;
+  wire hdr_check;
+  wire [HDR_W-1:0] hdr_fixed;
+  reg [VOQ_W-1:0] rd_voq_q;
+  reg rd_uc_q;
 
-  sxb_secded_dec #(
-      .DATA_W (LEN_W),
-      .CHECK_W(PLEN_CHECK_W)
-  ) u_deq_len_dec (
-      .data(deq_len_raw[LEN_W-1:0]),
-      .check(deq_len_raw[PLEN_W-1:LEN_W]),
-      .data_fixed(deq_len),
-      .err_single(deq_len_single),
-      .err_double(deq_len_double)
+  sxb_voq_queue #(
+      .RADIX(RADIX),
+      .DATA_W(DATA_W),
+      .CELL_BEATS(CELL_BEATS),
+      .NUM_CLASSES(NUM_CLASSES),
+      .ITERATIONS(ITERATIONS),
+      .ING_CELLS(ING_CELLS),
+      .EGR_CELLS(EGR_CELLS),
+      .MAX_PKT_BYTES(MAX_PKT_BYTES),
+      .VOQ_W(VOQ_W)
+  ) u_queue (
+      .clk(clk),
+      .rst_n(rst_n),
+      .commit(uc_commit),
+      .commit_voq({ing_pkt_dest[PORT_W-1:0], ing_pkt_class[CLS_IDX_W-1:0]}),
+      .commit_first(chain_head_now),
+      .commit_cells(ing_pkt_cells),
+      .deq_take(deq_take),
+      .deq_voq(deq_voq),
+      .deq_first(deq_first),
+      .deq_cell(deq_cell),
+      .deq_len(deq_len),
+      .hdr_valid(hdr_check && rd_uc_q),
+      .hdr_voq(rd_voq_q),
+      .hdr_last(hdr_fixed[HDR_LAST_BIT]),
+      .hdr_next(deq_next),
+      .evt_valid(voq_evt_valid),
+      .evt_enq(voq_evt_enq),
+      .evt_len(voq_evt_len),
+      .evt_voq(evt_voq),
+      .evt_cells(voq_evt_cells),
+      .pend_check(pend_check),
+      .pend_single(pend_single),
+      .pend_double(pend_double),
+      .pend_addr(pend_addr),
+      .deq_len_check(deq_len_check),
+      .deq_len_single(deq_len_single),
+      .deq_len_double(deq_len_double)
   );
+
+  wire [CLS_IDX_W-1:0] evt_class_idx = evt_voq[CLS_IDX_W-1:0];
+
+  assign voq_evt_out   = evt_voq[VOQ_W-1:CLS_IDX_W];
+  assign voq_evt_class = {{(CLASS_W - CLS_IDX_W) {1'b0}}, evt_class_idx};
+
+  // ------------------------------------------------------------------
+  // Dequeue command
+  // ------------------------------------------------------------------
 
   reg dq_valid_q;
   reg dq_first_q;
@@ -713,23 +494,15 @@ module sxb_voq #(
     end
   end
 
-  assign release_start = deq_take && deq_first;
-  assign release_start_voq = deq_voq;
-
   // Read-out: words in odd slots from phase 3, beats to the crossbar
   wire rd_start = dq_valid_q && (seq_phase == READ_PHASE);
   wire data_wr = ing_wr_valid && voq_wr_ready;
   wire rd_now;
-  wire hdr_check;
-  wire [HDR_W-1:0] hdr_fixed;
   wire [DATA_ADDR_W-1:0] rdata_addr_q;
   wire data_single;
   wire data_double;
   wire hdr_single;
   wire hdr_double;
-  reg [VOQ_W-1:0] rd_voq_q;
-  reg rd_uc_q;
-
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rd_voq_q <= {VOQ_W{1'b0}};
@@ -785,21 +558,6 @@ module sxb_voq #(
       .xb_hdr(voq_xb_hdr)
   );
 
-  // Head cell of the VOQ after this one, once the header says where the packet ends
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      in_pkt_q <= {NUM_VOQ{1'b0}};
-    end else if (hdr_check && rd_uc_q) begin
-      in_pkt_q[rd_voq_q] <= !hdr_fixed[HDR_LAST_BIT];
-    end
-  end
-
-  always @(posedge clk) begin
-    if (hdr_check && rd_uc_q) begin
-      cur_cell_mem[rd_voq_q] <= deq_next;
-    end
-  end
-
   // ------------------------------------------------------------------
   // ECC reports, one per cycle, uncorrectable first
   // ------------------------------------------------------------------
@@ -811,14 +569,11 @@ module sxb_voq #(
   wire hdr_bad = hdr_check && hdr_double;
   wire deq_link_check = hdr_check && !hdr_fixed[HDR_LAST_BIT];
   wire link_bad = (fl_check && fl_link_double) || (deq_link_check && deq_link_double);
-  wire pend_check = op_release && op_pend;
-  wire pend_next_check = pend_check && (op_pend_first != op_last_first);
-  wire deq_len_check = deq_take && deq_first;
-  wire pend_bad = (pend_check && pend_len_double) || (pend_next_check && pend_next_double);
-  wire pend_fixed = (pend_check && pend_len_single) || (pend_next_check && pend_next_single);
+  wire pend_bad = pend_double;
+  wire pend_fixed = pend_single;
   wire deq_len_bad = deq_len_check && deq_len_double;
   wire deq_len_fixed = deq_len_check && deq_len_single;
-  wire [ING_CELL_W+ECC_ADDR_W-1:0] ecc_pend_wide = {{ECC_ADDR_W{1'b0}}, op_pend_first};
+  wire [ING_CELL_W+ECC_ADDR_W-1:0] ecc_pend_wide = {{ECC_ADDR_W{1'b0}}, pend_addr};
   wire [ING_CELL_W+ECC_ADDR_W-1:0] ecc_deq_wide = {{ECC_ADDR_W{1'b0}}, deq_cell};
 
   reg ecc_corr_q;
@@ -975,16 +730,13 @@ module sxb_voq #(
     1'b0,
     rd_now,
     retire_cells_wide[LEN_W+ING_CNT_W-1:ING_CNT_W],
-    ing_pkt_dest,
-    ing_pkt_class,
-    seq_deq_class,
     ecc_data_wide,
     ecc_cell_wide,
     ecc_fl_wide,
     ecc_pend_wide[ING_CELL_W+ECC_ADDR_W-1:ECC_ADDR_W],
     ecc_deq_wide[ING_CELL_W+ECC_ADDR_W-1:ECC_ADDR_W],
     ing_abort_keep,
-    ing_pkt_cells,
+    pend_check,
     seq_reinit,
     seq_flush_valid,
     seq_flush_port,
