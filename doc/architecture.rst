@@ -214,8 +214,10 @@ the input, lane, class, length and fanout (``seq_adm_*``).
 accepted input, class, cast, first flag and length (``xpt_col_acc_*``), in
 phase 1 the hold won in grant step 1 (``xpt_col_hold_*``), and from the
 snapshot ``xpt_col_first_pend``. Per row it reports the accepted output,
-class, cast, lane and number of outputs (``xpt_row_acc_*``) and whether each
-lane can take an admission (``xpt_row_adm_free``).
+class, cast, lane and number of outputs (``xpt_row_acc_*``), and whether each
+lane can take an admission (``xpt_row_adm_free``). ``xpt_row_acc_first`` is
+set with the row report when the accepted unicast cell is the first of its
+packet, which tells the buffer that the tile has used a length slot.
 
 Matching register
 ~~~~~~~~~~~~~~~~~

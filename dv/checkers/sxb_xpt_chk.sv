@@ -18,7 +18,10 @@ module sxb_xpt_chk #(
     input wire [RADIX-1:0] xpt_col_hold_set,
     input wire xpt_grant_step,
     input wire xpt_accept_step,
-    input wire xpt_snap
+    input wire xpt_snap,
+    input wire [RADIX-1:0] xpt_row_acc_valid,
+    input wire [RADIX-1:0] xpt_row_acc_mc,
+    input wire [RADIX-1:0] xpt_row_acc_first
 );
 
   localparam int SNAP_PHASE = 2 * ITERATIONS - 1;
@@ -112,6 +115,11 @@ module sxb_xpt_chk #(
 
   a_row_update_phase :
   assert property (@(posedge clk) disable iff (!rst_n) (row_upd_valid != '0) |-> seq_phase == 2);
+
+  // First-cell flag only on a unicast row report
+  a_row_first_unicast :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (xpt_row_acc_first & ~(xpt_row_acc_valid & ~xpt_row_acc_mc)) == '0);
 
   // The round's accepts: unicast rows and every column form a partial permutation
   logic [RADIX*RADIX-1:0] round_acc_q;
@@ -273,7 +281,10 @@ bind sxb_xpt sxb_xpt_chk #(
     .xpt_col_hold_set(xpt_col_hold_set),
     .xpt_grant_step(xpt_grant_step),
     .xpt_accept_step(xpt_accept_step),
-    .xpt_snap(xpt_snap)
+    .xpt_snap(xpt_snap),
+    .xpt_row_acc_valid(xpt_row_acc_valid),
+    .xpt_row_acc_mc(xpt_row_acc_mc),
+    .xpt_row_acc_first(xpt_row_acc_first)
 );
 
 bind sxb_tile sxb_xpt_tile_chk #(

@@ -177,6 +177,7 @@ sxb_param_check #(
   wire [RADIX*PORT_W-1:0] xpt_row_acc_out;
   wire [RADIX*PORT_CNT_W-1:0] xpt_row_acc_cnt;
   wire [2*RADIX-1:0] xpt_row_adm_free;
+  wire [RADIX-1:0] xpt_row_acc_first;
 
   // Matching for the current cell time
   wire [RADIX-1:0] seq_deq_valid;
@@ -427,7 +428,8 @@ sxb_param_check #(
       .xpt_row_acc_class(xpt_row_acc_class),
       .xpt_row_acc_out(xpt_row_acc_out),
       .xpt_row_acc_cnt(xpt_row_acc_cnt),
-      .xpt_row_adm_free(xpt_row_adm_free)
+      .xpt_row_adm_free(xpt_row_adm_free),
+      .xpt_row_acc_first(xpt_row_acc_first)
   );
 
   sxb_seq #(

@@ -72,7 +72,8 @@ module sxb_xpt #(
     output wire [RADIX * (3)-1:0] xpt_row_acc_class,
     output wire [RADIX * ($clog2(RADIX))-1:0] xpt_row_acc_out,
     output wire [RADIX * ($clog2(RADIX + 1))-1:0] xpt_row_acc_cnt,
-    output wire [2 * RADIX-1:0] xpt_row_adm_free
+    output wire [2 * RADIX-1:0] xpt_row_adm_free,
+    output wire [RADIX-1:0] xpt_row_acc_first
 );
 
   // verilator lint_off UNUSEDPARAM
@@ -504,6 +505,9 @@ module sxb_xpt #(
           row_acc_uc | row_acc_mc0 | row_acc_mc1
       );
       assign xpt_row_upd_valid[row] = xpt_first_report && (|row_acc_uc);
+
+      // The column of a unicast accept knows whether its grant was a first cell
+      assign xpt_row_acc_first[row] = |(row_acc_uc & xpt_col_gnt_first_q);
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
