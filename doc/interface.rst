@@ -420,9 +420,12 @@ Errors
 ------
 
 The input data memory is protected by SECDED per 64 data bits, and the cell
-link, cell header and packet link memories per entry. Errors are counted per
-memory word read: a two-beat data word with corrected errors in several
-lanes counts once, and only one event per input is counted in a cycle.
+link, cell header, packet link and multicast record memories per entry.
+Errors are counted per memory word read. A two-beat data word with corrected
+errors in several lanes counts once, and words of different memories read
+by one input in the same cycle each count. For example, a data word and a
+cell link word read together, both with a corrected error, add 2 to
+ECC_CORR of the input. An input adds at most 7 to each counter in a cycle.
 
 ================================== ============================================
 Event                              Action
@@ -434,8 +437,8 @@ double-bit error, data             cell sent with ERR set, its packet dropped
                                    output), ECC_UNCORR of the input counted,
                                    ECC_UNCORR_LOG written, IRQ_ECC_UNCORR,
                                    IRQ_EGR_ERR at the drop
-double-bit error, link, header or  the input is reinitialized (below), its
-packet link                        lost cells counted in FLUSH_CELLS,
+double-bit error, other memory     the input is reinitialized (below), its
+                                   lost cells counted in FLUSH_CELLS,
                                    ECC_UNCORR counted and logged, IRQ_REINIT
 ================================== ============================================
 
@@ -567,9 +570,11 @@ Logs
 event of their kind and set ``VALID``. When several ports report in one
 cycle, the lowest port is logged. A new event overwrites the log even when
 ``VALID`` is set, and an event in the cycle software clears ``VALID`` wins.
-``MEM`` is 0 for data, 1 for cell links, 2 for cell headers and 3 for packet
-links. ``ADDR`` is the word or entry address in that memory. ``REASON`` is
-the counter index of the drop, 2 to 9.
+``MEM`` is 0 for data, 1 for cell links, 2 for cell headers, 3 for packet
+links and 4 for multicast records. ``ADDR`` is the word or entry address in
+that memory. When one input reports errors of one kind in several memories
+in a cycle, the log names the first of them in this order. ``REASON`` is the
+counter index of the drop, 2 to 9.
 
 Statistics
 ~~~~~~~~~~
@@ -578,7 +583,9 @@ Port ``p`` has 16 counters at ``0x1000 + 0x40*p + 4*k``. Counters are 32
 bits, wrap, are read-only and reset to zero. A read in the cycle an event
 counts returns the value before it. Events reach the counters, logs and
 ``IRQ_RAW`` one cycle after they happen, so a counter read leaves out events
-of its setup and first access cycles.
+of its setup and first access cycles. ``FLUSH_CELLS``, ``ECC_CORR`` and
+``ECC_UNCORR`` add the count reported with each event, reports in
+consecutive cycles included, and every other counter adds one.
 
 == ================== =========================================================
 k  Name               Counts

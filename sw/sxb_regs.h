@@ -107,6 +107,7 @@
 #define SXB_MEM_LINK 1u
 #define SXB_MEM_HDR 2u
 #define SXB_MEM_PKT 3u
+#define SXB_MEM_MC 4u
 
 /* Statistics counters, word index within a port's block */
 #define SXB_STAT_RX_PKTS 0u

@@ -78,10 +78,12 @@ module tb_csr #(
   logic [RADIX-1:0] voq_flush_valid = '0;
   logic [RADIX*ING_CNT_W-1:0] voq_flush_cells = '0;
   logic [RADIX-1:0] voq_mc_retire = '0;
-  logic [RADIX-1:0] voq_ecc_corr = '0;
-  logic [RADIX-1:0] voq_ecc_uncorr = '0;
-  logic [RADIX*3-1:0] voq_ecc_mem = '0;
-  logic [RADIX*10-1:0] voq_ecc_addr = '0;
+  logic [RADIX*3-1:0] voq_ecc_corr_cnt = '0;
+  logic [RADIX*3-1:0] voq_ecc_corr_mem = '0;
+  logic [RADIX*11-1:0] voq_ecc_corr_addr = '0;
+  logic [RADIX*3-1:0] voq_ecc_uncorr_cnt = '0;
+  logic [RADIX*3-1:0] voq_ecc_uncorr_mem = '0;
+  logic [RADIX*11-1:0] voq_ecc_uncorr_addr = '0;
   logic [RADIX-1:0] voq_reinit_req = '0;
   logic [RADIX-1:0] seq_flush_done = '0;
 
@@ -125,10 +127,12 @@ module tb_csr #(
       .voq_flush_valid(voq_flush_valid),
       .voq_flush_cells(voq_flush_cells),
       .voq_mc_retire(voq_mc_retire),
-      .voq_ecc_corr(voq_ecc_corr),
-      .voq_ecc_uncorr(voq_ecc_uncorr),
-      .voq_ecc_mem(voq_ecc_mem),
-      .voq_ecc_addr(voq_ecc_addr),
+      .voq_ecc_corr_cnt(voq_ecc_corr_cnt),
+      .voq_ecc_corr_mem(voq_ecc_corr_mem),
+      .voq_ecc_corr_addr(voq_ecc_corr_addr),
+      .voq_ecc_uncorr_cnt(voq_ecc_uncorr_cnt),
+      .voq_ecc_uncorr_mem(voq_ecc_uncorr_mem),
+      .voq_ecc_uncorr_addr(voq_ecc_uncorr_addr),
       .voq_reinit_req(voq_reinit_req),
       .seq_flush_done(seq_flush_done)
   );
@@ -228,7 +232,7 @@ module tb_csr #(
 
   // Events and rounds into the model, at the edge the block samples them
   always @(posedge clk) begin
-    if (psel || |{ing_drop, egr_err_drop, voq_ecc_corr, voq_ecc_uncorr, voq_reinit_req,
+    if (psel || |{ing_drop, egr_err_drop, voq_ecc_corr_cnt, voq_ecc_uncorr_cnt, voq_reinit_req,
                   seq_flush_done})
       quiet_cycles <= 0;
     else quiet_cycles <= quiet_cycles + 1;
@@ -241,29 +245,30 @@ module tb_csr #(
           m_count[p][ing_drop_rsn[p*4+:4]]++;
         if (voq_flush_valid[p]) m_count[p][10] += voq_flush_cells[p*ING_CNT_W+:ING_CNT_W];
         if (egr_err_drop[p]) m_count[p][11]++;
-        if (voq_ecc_corr[p]) m_count[p][12]++;
-        if (voq_ecc_uncorr[p]) m_count[p][13]++;
+        m_count[p][12] += voq_ecc_corr_cnt[p*3+:3];
+        m_count[p][13] += voq_ecc_uncorr_cnt[p*3+:3];
         if (voq_mc_retire[p]) m_count[p][14]++;
         if (egr_discard[p]) m_count[p][15]++;
         if (seq_flush_done[p]) m_flush_done[p] = 1'b1;
-        if (voq_ecc_uncorr[p] && voq_ecc_mem[p*3+:3] == 3'd0) m_irq_raw[1] = 1'b1;
+        if (voq_ecc_uncorr_cnt[p*3+:3] != 0 && voq_ecc_uncorr_mem[p*3+:3] == 3'd0)
+          m_irq_raw[1] = 1'b1;
       end
-      if (|voq_ecc_corr) m_irq_raw[0] = 1'b1;
+      if (|voq_ecc_corr_cnt) m_irq_raw[0] = 1'b1;
       if (|voq_reinit_req) m_irq_raw[2] = 1'b1;
       if (|ing_drop) m_irq_raw[3] = 1'b1;
       if (|seq_flush_done) m_irq_raw[4] = 1'b1;
       if (|egr_err_drop) m_irq_raw[5] = 1'b1;
 
       first = -1;
-      for (int p = RADIX - 1; p >= 0; p--) if (voq_ecc_corr[p]) first = p;
+      for (int p = RADIX - 1; p >= 0; p--) if (voq_ecc_corr_cnt[p*3+:3] != 0) first = p;
       if (first >= 0)
-        m_corr_log = 32'h8000_0000 | (32'(voq_ecc_mem[first*3+:3]) << 24) | (32'(first) << 16) |
-            32'(voq_ecc_addr[first*10+:10]);
+        m_corr_log = 32'h8000_0000 | (32'(voq_ecc_corr_mem[first*3+:3]) << 24) |
+            (32'(first) << 16) | 32'(voq_ecc_corr_addr[first*11+:11]);
       first = -1;
-      for (int p = RADIX - 1; p >= 0; p--) if (voq_ecc_uncorr[p]) first = p;
+      for (int p = RADIX - 1; p >= 0; p--) if (voq_ecc_uncorr_cnt[p*3+:3] != 0) first = p;
       if (first >= 0)
-        m_uncorr_log = 32'h8000_0000 | (32'(voq_ecc_mem[first*3+:3]) << 24) |
-            (32'(first) << 16) | 32'(voq_ecc_addr[first*10+:10]);
+        m_uncorr_log = 32'h8000_0000 | (32'(voq_ecc_uncorr_mem[first*3+:3]) << 24) |
+            (32'(first) << 16) | 32'(voq_ecc_uncorr_addr[first*11+:11]);
       first = -1;
       for (int p = RADIX - 1; p >= 0; p--) if (ing_drop[p]) first = p;
       if (first >= 0)
@@ -433,10 +438,12 @@ module tb_csr #(
     voq_flush_valid = '0;
     voq_flush_cells = '0;
     voq_mc_retire = '0;
-    voq_ecc_corr = '0;
-    voq_ecc_uncorr = '0;
-    voq_ecc_mem = '0;
-    voq_ecc_addr = '0;
+    voq_ecc_corr_cnt = '0;
+    voq_ecc_corr_mem = '0;
+    voq_ecc_corr_addr = '0;
+    voq_ecc_uncorr_cnt = '0;
+    voq_ecc_uncorr_mem = '0;
+    voq_ecc_uncorr_addr = '0;
     voq_reinit_req = '0;
     seq_flush_done = '0;
   endtask
@@ -779,10 +786,12 @@ module tb_csr #(
         voq_flush_valid[p] = ($urandom % 13 == 0);
         voq_flush_cells[p*ING_CNT_W+:ING_CNT_W] = ING_CNT_W'($urandom % (ING_CELLS + 1));
         voq_mc_retire[p] = ($urandom % 17 == 0);
-        voq_ecc_corr[p] = ($urandom % 53 == 0);
-        voq_ecc_uncorr[p] = ($urandom % 89 == 0);
-        voq_ecc_mem[p*3+:3] = 3'($urandom % 4);
-        voq_ecc_addr[p*10+:10] = 10'($urandom);
+        voq_ecc_corr_cnt[p*3+:3] = ($urandom % 53 == 0) ? 3'(1 + $urandom % 7) : 3'd0;
+        voq_ecc_corr_mem[p*3+:3] = 3'($urandom % 5);
+        voq_ecc_corr_addr[p*11+:11] = 11'($urandom);
+        voq_ecc_uncorr_cnt[p*3+:3] = ($urandom % 89 == 0) ? 3'(1 + $urandom % 7) : 3'd0;
+        voq_ecc_uncorr_mem[p*3+:3] = 3'($urandom % 5);
+        voq_ecc_uncorr_addr[p*11+:11] = 11'($urandom);
         voq_reinit_req[p] = ($urandom % 211 == 0);
         seq_flush_done[p] = ($urandom % 131 == 0);
       end
@@ -842,22 +851,22 @@ module tb_csr #(
     int low = (RADIX > 4) ? 3 : 1;
 
     @(negedge clk);
-    voq_ecc_corr[RADIX-1] = 1'b1;
-    voq_ecc_corr[low] = 1'b1;
-    voq_ecc_mem[low*3+:3] = 3'd2;
-    voq_ecc_addr[low*10+:10] = 10'h2A5;
-    voq_ecc_uncorr[RADIX-1] = 1'b1;
-    voq_ecc_mem[(RADIX-1)*3+:3] = 3'd1;
-    voq_ecc_addr[(RADIX-1)*10+:10] = 10'h155;
+    voq_ecc_corr_cnt[(RADIX-1)*3+:3] = 3'd1;
+    voq_ecc_corr_cnt[low*3+:3] = 3'd1;
+    voq_ecc_corr_mem[low*3+:3] = 3'd2;
+    voq_ecc_corr_addr[low*11+:11] = 11'h6A5;
+    voq_ecc_uncorr_cnt[(RADIX-1)*3+:3] = 3'd1;
+    voq_ecc_uncorr_mem[(RADIX-1)*3+:3] = 3'd4;
+    voq_ecc_uncorr_addr[(RADIX-1)*11+:11] = 11'h555;
     ing_drop[RADIX-1] = 1'b1;
     ing_drop[low+1] = 1'b1;
     ing_drop_rsn[(low+1)*4+:4] = 4'd7;
     @(negedge clk);
     quiet_events();
     wait_cycles(3);
-    expect_read(A_CORR_LOG, 32'h8000_0000 | (32'd2 << 24) | (32'(low) << 16) | 32'h2A5,
+    expect_read(A_CORR_LOG, 32'h8000_0000 | (32'd2 << 24) | (32'(low) << 16) | 32'h6A5,
                 "ECC_CORR_LOG lowest port");
-    expect_read(A_UNCORR_LOG, 32'h8000_0000 | (32'd1 << 24) | (32'(RADIX - 1) << 16) | 32'h155,
+    expect_read(A_UNCORR_LOG, 32'h8000_0000 | (32'd4 << 24) | (32'(RADIX - 1) << 16) | 32'h555,
                 "ECC_UNCORR_LOG");
     expect_read(A_DROP_LOG, 32'h8000_0000 | (32'(low + 1) << 16) | 32'd7, "DROP_LOG lowest port");
 
@@ -892,9 +901,9 @@ module tb_csr #(
     if (irq !== 1'b0) fail("irq with a masked bit");
 
     @(negedge clk);
-    egr_err_drop[0]   = 1'b1;
-    voq_ecc_uncorr[0] = 1'b1;
-    voq_ecc_mem[2:0]  = 3'd0;
+    egr_err_drop[0] = 1'b1;
+    voq_ecc_uncorr_cnt[2:0] = 3'd1;
+    voq_ecc_uncorr_mem[2:0] = 3'd0;
     @(negedge clk);
     quiet_events();
     wait_cycles(3);

@@ -51,10 +51,12 @@ module sxb_csr #(
     input wire [RADIX-1:0] voq_flush_valid,
     input wire [RADIX * ($clog2(ING_CELLS + 1))-1:0] voq_flush_cells,
     input wire [RADIX-1:0] voq_mc_retire,
-    input wire [RADIX-1:0] voq_ecc_corr,
-    input wire [RADIX-1:0] voq_ecc_uncorr,
-    input wire [RADIX * 3-1:0] voq_ecc_mem,
-    input wire [RADIX * 11-1:0] voq_ecc_addr,
+    input wire [RADIX * 3-1:0] voq_ecc_corr_cnt,
+    input wire [RADIX * 3-1:0] voq_ecc_corr_mem,
+    input wire [RADIX * 11-1:0] voq_ecc_corr_addr,
+    input wire [RADIX * 3-1:0] voq_ecc_uncorr_cnt,
+    input wire [RADIX * 3-1:0] voq_ecc_uncorr_mem,
+    input wire [RADIX * 11-1:0] voq_ecc_uncorr_addr,
     input wire [RADIX-1:0] voq_reinit_req,
     input wire [RADIX-1:0] seq_flush_done
 );
@@ -92,10 +94,12 @@ module sxb_csr #(
   reg [RADIX-1:0] ev_flush_valid_q;
   reg [RADIX*ING_CNT_W-1:0] ev_flush_cells_q;
   reg [RADIX-1:0] ev_mc_retire_q;
-  reg [RADIX-1:0] ev_ecc_corr_q;
-  reg [RADIX-1:0] ev_ecc_uncorr_q;
-  reg [RADIX*ECC_MEM_W-1:0] ev_ecc_mem_q;
-  reg [RADIX*LOG_ADDR_W-1:0] ev_ecc_addr_q;
+  reg [RADIX*ECC_CNT_W-1:0] ev_corr_cnt_q;
+  reg [RADIX*ECC_MEM_W-1:0] ev_corr_mem_q;
+  reg [RADIX*LOG_ADDR_W-1:0] ev_corr_addr_q;
+  reg [RADIX*ECC_CNT_W-1:0] ev_uncorr_cnt_q;
+  reg [RADIX*ECC_MEM_W-1:0] ev_uncorr_mem_q;
+  reg [RADIX*LOG_ADDR_W-1:0] ev_uncorr_addr_q;
   reg [RADIX-1:0] ev_reinit_q;
   reg [RADIX-1:0] ev_flush_done_q;
 
@@ -110,10 +114,12 @@ module sxb_csr #(
       ev_flush_valid_q <= {RADIX{1'b0}};
       ev_flush_cells_q <= {(RADIX * ING_CNT_W) {1'b0}};
       ev_mc_retire_q <= {RADIX{1'b0}};
-      ev_ecc_corr_q <= {RADIX{1'b0}};
-      ev_ecc_uncorr_q <= {RADIX{1'b0}};
-      ev_ecc_mem_q <= {(RADIX * ECC_MEM_W) {1'b0}};
-      ev_ecc_addr_q <= {(RADIX * LOG_ADDR_W) {1'b0}};
+      ev_corr_cnt_q <= {(RADIX * ECC_CNT_W) {1'b0}};
+      ev_corr_mem_q <= {(RADIX * ECC_MEM_W) {1'b0}};
+      ev_corr_addr_q <= {(RADIX * LOG_ADDR_W) {1'b0}};
+      ev_uncorr_cnt_q <= {(RADIX * ECC_CNT_W) {1'b0}};
+      ev_uncorr_mem_q <= {(RADIX * ECC_MEM_W) {1'b0}};
+      ev_uncorr_addr_q <= {(RADIX * LOG_ADDR_W) {1'b0}};
       ev_reinit_q <= {RADIX{1'b0}};
       ev_flush_done_q <= {RADIX{1'b0}};
     end else begin
@@ -126,12 +132,26 @@ module sxb_csr #(
       ev_flush_valid_q <= voq_flush_valid;
       ev_flush_cells_q <= voq_flush_cells;
       ev_mc_retire_q <= voq_mc_retire;
-      ev_ecc_corr_q <= voq_ecc_corr;
-      ev_ecc_uncorr_q <= voq_ecc_uncorr;
-      ev_ecc_mem_q <= voq_ecc_mem;
-      ev_ecc_addr_q <= voq_ecc_addr;
+      ev_corr_cnt_q <= voq_ecc_corr_cnt;
+      ev_corr_mem_q <= voq_ecc_corr_mem;
+      ev_corr_addr_q <= voq_ecc_corr_addr;
+      ev_uncorr_cnt_q <= voq_ecc_uncorr_cnt;
+      ev_uncorr_mem_q <= voq_ecc_uncorr_mem;
+      ev_uncorr_addr_q <= voq_ecc_uncorr_addr;
       ev_reinit_q <= voq_reinit_req;
       ev_flush_done_q <= seq_flush_done;
+    end
+  end
+
+  // Ports with an ECC report this cycle
+  reg [RADIX-1:0] ev_corr;
+  reg [RADIX-1:0] ev_uncorr;
+
+  integer port;
+  always @(*) begin
+    for (port = 0; port < RADIX; port = port + 1) begin
+      ev_corr[port]   = |ev_corr_cnt_q[port*ECC_CNT_W+:ECC_CNT_W];
+      ev_uncorr[port] = |ev_uncorr_cnt_q[port*ECC_CNT_W+:ECC_CNT_W];
     end
   end
 
@@ -285,7 +305,6 @@ module sxb_csr #(
     end
   end
 
-  integer port;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       port_en_shadow_q <= {RADIX{1'b1}};
@@ -438,11 +457,11 @@ module sxb_csr #(
     uncorr_seen = 1'b0;
     drop_seen   = 1'b0;
     for (port = 0; port < RADIX; port = port + 1) begin
-      corr_first[port] = ev_ecc_corr_q[port] && !corr_seen;
-      uncorr_first[port] = ev_ecc_uncorr_q[port] && !uncorr_seen;
+      corr_first[port] = ev_corr[port] && !corr_seen;
+      uncorr_first[port] = ev_uncorr[port] && !uncorr_seen;
       drop_first[port] = ev_drop_q[port] && !drop_seen;
-      corr_seen = corr_seen || ev_ecc_corr_q[port];
-      uncorr_seen = uncorr_seen || ev_ecc_uncorr_q[port];
+      corr_seen = corr_seen || ev_corr[port];
+      uncorr_seen = uncorr_seen || ev_uncorr[port];
       drop_seen = drop_seen || ev_drop_q[port];
     end
   end
@@ -462,13 +481,13 @@ module sxb_csr #(
       uncorr_port = uncorr_port | ({LOG_PORT_W{uncorr_first[port]}} & port[LOG_PORT_W-1:0]);
       drop_port = drop_port | ({LOG_PORT_W{drop_first[port]}} & port[LOG_PORT_W-1:0]);
       corr_mem = corr_mem |
-          ({ECC_MEM_W{corr_first[port]}} & ev_ecc_mem_q[port*ECC_MEM_W+:ECC_MEM_W]);
+          ({ECC_MEM_W{corr_first[port]}} & ev_corr_mem_q[port*ECC_MEM_W+:ECC_MEM_W]);
       uncorr_mem = uncorr_mem |
-          ({ECC_MEM_W{uncorr_first[port]}} & ev_ecc_mem_q[port*ECC_MEM_W+:ECC_MEM_W]);
+          ({ECC_MEM_W{uncorr_first[port]}} & ev_uncorr_mem_q[port*ECC_MEM_W+:ECC_MEM_W]);
       corr_addr = corr_addr |
-          ({LOG_ADDR_W{corr_first[port]}} & ev_ecc_addr_q[port*LOG_ADDR_W+:LOG_ADDR_W]);
+          ({LOG_ADDR_W{corr_first[port]}} & ev_corr_addr_q[port*LOG_ADDR_W+:LOG_ADDR_W]);
       uncorr_addr = uncorr_addr |
-          ({LOG_ADDR_W{uncorr_first[port]}} & ev_ecc_addr_q[port*LOG_ADDR_W+:LOG_ADDR_W]);
+          ({LOG_ADDR_W{uncorr_first[port]}} & ev_uncorr_addr_q[port*LOG_ADDR_W+:LOG_ADDR_W]);
       drop_rsn = drop_rsn |
           ({DROP_RSN_W{drop_first[port]}} & ev_drop_rsn_q[port*DROP_RSN_W+:DROP_RSN_W]);
     end
@@ -520,14 +539,16 @@ module sxb_csr #(
   reg [IRQ_W-1:0] irq_enable_next;
   reg [RADIX-1:0] uncorr_data;
 
+  // A report names the data memory whenever data is among the memories it
+  // counts, so the mem field alone tells a data error from one that reinitializes.
   always @(*) begin
     for (port = 0; port < RADIX; port = port + 1) begin
-      uncorr_data[port] = ev_ecc_uncorr_q[port] &&
-          (ev_ecc_mem_q[port*ECC_MEM_W+:ECC_MEM_W] == ECC_MEM_DATA);
+      uncorr_data[port] = ev_uncorr[port] &&
+          (ev_uncorr_mem_q[port*ECC_MEM_W+:ECC_MEM_W] == ECC_MEM_DATA);
     end
 
     irq_set = {IRQ_W{1'b0}};
-    irq_set[IRQ_ECC_CORR] = |ev_ecc_corr_q;
+    irq_set[IRQ_ECC_CORR] = |ev_corr;
     irq_set[IRQ_ECC_UNCORR] = |uncorr_data;
     irq_set[IRQ_REINIT] = |ev_reinit_q;
     irq_set[IRQ_DROP] = |ev_drop_q;
@@ -644,8 +665,8 @@ module sxb_csr #(
       .stat_flush_valid(ev_flush_valid_q),
       .stat_flush_cells(ev_flush_cells_q),
       .stat_egr_err_drop(ev_egr_err_q),
-      .stat_ecc_corr(ev_ecc_corr_q),
-      .stat_ecc_uncorr(ev_ecc_uncorr_q),
+      .stat_ecc_corr_cnt(ev_corr_cnt_q),
+      .stat_ecc_uncorr_cnt(ev_uncorr_cnt_q),
       .stat_mc_retire(ev_mc_retire_q),
       .stat_egr_discard(ev_discard_q),
       .stat_rd_start(apb_start && hit_stats && !pwrite),

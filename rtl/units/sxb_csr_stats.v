@@ -1,8 +1,9 @@
 // Per-port statistics counters and their read mux. Every port has STAT_NUM
 // wrapping 32-bit counters in flops, each incremented from its own event bit
-// (or by the flushed cell count), so all events of a cycle count at once. A
-// read selects within groups of 128 words in the first cycle and between the
-// groups in the second, and the APB side covers both with wait states.
+// or by a reported count (flushed cells, ECC words), so all events of a cycle
+// count at once. A read selects within groups of 128 words in the first cycle
+// and between the groups in the second, and the APB side covers both with
+// wait states.
 module sxb_csr_stats #(
     parameter RADIX = 64,
     parameter DATA_W = 128,
@@ -26,8 +27,8 @@ module sxb_csr_stats #(
     input wire [RADIX-1:0] stat_flush_valid,
     input wire [RADIX * ($clog2(ING_CELLS + 1))-1:0] stat_flush_cells,
     input wire [RADIX-1:0] stat_egr_err_drop,
-    input wire [RADIX-1:0] stat_ecc_corr,
-    input wire [RADIX-1:0] stat_ecc_uncorr,
+    input wire [RADIX * 3-1:0] stat_ecc_corr_cnt,
+    input wire [RADIX * 3-1:0] stat_ecc_uncorr_cnt,
     input wire [RADIX-1:0] stat_mc_retire,
     input wire [RADIX-1:0] stat_egr_discard,
 
@@ -44,6 +45,7 @@ module sxb_csr_stats #(
   localparam CNT_W = 32;
   localparam STAT_WORDS = RADIX * STAT_NUM;
   localparam STAT_WORD_W = PORT_W + 4;
+  localparam INC_W = (ING_CNT_W > ECC_CNT_W) ? ING_CNT_W : ECC_CNT_W;
   localparam GROUP_WORDS = (STAT_WORDS < 128) ? STAT_WORDS : 128;
   localparam SUB_W = $clog2(GROUP_WORDS);
   localparam NUM_GROUPS_RD = STAT_WORDS / GROUP_WORDS;
@@ -57,41 +59,50 @@ module sxb_csr_stats #(
   generate
     for (port = 0; port < RADIX; port = port + 1) begin : g_port
       wire [DROP_RSN_W-1:0] drop_rsn;
-      wire [ ING_CNT_W-1:0] flush_cells;
+      wire [INC_W-1:0] flush_cells;
+      wire [INC_W-1:0] corr_cnt;
+      wire [INC_W-1:0] uncorr_cnt;
 
       assign drop_rsn = stat_drop_rsn[port*DROP_RSN_W+:DROP_RSN_W];
-      assign flush_cells = stat_flush_valid[port] ? stat_flush_cells[port*ING_CNT_W+:ING_CNT_W] :
-          {ING_CNT_W{1'b0}};
+      assign flush_cells = stat_flush_valid[port] ?
+          {{(INC_W - ING_CNT_W) {1'b0}}, stat_flush_cells[port*ING_CNT_W+:ING_CNT_W]} :
+          {INC_W{1'b0}};
+      assign corr_cnt = {
+        {(INC_W - ECC_CNT_W) {1'b0}}, stat_ecc_corr_cnt[port*ECC_CNT_W+:ECC_CNT_W]
+      };
+      assign uncorr_cnt = {
+        {(INC_W - ECC_CNT_W) {1'b0}}, stat_ecc_uncorr_cnt[port*ECC_CNT_W+:ECC_CNT_W]
+      };
 
       for (idx = 0; idx < STAT_NUM; idx = idx + 1) begin : g_cnt
-        reg [CNT_W-1:0] cnt_q;
-        wire [ING_CNT_W-1:0] inc;
+        reg  [CNT_W-1:0] cnt_q;
+        wire [INC_W-1:0] inc;
 
         if (idx == STAT_RX_PKTS) begin : g_rx
-          assign inc = {{(ING_CNT_W - 1) {1'b0}}, stat_rx_pkt[port]};
+          assign inc = {{(INC_W - 1) {1'b0}}, stat_rx_pkt[port]};
         end else if (idx == STAT_TX_PKTS) begin : g_tx
-          assign inc = {{(ING_CNT_W - 1) {1'b0}}, stat_tx_pkt[port]};
+          assign inc = {{(INC_W - 1) {1'b0}}, stat_tx_pkt[port]};
         end else if (idx >= STAT_DROP_RUNT && idx <= STAT_DROP_DISABLED) begin : g_drop
-          assign inc = {{(ING_CNT_W - 1) {1'b0}}, stat_drop[port] && (drop_rsn == idx)};
+          assign inc = {{(INC_W - 1) {1'b0}}, stat_drop[port] && (drop_rsn == idx)};
         end else if (idx == STAT_FLUSH_CELLS) begin : g_flush
           assign inc = flush_cells;
         end else if (idx == STAT_EGR_ERR_DROP) begin : g_egr_err
-          assign inc = {{(ING_CNT_W - 1) {1'b0}}, stat_egr_err_drop[port]};
+          assign inc = {{(INC_W - 1) {1'b0}}, stat_egr_err_drop[port]};
         end else if (idx == STAT_ECC_CORR) begin : g_corr
-          assign inc = {{(ING_CNT_W - 1) {1'b0}}, stat_ecc_corr[port]};
+          assign inc = corr_cnt;
         end else if (idx == STAT_ECC_UNCORR) begin : g_uncorr
-          assign inc = {{(ING_CNT_W - 1) {1'b0}}, stat_ecc_uncorr[port]};
+          assign inc = uncorr_cnt;
         end else if (idx == STAT_MC_RETIRED) begin : g_retire
-          assign inc = {{(ING_CNT_W - 1) {1'b0}}, stat_mc_retire[port]};
+          assign inc = {{(INC_W - 1) {1'b0}}, stat_mc_retire[port]};
         end else begin : g_discard
-          assign inc = {{(ING_CNT_W - 1) {1'b0}}, stat_egr_discard[port]};
+          assign inc = {{(INC_W - 1) {1'b0}}, stat_egr_discard[port]};
         end
 
         always @(posedge clk or negedge rst_n) begin
           if (!rst_n) begin
             cnt_q <= {CNT_W{1'b0}};
           end else if (|inc) begin
-            cnt_q <= cnt_q + {{(CNT_W - ING_CNT_W) {1'b0}}, inc};
+            cnt_q <= cnt_q + {{(CNT_W - INC_W) {1'b0}}, inc};
           end
         end
 

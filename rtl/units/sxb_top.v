@@ -145,6 +145,31 @@ sxb_param_check #(
   wire [RADIX-1:0] voq_flush_valid;
   wire [RADIX*ING_CNT_W-1:0] voq_flush_cells;
   wire [RADIX-1:0] voq_mc_retire;
+  wire [RADIX*ECC_CNT_W-1:0] voq_ecc_corr_cnt;
+  wire [RADIX*ECC_MEM_W-1:0] voq_ecc_corr_mem;
+  wire [RADIX*ECC_ADDR_W-1:0] voq_ecc_corr_addr;
+  wire [RADIX*ECC_CNT_W-1:0] voq_ecc_uncorr_cnt;
+  wire [RADIX*ECC_MEM_W-1:0] voq_ecc_uncorr_mem;
+  wire [RADIX*ECC_ADDR_W-1:0] voq_ecc_uncorr_addr;
+
+  // The buffer still reports one ECC event per cycle, so each event is passed
+  // to the register block as a count of one until the buffer reports counts.
+  genvar ecc_port;
+  generate
+    for (ecc_port = 0; ecc_port < RADIX; ecc_port = ecc_port + 1) begin : g_ecc_count
+      assign voq_ecc_corr_cnt[ecc_port*ECC_CNT_W+:ECC_CNT_W] = {
+        {(ECC_CNT_W - 1) {1'b0}}, voq_ecc_corr[ecc_port]
+      };
+      assign voq_ecc_uncorr_cnt[ecc_port*ECC_CNT_W+:ECC_CNT_W] = {
+        {(ECC_CNT_W - 1) {1'b0}}, voq_ecc_uncorr[ecc_port]
+      };
+    end
+  endgenerate
+
+  assign voq_ecc_corr_mem = voq_ecc_mem;
+  assign voq_ecc_corr_addr = voq_ecc_addr;
+  assign voq_ecc_uncorr_mem = voq_ecc_mem;
+  assign voq_ecc_uncorr_addr = voq_ecc_addr;
 
   // Scheduler to tiles
   wire [RADIX-1:0] seq_row_en;
@@ -573,10 +598,12 @@ sxb_param_check #(
       .voq_flush_valid(voq_flush_valid),
       .voq_flush_cells(voq_flush_cells),
       .voq_mc_retire(voq_mc_retire),
-      .voq_ecc_corr(voq_ecc_corr),
-      .voq_ecc_uncorr(voq_ecc_uncorr),
-      .voq_ecc_mem(voq_ecc_mem),
-      .voq_ecc_addr(voq_ecc_addr),
+      .voq_ecc_corr_cnt(voq_ecc_corr_cnt),
+      .voq_ecc_corr_mem(voq_ecc_corr_mem),
+      .voq_ecc_corr_addr(voq_ecc_corr_addr),
+      .voq_ecc_uncorr_cnt(voq_ecc_uncorr_cnt),
+      .voq_ecc_uncorr_mem(voq_ecc_uncorr_mem),
+      .voq_ecc_uncorr_addr(voq_ecc_uncorr_addr),
       .voq_reinit_req(voq_reinit_req),
       .seq_flush_done(seq_flush_done)
   );
