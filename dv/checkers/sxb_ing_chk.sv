@@ -13,6 +13,8 @@ module sxb_ing_chk #(
     input wire ing_hdr_we,
     input wire ing_commit,
     input wire ing_abort,
+    input wire ing_abort_keep,
+    input wire seq_reinit,
     input wire ing_drop,
     input wire [3:0] ing_drop_rsn,
     input wire [WQ_CNT_W-1:0] wq_count
@@ -43,8 +45,11 @@ module sxb_ing_chk #(
   assert property (!(ing_commit && ing_drop))
   else $error("packet committed and dropped");
   a_abort_drop :
-  assert property (ing_abort |-> ing_drop)
+  assert property (ing_abort && !ing_abort_keep |-> ing_drop)
   else $error("abort without a drop");
+  a_keep_reinit :
+  assert property (ing_abort_keep |-> ing_abort && seq_reinit && !ing_drop)
+  else $error("abort keeping its chain outside a reinitialization");
   a_alloc_drop :
   assert property (!(ing_alloc && ing_drop))
   else $error("cell allocated for a dropped beat");
@@ -71,6 +76,8 @@ bind sxb_ing sxb_ing_chk #(
     .ing_hdr_we(ing_hdr_we),
     .ing_commit(ing_commit),
     .ing_abort(ing_abort),
+    .ing_abort_keep(ing_abort_keep),
+    .seq_reinit(seq_reinit),
     .ing_drop(ing_drop),
     .ing_drop_rsn(ing_drop_rsn),
     .wq_count(wq_count_q)

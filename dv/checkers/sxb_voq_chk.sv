@@ -40,10 +40,50 @@ module sxb_voq_chk #(
     input wire ret_pend,
     input wire ret_serve,
     input wire xb_valid,
-    input wire xb_sop
+    input wire xb_sop,
+    input wire [NUM_VOQ*$clog2(ING_CELLS+1)-1:0] queue_cells,
+    input wire reinit,
+    input wire broken,
+    input wire flush_start,
+    input wire flush_busy,
+    input wire [VOQ_W-1:0] flush_voq,
+    input wire op_voq_commit,
+    input wire [VOQ_W-1:0] commit_voq,
+    input wire release_valid,
+    input wire [VOQ_W-1:0] release_voq,
+    input wire dq_valid,
+    input wire rd_busy,
+    input wire alloc_take,
+    input wire [$clog2(ING_CELLS)-1:0] alloc_cell,
+    input wire alloc_from_free,
+    input wire link_a_we,
+    input wire [$clog2(ING_CELLS)-1:0] link_a_addr,
+    input wire [$clog2(ING_CELLS)-1:0] link_a_next,
+    input wire link_b_we,
+    input wire [$clog2(ING_CELLS)-1:0] link_b_addr,
+    input wire [$clog2(ING_CELLS)-1:0] link_b_next,
+    input wire push_valid,
+    input wire push_walk,
+    input wire [$clog2(ING_CELLS)-1:0] push_head,
+    input wire [$clog2(ING_CELLS)-1:0] push_tail,
+    input wire [$clog2(ING_CELLS+1)-1:0] push_cells,
+    input wire [$clog2(ING_CELLS)-1:0] free_cell,
+    input wire [$clog2(ING_CELLS)-1:0] free_start_cell,
+    input wire [$clog2(ING_CELLS+1)-1:0] ret_cells,
+    input wire [$clog2(ING_CELLS)-1:0] ret_head,
+    input wire [$clog2(ING_CELLS)-1:0] ret_tail,
+    input wire [$clog2(ING_CELLS)-1:0] mc_retire_first,
+    input wire [$clog2(ING_CELLS)-1:0] mc_retire_tail,
+    input wire [$clog2(ING_CELLS+1)-1:0] mc_retire_cells
 );
 
   `include "sxb_defs.vh"
+
+  localparam CLS_W = VOQ_W - $clog2(RADIX);
+
+  // A flush takes one free-list cycle per class. In every window of four
+  // cycles at most two aborts and one cell return can be ahead of it.
+  localparam FLUSH_BOUND = 4 * NUM_CLASSES + 4;
 
   function automatic int held_cells(input logic [NUM_CLASSES*ING_CNT_W-1:0] counts);
     int sum;
@@ -109,9 +149,32 @@ module sxb_voq_chk #(
   end
 
   // Dequeue of a matched VOQ
-  a_deq_head :
-  assert property (deq_take && deq_first |-> slots[deq_voq*2+:2] != 2'd0)
-  else $error("first cell dequeued from VOQ %0d with no length slot", deq_voq);
+  a_deq_queued :
+  assert property (deq_take |-> queue_cells[deq_voq*ING_CNT_W+:ING_CNT_W] != '0)
+  else $error("cell dequeued from the empty VOQ %0d", deq_voq);
+
+  // Flush and reinitialization come after the drain, one flush at a time,
+  // and nothing of the flushed output moves while its queues are spliced
+  a_flush_one :
+  assert property (flush_start |-> !flush_busy)
+  else $error("flush started while one is running");
+  a_flush_deq :
+  assert property (flush_busy && deq_take |-> deq_voq[VOQ_W-1:CLS_W] != flush_voq[VOQ_W-1:CLS_W])
+  else $error("dequeue from output %0d while it is flushed", flush_voq[VOQ_W-1:CLS_W]);
+  a_flush_commit :
+  assert property (flush_busy && op_voq_commit |->
+                   commit_voq[VOQ_W-1:CLS_W] != flush_voq[VOQ_W-1:CLS_W])
+  else $error("packet committed to output %0d while it is flushed", flush_voq[VOQ_W-1:CLS_W]);
+  a_flush_release :
+  assert property (flush_busy && release_valid |->
+                   release_voq[VOQ_W-1:CLS_W] != flush_voq[VOQ_W-1:CLS_W])
+  else $error("slot release at output %0d while it is flushed", flush_voq[VOQ_W-1:CLS_W]);
+  a_reinit_drained :
+  assert property (reinit |-> !deq_take && !dq_valid && !rd_busy && !xb_valid)
+  else $error("reinitialization with a cell in flight");
+  a_flush_bound :
+  assert property (flush_start |-> ##[1:FLUSH_BOUND] !flush_busy)
+  else $error("flush longer than %0d cycles", FLUSH_BOUND);
 
   // Length slots and row events
   a_slots_max :
@@ -126,6 +189,78 @@ module sxb_voq_chk #(
   a_event_idle :
   assert property (!evt_valid |-> !evt_enq && !evt_len)
   else $error("row event flag without valid");
+
+  // Cell ownership, from the link writes the buffer makes. A cell is taken
+  // only while it is free, and every chain given back is walked here from
+  // its head, through cells in use, to its tail.
+  bit cell_free[ING_CELLS];
+  int link_shadow[ING_CELLS];
+  int shadow_free;
+
+  function automatic void give_back(input int head, input int tail, input int cells,
+                                    input string what);
+    int index;
+    index = head;
+    for (int n = 0; n < cells; n++) begin
+      if (cell_free[index]) $error("%s: index %0d given back while free", what, index);
+      cell_free[index] = 1'b1;
+      shadow_free++;
+      if (n == cells - 1) begin
+        if (index != tail)
+          $error("%s: %0d cells from %0d end at %0d, not %0d", what, cells, head, index, tail);
+      end else begin
+        index = link_shadow[index];
+      end
+    end
+  endfunction
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n || reinit) begin
+      foreach (cell_free[c]) cell_free[c] = 1'b1;
+      shadow_free = ING_CELLS;
+    end else begin
+      if (alloc_take) begin
+        if (!cell_free[alloc_cell]) $error("cell %0d handed out while in use", alloc_cell);
+        if (!alloc_from_free) begin
+          cell_free[alloc_cell] = 1'b0;
+          shadow_free--;
+        end
+      end
+      if (free_start && !broken) begin
+        if (cell_free[free_start_cell]) $error("cell %0d freed twice", free_start_cell);
+        cell_free[free_start_cell] = 1'b1;
+        shadow_free++;
+      end
+      if (ret_capture && !broken)
+        give_back(mc_retire_first, mc_retire_tail, mc_retire_cells, "multicast retirement");
+      if (push_walk && !broken) give_back(push_head, push_tail, push_cells, "chain return");
+      if (alloc_from_free) begin
+        cell_free[alloc_cell] = 1'b0;
+        shadow_free--;
+      end
+    end
+    if (link_a_we) link_shadow[link_a_addr] = link_a_next;
+    if (link_b_we) link_shadow[link_b_addr] = link_b_next;
+  end
+
+  a_two_links :
+  assert property (link_a_we && link_b_we |-> link_a_addr != link_b_addr)
+  else $error("both link ports write cell %0d", link_a_addr);
+
+  // Cells the checker sees free against the free list, the never-used
+  // cells and the returns still waiting
+  a_shadow_free :
+  assert property (!broken && !$past(
+      broken
+  ) |-> shadow_free == int'(fl_count) + ING_CELLS - int'(never_used) + int'(free_pend) +
+      (ret_pend ? int'(ret_cells) : 0))
+  else
+    $error(
+        "%0d cells free by ownership, the buffer counts %0d",
+        shadow_free,
+        int'(fl_count) + ING_CELLS - int'(never_used) + int'(free_pend) +
+            (ret_pend ? int'(ret_cells) : 0)
+    );
 
   // Crossbar beats: a cell is CELL_BEATS beats in a row
   a_cell_beats :
@@ -178,5 +313,39 @@ bind sxb_voq sxb_voq_chk #(
     .ret_pend(ret_pend_q),
     .ret_serve(ret_serve),
     .xb_valid(voq_xb_valid),
-    .xb_sop(voq_xb_sop)
+    .xb_sop(voq_xb_sop),
+    .queue_cells(u_queue.cells_q),
+    .reinit(reinit),
+    .broken(broken_q),
+    .flush_start(u_queue.flush_start),
+    .flush_busy(u_queue.flush_busy_q),
+    .flush_voq(u_queue.flush_voq),
+    .op_voq_commit(u_queue.commit_q),
+    .commit_voq(u_queue.commit_voq_q),
+    .release_valid(release_valid),
+    .release_voq(release_voq),
+    .dq_valid(dq_valid_q),
+    .rd_busy(u_read.rd_busy_q),
+    .alloc_take(alloc_take),
+    .alloc_cell(voq_free_cell),
+    .alloc_from_free(alloc_from_free),
+    .link_a_we(chain_link_we),
+    .link_a_addr(chain_link_addr),
+    .link_a_next(chain_link_next),
+    .link_b_we(free_link_we),
+    .link_b_addr(free_link_addr),
+    .link_b_next(free_link_next),
+    .push_valid(push_valid),
+    .push_walk(push_valid && !free_push && !ret_serve),
+    .push_head(push_head),
+    .push_tail(push_tail),
+    .push_cells(push_cells),
+    .free_cell(free_cell_q),
+    .free_start_cell(free_start_cell),
+    .ret_cells(ret_cells_q),
+    .ret_head(ret_head_q),
+    .ret_tail(ret_tail_q),
+    .mc_retire_first(mc_retire_first),
+    .mc_retire_tail(mc_retire_tail),
+    .mc_retire_cells(retire_cells_wide[ING_CNT_W-1:0])
 );

@@ -109,11 +109,21 @@ module tb_voq #(
   wire voq_xb_sop;
   wire [DATA_W-1:0] voq_xb_data;
   wire [HDR_W-1:0] voq_xb_hdr;
+  logic xpt_row_acc_valid;
+  logic xpt_row_acc_mc;
+  logic xpt_row_acc_first;
+  logic [PORT_W-1:0] xpt_row_acc_out;
+  logic [2:0] xpt_row_acc_class;
+  logic seq_reinit;
+  logic seq_flush_valid;
+  logic [PORT_W-1:0] seq_flush_port;
   wire voq_reinit_req;
-  wire voq_ecc_corr;
-  wire voq_ecc_uncorr;
-  wire [2:0] voq_ecc_mem;
-  wire [9:0] voq_ecc_addr;
+  wire [ECC_CNT_W-1:0] voq_ecc_corr_cnt;
+  wire [ECC_MEM_W-1:0] voq_ecc_corr_mem;
+  wire [ECC_ADDR_W-1:0] voq_ecc_corr_addr;
+  wire [ECC_CNT_W-1:0] voq_ecc_uncorr_cnt;
+  wire [ECC_MEM_W-1:0] voq_ecc_uncorr_mem;
+  wire [ECC_ADDR_W-1:0] voq_ecc_uncorr_addr;
   wire voq_flush_valid;
   wire [ING_CNT_W-1:0] voq_flush_cells;
   wire voq_mc_retire;
@@ -132,6 +142,7 @@ module tb_voq #(
       .clk(clk),
       .rst_n(rst_n),
       .seq_phase(seq_phase),
+      .seq_reinit(seq_reinit),
       .s_tvalid(s_tvalid),
       .s_tready(s_tready),
       .s_tdata(s_tdata),
@@ -225,18 +236,25 @@ module tb_voq #(
       .seq_deq_class(seq_deq_class),
       .seq_deq_out(seq_deq_out),
       .seq_deq_cnt(seq_deq_cnt),
+      .xpt_row_acc_valid(xpt_row_acc_valid),
+      .xpt_row_acc_mc(xpt_row_acc_mc),
+      .xpt_row_acc_first(xpt_row_acc_first),
+      .xpt_row_acc_out(xpt_row_acc_out),
+      .xpt_row_acc_class(xpt_row_acc_class),
       .voq_xb_valid(voq_xb_valid),
       .voq_xb_sop(voq_xb_sop),
       .voq_xb_data(voq_xb_data),
       .voq_xb_hdr(voq_xb_hdr),
-      .seq_reinit(1'b0),
-      .seq_flush_valid(1'b0),
-      .seq_flush_port('0),
+      .seq_reinit(seq_reinit),
+      .seq_flush_valid(seq_flush_valid),
+      .seq_flush_port(seq_flush_port),
       .voq_reinit_req(voq_reinit_req),
-      .voq_ecc_corr(voq_ecc_corr),
-      .voq_ecc_uncorr(voq_ecc_uncorr),
-      .voq_ecc_mem(voq_ecc_mem),
-      .voq_ecc_addr(voq_ecc_addr),
+      .voq_ecc_corr_cnt(voq_ecc_corr_cnt),
+      .voq_ecc_corr_mem(voq_ecc_corr_mem),
+      .voq_ecc_corr_addr(voq_ecc_corr_addr),
+      .voq_ecc_uncorr_cnt(voq_ecc_uncorr_cnt),
+      .voq_ecc_uncorr_mem(voq_ecc_uncorr_mem),
+      .voq_ecc_uncorr_addr(voq_ecc_uncorr_addr),
       .voq_flush_valid(voq_flush_valid),
       .voq_flush_cells(voq_flush_cells),
       .voq_mc_retire(voq_mc_retire)
@@ -310,6 +328,27 @@ module tb_voq #(
 
   // Allocation log
   int alloc_log[$];
+
+  // ECC reports and flushed cells seen
+  typedef struct {
+    longint cycle;
+    int corr_cnt;
+    int corr_mem;
+    int corr_addr;
+    int uncorr_cnt;
+    int uncorr_mem;
+    int uncorr_addr;
+    bit reinit_req;
+  } ecc_event_t;
+  ecc_event_t ecc_seen[$];
+  bit ecc_allowed;
+  int flush_seen;
+
+  // Dequeue limits: an output left out, and a number of cells before the
+  // tile model stops (negative for none)
+  int deq_skip_port;
+  int deq_budget;
+  bit xb_check;
 
   function automatic int voq_index(input int out, input int cls);
     return out * NUM_CLASSES + cls;
@@ -458,7 +497,20 @@ module tb_voq #(
       if (ing_commit && ing_drop) fail("commit and drop in one cycle");
       if (ing_commit) outcome_seen.push_back(DROP_NONE);
       if (ing_drop) outcome_seen.push_back(int'(ing_drop_rsn));
-      if (voq_ecc_corr || voq_ecc_uncorr || voq_reinit_req) fail("unexpected ECC report");
+      if (voq_ecc_corr_cnt != 0 || voq_ecc_uncorr_cnt != 0 || voq_reinit_req) begin
+        ecc_event_t event_seen;
+        event_seen.cycle = cycle;
+        event_seen.corr_cnt = int'(voq_ecc_corr_cnt);
+        event_seen.corr_mem = int'(voq_ecc_corr_mem);
+        event_seen.corr_addr = int'(voq_ecc_corr_addr);
+        event_seen.uncorr_cnt = int'(voq_ecc_uncorr_cnt);
+        event_seen.uncorr_mem = int'(voq_ecc_uncorr_mem);
+        event_seen.uncorr_addr = int'(voq_ecc_uncorr_addr);
+        event_seen.reinit_req = voq_reinit_req;
+        if (ecc_allowed) ecc_seen.push_back(event_seen);
+        else fail("unexpected ECC report");
+      end
+      if (voq_flush_valid) flush_seen += int'(voq_flush_cells);
       if (voq_mc_retire) retire_seen++;
     end
   end
@@ -600,21 +652,25 @@ module tb_voq #(
 
   // Tile model: pick one cell per cell time and expect its beats
   int ready_voqs[$];
+  // The row accept report of each pick goes out with its dequeue command.
   always @(posedge clk) begin
     if (!rst_n) begin
       seq_deq_valid <= 1'b0;
-    end else if (seq_phase == '0) begin
+      xpt_row_acc_valid <= 1'b0;
+    end else begin
+      xpt_row_acc_valid <= 1'b0;
+      if (seq_phase == '0) begin
       seq_deq_valid <= 1'b0;
       ready_voqs.delete();
-      if (deq_enable) begin
+      if (deq_enable && deq_budget != 0) begin
         foreach (tile_pending[v]) begin
-          if (tile_pending[v] > 0 &&
+          if (tile_pending[v] > 0 && v / NUM_CLASSES != deq_skip_port &&
               ((tile_left.exists(v) && tile_left[v] > 0) ||
                (tile_slots.exists(v) && tile_slots[v].size() > 0)))
             ready_voqs.push_back(v);
         end
       end
-      if (deq_enable) begin
+      if (deq_enable && deq_budget != 0) begin
         for (int lane = 0; lane < 2; lane++) begin
           if (lane_pkts[lane].size() > 0 && lane_pkts[lane][0].ready <= cycle)
             ready_voqs.push_back(-1 - lane);
@@ -635,6 +691,12 @@ module tb_voq #(
         seq_deq_out <= '0;
         seq_deq_class <= 3'(pkts[id].cls);
         seq_deq_cnt <= PORT_CNT_W'(cnt);
+        xpt_row_acc_valid <= 1'b1;
+        xpt_row_acc_mc <= 1'b1;
+        xpt_row_acc_first <= 1'b0;
+        xpt_row_acc_out <= '0;
+        xpt_row_acc_class <= 3'(pkts[id].cls);
+        if (deq_budget > 0) deq_budget--;
         expect_cell(id, lane_cell[lane], cycle + 5, last_read);
         deq_cells_issued++;
         lane_left[lane] -= cnt;
@@ -676,7 +738,14 @@ module tb_voq #(
         seq_deq_out <= PORT_W'(v / NUM_CLASSES);
         seq_deq_class <= 3'(v % NUM_CLASSES);
         seq_deq_cnt <= '0;
+        xpt_row_acc_valid <= 1'b1;
+        xpt_row_acc_mc <= 1'b0;
+        xpt_row_acc_first <= first;
+        xpt_row_acc_out <= PORT_W'(v / NUM_CLASSES);
+        xpt_row_acc_class <= 3'(v % NUM_CLASSES);
+        if (deq_budget > 0) deq_budget--;
         expect_cell(id, cell_index, cycle + 5, cell_index == pkts[id].cells - 1);
+      end
       end
     end
   end
@@ -723,7 +792,8 @@ module tb_voq #(
           held_total -= pkts[beat.release_id].cells;
           held_class[pkts[beat.release_id].cls] -= pkts[beat.release_id].cells;
         end
-        if (voq_xb_valid !== 1'b1) fail("crossbar beat missing");
+        if (!xb_check) begin
+        end else if (voq_xb_valid !== 1'b1) fail("crossbar beat missing");
         else begin
           if (voq_xb_sop !== beat.sop) fail($sformatf("sop %b, expected %b", voq_xb_sop,
                                                       beat.sop));
@@ -731,7 +801,7 @@ module tb_voq #(
             fail($sformatf("beat data %h, expected %h", voq_xb_data, beat.data));
           if (beat.sop) check_header(beat.hdr);
         end
-      end else if (voq_xb_valid !== 1'b0) begin
+      end else if (xb_check && voq_xb_valid !== 1'b0) begin
         fail("crossbar beat not expected");
       end
     end
@@ -838,6 +908,15 @@ module tb_voq #(
     beat_expected.delete();
     alloc_log.delete();
     owed_cycles.delete();
+    ecc_seen.delete();
+    ecc_allowed = 1'b0;
+    flush_seen = 0;
+    deq_skip_port = -1;
+    deq_budget = -1;
+    xb_check = 1'b1;
+    seq_reinit = 1'b0;
+    seq_flush_valid = 1'b0;
+    seq_flush_port = '0;
     wait_cycles(3);
     if (s_tready !== 1'b0) fail("tready high in reset");
     @(negedge clk);
@@ -922,7 +1001,7 @@ module tb_voq #(
     check_empty("exhaustion");
 
     // A packet dropped in the first beat of its third cell returns its first
-    // two cells to the head of the free list
+    // two cells, still linked, to the tail of the free list
     deq_enable = 1'b0;
     alloc_log.delete();
     outcome_expected.push_back(DROP_KEEP);
@@ -941,11 +1020,11 @@ module tb_voq #(
     chain = alloc_log;
     alloc_log.delete();
     if (chain.size() != 2) fail($sformatf("aborted packet took %0d cells", chain.size()));
+    else if (u_voq.fl_tail_q != chain[1] ||
+             u_voq.link_mem[chain[0]][ING_CELL_W-1:0] != ING_CELL_W'(chain[1]))
+      fail($sformatf("aborted chain %p not at the free list tail %0d", chain, u_voq.fl_tail_q));
     send_packet(0, 2, 0, 2 * CELL_BYTES);
     wait_cycles(4);
-    if (alloc_log.size() != 2 || chain.size() != 2 || alloc_log[0] != chain[0] ||
-        alloc_log[1] != chain[1])
-      fail($sformatf("after the abort got cells %p, expected %p first", alloc_log, chain));
     check_outcomes("abort");
     drain();
     check_empty("abort");
@@ -1016,6 +1095,334 @@ module tb_voq #(
   endtask
 
   // ------------------------------------------------------------------
+  // Flush, reinitialization and memory errors
+  // ------------------------------------------------------------------
+
+  // Cells of the unicast queues not yet sent, of one output or of all
+  function automatic int model_unsent(input int port);
+    int total;
+    int first;
+    total = 0;
+    foreach (voq_committed[v]) begin
+      if (port < 0 || v / NUM_CLASSES == port) begin
+        first = deq_next_pkt.exists(v) ? deq_next_pkt[v] : 0;
+        for (int i = first; i < voq_committed[v].size(); i++)
+          total += pkts[voq_committed[v][i]].cells;
+        if (tile_left.exists(v)) total += tile_left[v];
+      end
+    end
+    return total;
+  endfunction
+
+  // Forget the unicast queues of one output or of all, as a flush or a
+  // reinitialization does
+  function automatic void model_drop_queues(input int port);
+    int first;
+    int id;
+    foreach (voq_committed[v]) begin
+      if (port < 0 || v / NUM_CLASSES == port) begin
+        first = deq_next_pkt.exists(v) ? deq_next_pkt[v] : 0;
+        for (int i = first; i < voq_committed[v].size(); i++) begin
+          id = voq_committed[v][i];
+          held_total -= pkts[id].cells;
+          held_class[pkts[id].cls] -= pkts[id].cells;
+        end
+        if (tile_left.exists(v) && tile_left[v] > 0) begin
+          id = tile_pkt[v];
+          held_total -= pkts[id].cells;
+          held_class[pkts[id].cls] -= pkts[id].cells;
+        end
+        voq_committed[v].delete();
+        voq_enq_seen[v] = 0;
+        voq_len_seen[v] = 0;
+        deq_next_pkt[v] = 0;
+        tile_pending[v] = 0;
+        tile_slots[v].delete();
+        tile_left[v] = 0;
+      end
+    end
+  endfunction
+
+  task automatic pulse_flush(input int port);
+    seq_flush_valid = 1'b1;
+    seq_flush_port  = PORT_W'(port);
+    @(negedge clk);
+    seq_flush_valid = 1'b0;
+  endtask
+
+  task automatic pulse_reinit();
+    seq_reinit = 1'b1;
+    @(negedge clk);
+    seq_reinit = 1'b0;
+  endtask
+
+  // Quiet time for the cell in flight to leave the buffer
+  task automatic wait_drain();
+    wait_cycles(3 * CELL_BEATS + 16);
+  endtask
+
+  function automatic int min_int(input int a, input int b);
+    return (a < b) ? a : b;
+  endfunction
+
+  // One output disabled and flushed while traffic to the others goes on
+  task automatic step_flush(input int packets);
+    int port;
+    int expected;
+    int others;
+    reset_all();
+    deq_enable = 1'b1;
+    port = (PORT_ID + 1) % RADIX;
+    others = (RADIX < 4) ? RADIX : 4;
+    for (int i = 0; i < packets; i++) begin
+      int bytes;
+      bytes = random_bytes(min_int(MAX_PKT_CELLS, 6));
+      bit to_port;
+      if (i == packets / 3) deq_skip_port = port;
+      // The masked output holds at most half the buffer, so the others keep room
+      to_port = (i % 2 == 0) &&
+          (model_unsent(port) + ceil_div(bytes, CELL_BYTES) <= ING_CELLS / 2);
+      wait_room(ceil_div(bytes, CELL_BYTES));
+      send_packet(0, to_port ? port : (port + 1 + $urandom_range(others - 2)) % RADIX,
+                  $urandom_range(NUM_CLASSES - 1), bytes, FAULT_NONE, 20);
+    end
+
+    // The output is disabled, drains and is flushed while the others are served
+    csr_port_en[port] = 1'b0;
+    fork
+      begin
+        for (int i = 0; i < packets / 2; i++) begin
+          int bytes;
+          bytes = random_bytes(min_int(MAX_PKT_CELLS, 4));
+          wait_room(ceil_div(bytes, CELL_BYTES));
+          send_packet(0, (i % 3 == 0) ? port : (port + 1 + $urandom_range(others - 2)) % RADIX,
+                      $urandom_range(NUM_CLASSES - 1), bytes, FAULT_NONE, 10);
+        end
+      end
+      begin
+        wait_drain();
+        expected = model_unsent(port);
+        model_drop_queues(port);
+        pulse_flush(port);
+        wait_cycles(4 * NUM_CLASSES + 8);
+        if (flush_seen != expected)
+          fail($sformatf("flush of output %0d counted %0d cells, expected %0d", port, flush_seen,
+                         expected));
+        if (expected == 0) fail("flush test found nothing queued for the output");
+        $display("tb_voq: flush of output %0d discarded %0d cells", port, flush_seen);
+      end
+    join
+    csr_port_en[port] = 1'b1;
+    deq_skip_port = -1;
+    for (int i = 0; i < 8; i++) begin
+      int bytes;
+      bytes = random_bytes(min_int(MAX_PKT_CELLS, 4));
+      wait_room(ceil_div(bytes, CELL_BYTES));
+      send_packet(0, port, i % NUM_CLASSES, bytes);
+    end
+    wait_cycles(8);
+    check_outcomes("flush");
+    drain();
+    check_empty("flush");
+  endtask
+
+  // Reinitialization with packets queued and one arriving. The arriving
+  // packet is consumed without a commit or a drop.
+  task automatic step_reinit();
+    int cells;
+    int beats;
+    int start_count;
+    int allocated;
+    int expected;
+    reset_all();
+    for (int i = 0; i < 6; i++) begin
+      int bytes;
+      bytes = random_bytes(min_int(MAX_PKT_CELLS, 3));
+      wait_room(ceil_div(bytes, CELL_BYTES));
+      send_packet(0, (PORT_ID + i) % RADIX, i % NUM_CLASSES, bytes);
+    end
+    wait_cycles(8);
+    cells = min_int(MAX_PKT_CELLS, 4);
+    if (cells < 2 || held_total + cells > ING_CELLS) cells = 1;
+    beats = cells * CELL_BEATS;
+    start_count = alloc_log.size();
+    fork
+      for (int b = 0; b < beats; b++) begin
+        s_tvalid = 1'b1;
+        s_tdata = random_beat();
+        s_tlast = (b == beats - 1);
+        s_tdest = 9'((PORT_ID + 1) % RADIX);
+        s_tuser = 3'(0);
+        s_tkeep = '1;
+        do @(posedge clk); while (!s_tready);
+        @(negedge clk);
+        s_tvalid = 1'b0;
+      end
+      begin
+        while (alloc_log.size() < start_count + (cells + 1) / 2) @(negedge clk);
+        allocated = alloc_log.size() - start_count;
+        expected = model_unsent(-1) + allocated;
+        model_drop_queues(-1);
+        pulse_reinit();
+      end
+    join
+    wait_cycles(8);
+    if (flush_seen != expected)
+      fail($sformatf("reinitialization counted %0d cells, expected %0d", flush_seen, expected));
+    $display("tb_voq: reinitialization with %0d of %0d cells arrived counted %0d cells", allocated,
+             cells, flush_seen);
+    check_outcomes("reinit");
+    check_empty("reinit");
+
+    // Allocation starts again from the never-used cells
+    alloc_log.delete();
+    deq_enable = 1'b1;
+    send_packet(0, PORT_ID, 0, 2 * CELL_BYTES);
+    wait_cycles(8);
+    if (alloc_log.size() == 0 || alloc_log[0] != 0)
+      fail($sformatf("first allocation after reinitialization got %p", alloc_log));
+    step_traffic_after("reinit");
+  endtask
+
+  // Traffic after a recovery, drained to an empty buffer
+  task automatic step_traffic_after(input string step);
+    deq_enable = 1'b1;
+    for (int i = 0; i < 20; i++) begin
+      int bytes;
+      bytes = random_bytes(min_int(MAX_PKT_CELLS, 4));
+      wait_room(ceil_div(bytes, CELL_BYTES));
+      send_packet(0, (PORT_ID + i) % RADIX, i % NUM_CLASSES, bytes, FAULT_NONE, 20);
+    end
+    wait_cycles(8);
+    check_outcomes(step);
+    drain();
+    check_empty(step);
+  endtask
+
+  // The report of a cycle with errors: count, memory and address of one kind
+  function automatic void check_ecc(input string step, input bit uncorr, input int count,
+                                    input int mem, input int addr);
+    int hits;
+    hits = 0;
+    foreach (ecc_seen[i]) begin
+      int seen_cnt;
+      int seen_mem;
+      int seen_addr;
+      seen_cnt = uncorr ? ecc_seen[i].uncorr_cnt : ecc_seen[i].corr_cnt;
+      seen_mem = uncorr ? ecc_seen[i].uncorr_mem : ecc_seen[i].corr_mem;
+      seen_addr = uncorr ? ecc_seen[i].uncorr_addr : ecc_seen[i].corr_addr;
+      if (seen_cnt != 0) begin
+        hits++;
+        if (seen_cnt != count || seen_mem != mem || seen_addr != addr)
+          fail($sformatf("%s: %s count %0d memory %0d address %0d, expected %0d, %0d, %0d", step,
+                         uncorr ? "uncorrectable" : "corrected", seen_cnt, seen_mem, seen_addr,
+                         count, mem, addr));
+      end
+      if ((uncorr ? ecc_seen[i].corr_cnt : ecc_seen[i].uncorr_cnt) != 0)
+        fail($sformatf("%s: error of the other kind reported", step));
+    end
+    if (hits != 1) fail($sformatf("%s: %0d cycles with errors, expected 1", step, hits));
+  endfunction
+
+  function automatic int reinit_requests();
+    int count;
+    count = 0;
+    foreach (ecc_seen[i]) count += ecc_seen[i].reinit_req;
+    return count;
+  endfunction
+
+  typedef enum int {
+    MEM_LINK,
+    MEM_HDR,
+    MEM_PKT_LEN,
+    MEM_PKT_NEXT
+  } bad_mem_t;
+
+  // Double-bit error in one word of a link memory, found by the dequeue or
+  // the delivery side, then recovery through a reinitialization
+  task automatic step_link_error(input bad_mem_t which);
+    int dest;
+    int bytes;
+    int packets;
+    int bad_cell;
+    int expected;
+    string step;
+    step = which.name();
+    reset_all();
+    dest = (PORT_ID + 1) % RADIX;
+    packets = (which == MEM_PKT_NEXT) ? 4 : 1;
+    bytes = (which == MEM_PKT_NEXT || MAX_PKT_CELLS < 2) ? CELL_BYTES : 2 * CELL_BYTES;
+    for (int i = 0; i < packets; i++) send_packet(0, dest, 0, bytes);
+    wait_cycles(8);
+    check_outcomes(step);
+    bad_cell = (which == MEM_PKT_NEXT) ? alloc_log[2] : alloc_log[0];
+    case (which)
+      MEM_LINK: begin
+        u_voq.link_mem[bad_cell][0] = ~u_voq.link_mem[bad_cell][0];
+        u_voq.link_mem[bad_cell][1] = ~u_voq.link_mem[bad_cell][1];
+      end
+      MEM_HDR: u_voq.u_read.u_hdr_ram.u_inject.inject(bad_cell, 0, 1, 1'b1);
+      MEM_PKT_LEN: begin
+        u_voq.u_queue.pkt_len_mem[bad_cell][0] = ~u_voq.u_queue.pkt_len_mem[bad_cell][0];
+        u_voq.u_queue.pkt_len_mem[bad_cell][2] = ~u_voq.u_queue.pkt_len_mem[bad_cell][2];
+      end
+      default: begin
+        u_voq.u_queue.pkt_next_mem[bad_cell][0] = ~u_voq.u_queue.pkt_next_mem[bad_cell][0];
+        u_voq.u_queue.pkt_next_mem[bad_cell][1] = ~u_voq.u_queue.pkt_next_mem[bad_cell][1];
+      end
+    endcase
+
+    // One bad_cell is read, and the error stops the input
+    ecc_allowed = 1'b1;
+    xb_check = 1'b0;
+    deq_budget = 1;
+    deq_enable = 1'b1;
+    wait_drain();
+    deq_enable = 1'b0;
+    check_ecc(step, 1'b1, 1,
+              (which == MEM_LINK) ? ECC_MEM_LINK : (which == MEM_HDR) ? ECC_MEM_HDR : ECC_MEM_PKT,
+              bad_cell);
+    if (reinit_requests() != 1)
+      fail($sformatf("%s: %0d reinitialization requests", step, reinit_requests()));
+    if (u_voq.broken_q !== 1'b1) fail($sformatf("%s: free list still in use", step));
+
+    $display("tb_voq: %s error at cell %0d reported, %0d cells lost at the reinitialization", step,
+             bad_cell, model_unsent(-1));
+    expected = model_unsent(-1);
+    model_drop_queues(-1);
+    beat_expected.delete();
+    pulse_reinit();
+    wait_cycles(4);
+    if (flush_seen != expected)
+      fail($sformatf("%s: reinitialization counted %0d cells, expected %0d", step, flush_seen,
+                     expected));
+    check_empty(step);
+    ecc_seen.delete();
+    ecc_allowed = 1'b0;
+    xb_check = 1'b1;
+    deq_budget = -1;
+    step_traffic_after(step);
+  endtask
+
+  // Single-bit errors in the data word and the header of one bad_cell, found in
+  // the same cycle
+  task automatic step_two_errors();
+    int bad_cell;
+    reset_all();
+    send_packet(0, (PORT_ID + 1) % RADIX, 0, CELL_BYTES);
+    wait_cycles(8);
+    bad_cell = alloc_log[0];
+    u_voq.u_read.u_data_ram.u_inject.inject(bad_cell * CELL_WORDS, 5, 0, 1'b0);
+    u_voq.u_read.u_hdr_ram.u_inject.inject(bad_cell, 3, 0, 1'b0);
+    ecc_allowed = 1'b1;
+    drain();
+    check_ecc("two errors", 1'b0, 2, ECC_MEM_DATA, bad_cell * CELL_WORDS);
+    if (reinit_requests() != 0) fail("two errors: reinitialization requested");
+    check_outcomes("two errors");
+    check_empty("two errors");
+  endtask
+
+  // ------------------------------------------------------------------
   // Main
   // ------------------------------------------------------------------
 
@@ -1036,6 +1443,12 @@ module tb_voq #(
     seq_adm_lane = 1'b0;
     seq_adm_cnt = '0;
     seq_adm_retire = 1'b0;
+    seq_reinit = 1'b0;
+    seq_flush_valid = 1'b0;
+    seq_flush_port = '0;
+    xb_check = 1'b1;
+    deq_skip_port = -1;
+    deq_budget = -1;
 
     step_drops();
     step_buffer();
@@ -1043,6 +1456,13 @@ module tb_voq #(
     step_random(packets, (RADIX < 4) ? RADIX : 4);
     step_random(packets / 2, RADIX);
     step_mc(packets / 2);
+    step_flush(packets / 4);
+    step_reinit();
+    step_link_error(MEM_LINK);
+    step_link_error(MEM_HDR);
+    step_link_error(MEM_PKT_LEN);
+    step_link_error(MEM_PKT_NEXT);
+    step_two_errors();
 
     $display("tb_voq: %0d cells dequeued, %0d errors", cells_sent, errors);
     if (errors == 0) begin

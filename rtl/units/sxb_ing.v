@@ -17,6 +17,7 @@ module sxb_ing #(
     input wire clk,
     input wire rst_n,
     input wire [$clog2(CELL_BEATS)-1:0] seq_phase,
+    input wire seq_reinit,
 
     // AXI4-Stream slave
     input wire s_tvalid,
@@ -217,6 +218,12 @@ module sxb_ing #(
   wire drop_now = beat_live && (drop_rsn != DROP_NONE);
   wire beat_keep = beat_live && (drop_rsn == DROP_NONE);
 
+  // A packet still arriving when the buffer is reinitialized is consumed up
+  // to its last beat without allocating or being counted. Its cells are
+  // already counted as flushed, so the abort keeps its chain.
+  wire pkt_open_kept = beat_valid_q ? (beat_keep && !beat_last_q) : (pkt_active_q && !pkt_drop_q);
+  wire discard_now = seq_reinit && pkt_open_kept;
+
   // Cell and word of this beat
   wire alloc_now = beat_keep && new_cell;
   wire [ING_CELL_W-1:0] beat_cell = new_cell ? voq_free_cell : cell_addr_q;
@@ -257,29 +264,34 @@ module sxb_ing #(
       cell_cnt_q <= {LEN_W{1'b0}};
       cell_addr_q <= {ING_CELL_W{1'b0}};
       cell_first_q <= 1'b0;
-    end else if (beat_valid_q) begin
-      pkt_active_q <= !beat_last_q;
-      if (beat_first) begin
-        pkt_mc_q <= beat_mc;
-        pkt_dest_q <= beat_dest;
-        pkt_class_q <= beat_class;
-      end
-      if (beat_last_q) begin
-        pkt_drop_q <= 1'b0;
-        beat_idx_q <= {BEAT_IDX_W{1'b0}};
-        byte_cnt_q <= {BYTE_CNT_W{1'b0}};
-        cell_cnt_q <= {LEN_W{1'b0}};
-      end else begin
-        pkt_drop_q <= (pkt_drop_q && !beat_first) || drop_now;
-        beat_idx_q <= beat_idx_q + 1'b1;
-        if (beat_keep) begin
-          byte_cnt_q <= pkt_bytes[BYTE_CNT_W-1:0];
-          cell_cnt_q <= pkt_cells;
+    end else begin
+      if (beat_valid_q) begin
+        pkt_active_q <= !beat_last_q;
+        if (beat_first) begin
+          pkt_mc_q <= beat_mc;
+          pkt_dest_q <= beat_dest;
+          pkt_class_q <= beat_class;
+        end
+        if (beat_last_q) begin
+          pkt_drop_q <= 1'b0;
+          beat_idx_q <= {BEAT_IDX_W{1'b0}};
+          byte_cnt_q <= {BYTE_CNT_W{1'b0}};
+          cell_cnt_q <= {LEN_W{1'b0}};
+        end else begin
+          pkt_drop_q <= (pkt_drop_q && !beat_first) || drop_now;
+          beat_idx_q <= beat_idx_q + 1'b1;
+          if (beat_keep) begin
+            byte_cnt_q <= pkt_bytes[BYTE_CNT_W-1:0];
+            cell_cnt_q <= pkt_cells;
+          end
+        end
+        if (alloc_now) begin
+          cell_addr_q  <= voq_free_cell;
+          cell_first_q <= beat_first;
         end
       end
-      if (alloc_now) begin
-        cell_addr_q  <= voq_free_cell;
-        cell_first_q <= beat_first;
+      if (discard_now) begin
+        pkt_drop_q <= 1'b1;
       end
     end
   end
@@ -334,8 +346,8 @@ module sxb_ing #(
 
   // Packet end
   assign ing_commit = beat_keep && beat_last_q;
-  assign ing_abort = drop_now && (cell_cnt_q != {LEN_W{1'b0}}) && !beat_first;
-  assign ing_abort_keep = 1'b0;
+  assign ing_abort = (drop_now && (cell_cnt_q != {LEN_W{1'b0}}) && !beat_first) || discard_now;
+  assign ing_abort_keep = discard_now;
   assign ing_pkt_mc = beat_mc;
   assign ing_pkt_dest = beat_dest;
   assign ing_pkt_class = beat_class;

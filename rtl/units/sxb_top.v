@@ -138,6 +138,12 @@ sxb_param_check #(
 
   // Buffer errors and events
   wire [RADIX-1:0] voq_reinit_req;
+  wire [RADIX*ECC_CNT_W-1:0] voq_ecc_corr_cnt;
+  wire [RADIX*ECC_MEM_W-1:0] voq_ecc_corr_mem;
+  wire [RADIX*ECC_ADDR_W-1:0] voq_ecc_corr_addr;
+  wire [RADIX*ECC_CNT_W-1:0] voq_ecc_uncorr_cnt;
+  wire [RADIX*ECC_MEM_W-1:0] voq_ecc_uncorr_mem;
+  wire [RADIX*ECC_ADDR_W-1:0] voq_ecc_uncorr_addr;
   wire [RADIX-1:0] voq_ecc_corr;
   wire [RADIX-1:0] voq_ecc_uncorr;
   wire [RADIX*ECC_MEM_W-1:0] voq_ecc_mem;
@@ -172,6 +178,7 @@ sxb_param_check #(
   wire [RADIX-1:0] xpt_col_first_pend;
   wire [RADIX-1:0] xpt_row_acc_valid;
   wire [RADIX-1:0] xpt_row_acc_mc;
+  wire [RADIX-1:0] xpt_row_acc_first;
   wire [RADIX-1:0] xpt_row_acc_lane;
   wire [RADIX*CLASS_W-1:0] xpt_row_acc_class;
   wire [RADIX*PORT_W-1:0] xpt_row_acc_out;
@@ -225,6 +232,7 @@ sxb_param_check #(
           .clk(clk),
           .rst_n(rst_n),
           .seq_phase(seq_phase),
+          .seq_reinit(seq_reinit[port]),
           .s_tvalid(s_axis_tvalid[port]),
           .s_tready(s_axis_tready[port]),
           .s_tdata(s_axis_tdata[port*DATA_W+:DATA_W]),
@@ -318,6 +326,11 @@ sxb_param_check #(
           .seq_deq_class(seq_deq_class[port*CLASS_W+:CLASS_W]),
           .seq_deq_out(seq_deq_out[port*PORT_W+:PORT_W]),
           .seq_deq_cnt(seq_deq_cnt[port*PORT_CNT_W+:PORT_CNT_W]),
+          .xpt_row_acc_valid(xpt_row_acc_valid[port]),
+          .xpt_row_acc_mc(xpt_row_acc_mc[port]),
+          .xpt_row_acc_first(xpt_row_acc_first[port]),
+          .xpt_row_acc_out(xpt_row_acc_out[port*PORT_W+:PORT_W]),
+          .xpt_row_acc_class(xpt_row_acc_class[port*CLASS_W+:CLASS_W]),
           .voq_xb_valid(voq_xb_valid[port]),
           .voq_xb_sop(voq_xb_sop[port]),
           .voq_xb_data(voq_xb_data[port*DATA_W+:DATA_W]),
@@ -326,14 +339,27 @@ sxb_param_check #(
           .seq_flush_valid(seq_flush_valid),
           .seq_flush_port(seq_flush_port),
           .voq_reinit_req(voq_reinit_req[port]),
-          .voq_ecc_corr(voq_ecc_corr[port]),
-          .voq_ecc_uncorr(voq_ecc_uncorr[port]),
-          .voq_ecc_mem(voq_ecc_mem[port*ECC_MEM_W+:ECC_MEM_W]),
-          .voq_ecc_addr(voq_ecc_addr[port*ECC_ADDR_W+:ECC_ADDR_W]),
+          .voq_ecc_corr_cnt(voq_ecc_corr_cnt[port*ECC_CNT_W+:ECC_CNT_W]),
+          .voq_ecc_corr_mem(voq_ecc_corr_mem[port*ECC_MEM_W+:ECC_MEM_W]),
+          .voq_ecc_corr_addr(voq_ecc_corr_addr[port*ECC_ADDR_W+:ECC_ADDR_W]),
+          .voq_ecc_uncorr_cnt(voq_ecc_uncorr_cnt[port*ECC_CNT_W+:ECC_CNT_W]),
+          .voq_ecc_uncorr_mem(voq_ecc_uncorr_mem[port*ECC_MEM_W+:ECC_MEM_W]),
+          .voq_ecc_uncorr_addr(voq_ecc_uncorr_addr[port*ECC_ADDR_W+:ECC_ADDR_W]),
           .voq_flush_valid(voq_flush_valid[port]),
           .voq_flush_cells(voq_flush_cells[port*ING_CNT_W+:ING_CNT_W]),
           .voq_mc_retire(voq_mc_retire[port])
       );
+
+      // The register block still takes one ECC event per input and cycle,
+      // the uncorrectable one first
+      wire ecc_uncorr_any = (voq_ecc_uncorr_cnt[port*ECC_CNT_W+:ECC_CNT_W] != {ECC_CNT_W{1'b0}});
+      assign voq_ecc_corr[port] = (voq_ecc_corr_cnt[port*ECC_CNT_W+:ECC_CNT_W] != {ECC_CNT_W{1'b0}});
+      assign voq_ecc_uncorr[port] = ecc_uncorr_any;
+      assign voq_ecc_mem[port*ECC_MEM_W+:ECC_MEM_W] = ecc_uncorr_any ?
+          voq_ecc_uncorr_mem[port*ECC_MEM_W+:ECC_MEM_W] : voq_ecc_corr_mem[port*ECC_MEM_W+:ECC_MEM_W];
+      assign voq_ecc_addr[port*ECC_ADDR_W+:ECC_ADDR_W] = ecc_uncorr_any ?
+          voq_ecc_uncorr_addr[port*ECC_ADDR_W+:ECC_ADDR_W] :
+          voq_ecc_corr_addr[port*ECC_ADDR_W+:ECC_ADDR_W];
 
       sxb_egr #(
           .PORT_ID(port),

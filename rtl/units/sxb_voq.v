@@ -1,9 +1,9 @@
 // Input buffer manager: shared cell buffer, linked-list VOQs, free list and dequeue.
 // The ingress writes words in even phases and the dequeue reads them in odd
-// phases. Cells of the packet in progress are chained as they are allocated,
-// so a commit only links the packet into its VOQ and an abort returns the
-// whole chain to the free list in one link write. The per-VOQ state and the
-// row events are in sxb_voq_queue, the read-out in sxb_voq_read.
+// phases. Cells of the packet in progress are chained as they are allocated
+// and a commit links the packet behind its queue's tail, so an abort or a
+// flush hands a whole chain to the free list in one link write. The per-VOQ
+// state is in sxb_voq_queue and the read-out in sxb_voq_read.
 module sxb_voq #(
     parameter PORT_ID = 0,
     parameter RADIX = 64,
@@ -71,6 +71,13 @@ module sxb_voq #(
     input wire [$clog2(RADIX)-1:0] seq_deq_out,
     input wire [$clog2(RADIX + 1)-1:0] seq_deq_cnt,
 
+    // Row accept report, one cycle after the accept
+    input wire xpt_row_acc_valid,
+    input wire xpt_row_acc_mc,
+    input wire xpt_row_acc_first,
+    input wire [$clog2(RADIX)-1:0] xpt_row_acc_out,
+    input wire [2:0] xpt_row_acc_class,
+
     // Crossbar input
     output wire voq_xb_valid,
     output wire voq_xb_sop,
@@ -84,10 +91,12 @@ module sxb_voq #(
     output wire voq_reinit_req,
 
     // Errors and statistics
-    output wire voq_ecc_corr,
-    output wire voq_ecc_uncorr,
-    output wire [2:0] voq_ecc_mem,
-    output wire [10:0] voq_ecc_addr,
+    output wire [2:0] voq_ecc_corr_cnt,
+    output wire [2:0] voq_ecc_corr_mem,
+    output wire [10:0] voq_ecc_corr_addr,
+    output wire [2:0] voq_ecc_uncorr_cnt,
+    output wire [2:0] voq_ecc_uncorr_mem,
+    output wire [10:0] voq_ecc_uncorr_addr,
     output wire voq_flush_valid,
     output wire [$clog2(ING_CELLS + 1)-1:0] voq_flush_cells,
     output wire voq_mc_retire
@@ -127,27 +136,65 @@ module sxb_voq #(
   assign voq_ready = ready_q;
   assign voq_wr_ready = ready_q && !seq_phase[0];
 
+  // A reinitialization empties the buffer in one cycle. Whatever else
+  // happens in that cycle is dropped with it.
+  wire reinit = seq_reinit;
+
+  // After an uncorrectable error in a link, header or packet-link word no
+  // chain can be trusted, so until the reinitialization we allocate only
+  // never-used cells. Returns still go onto the free list, which nothing
+  // takes from, so no cell can be handed out twice.
+  wire ecc_broken;
+  reg  broken_q;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      broken_q <= 1'b0;
+    end else if (reinit) begin
+      broken_q <= 1'b0;
+    end else if (ecc_broken) begin
+      broken_q <= 1'b1;
+    end
+  end
+
   // ------------------------------------------------------------------
   // Cell links, SECDED per entry
   // ------------------------------------------------------------------
 
+  // Two write ports: the chain side links a new cell to its packet or a
+  // committed packet to its queue, and the free side links a returned chain
+  // behind the free-list tail. They never write the same entry.
   reg [LINK_W-1:0] link_mem[0:ING_CELLS-1];
-  reg link_we;
-  reg [ING_CELL_W-1:0] link_waddr;
-  reg [ING_CELL_W-1:0] link_wnext;
-  wire [LINK_CHECK_W-1:0] link_wcheck;
+  reg chain_link_we;
+  reg [ING_CELL_W-1:0] chain_link_addr;
+  reg [ING_CELL_W-1:0] chain_link_next;
+  wire [LINK_CHECK_W-1:0] chain_link_check;
+  wire free_link_we;
+  wire [ING_CELL_W-1:0] free_link_addr;
+  wire [ING_CELL_W-1:0] free_link_next;
+  wire [LINK_CHECK_W-1:0] free_link_check;
 
   sxb_secded_enc #(
       .DATA_W (ING_CELL_W),
       .CHECK_W(LINK_CHECK_W)
-  ) u_link_enc (
-      .data (link_wnext),
-      .check(link_wcheck)
+  ) u_chain_link_enc (
+      .data (chain_link_next),
+      .check(chain_link_check)
+  );
+
+  sxb_secded_enc #(
+      .DATA_W (ING_CELL_W),
+      .CHECK_W(LINK_CHECK_W)
+  ) u_free_link_enc (
+      .data (free_link_next),
+      .check(free_link_check)
   );
 
   always @(posedge clk) begin
-    if (link_we) begin
-      link_mem[link_waddr] <= {link_wcheck, link_wnext};
+    if (chain_link_we) begin
+      link_mem[chain_link_addr] <= {chain_link_check, chain_link_next};
+    end
+    if (free_link_we) begin
+      link_mem[free_link_addr] <= {free_link_check, free_link_next};
     end
   end
 
@@ -191,6 +238,9 @@ module sxb_voq #(
   // Free list and packet chain
   // ------------------------------------------------------------------
 
+  // Returned chains join the free list at its tail and allocations leave at
+  // its head, so a return and an allocation can share a cycle.
+  reg [ING_CELL_W-1:0] fl_tail_q;
   reg [ING_CNT_W-1:0] fl_count_q;
   reg [ING_CNT_W-1:0] never_used_q;
   reg [ING_CELL_W-1:0] chain_head_q;
@@ -206,95 +256,119 @@ module sxb_voq #(
   reg [ING_CNT_W-1:0] ret_cells_q;
   reg [CLASS_W-1:0] ret_class_q;
 
-  wire fl_nonempty = (fl_count_q != {ING_CNT_W{1'b0}});
+  wire fl_nonempty = (fl_count_q != CELL_NONE);
+  wire fl_usable = fl_nonempty && !broken_q;
+  wire pend_usable = free_pend_q && !broken_q;
   wire never_used_left = (never_used_q != CELLS_ALL);
 
-  // A cell just read out goes straight to the next allocation, so it never
-  // waits behind a stream of allocations and aborts for a link write.
-  assign voq_free_valid = ready_q && (free_pend_q || fl_nonempty || never_used_left);
-  assign voq_free_cell = free_pend_q ? free_cell_q :
-      fl_nonempty ? fl_head_q : never_used_q[ING_CELL_W-1:0];
+  // A cell just read out goes straight to the next allocation
+  assign voq_free_valid = ready_q && (pend_usable || fl_usable || never_used_left);
+  assign voq_free_cell = pend_usable ? free_cell_q :
+      fl_usable ? fl_head_q : never_used_q[ING_CELL_W-1:0];
 
   wire alloc_take = ing_alloc && voq_free_valid;
-  wire alloc_from_free = alloc_take && free_pend_q;
-  wire alloc_from_list = alloc_take && !free_pend_q && fl_nonempty;
-  wire alloc_from_new = alloc_take && !free_pend_q && !fl_nonempty;
-  wire uc_commit = ing_commit && !ing_pkt_mc;
+  wire alloc_from_free = alloc_take && pend_usable;
+  wire alloc_from_list = alloc_take && !pend_usable && fl_usable;
+  wire alloc_from_new = alloc_take && !pend_usable && !fl_usable;
+  wire alloc_link = alloc_take && !ing_alloc_first;
+  wire uc_commit = ing_commit && !ing_pkt_mc && !reinit;
 
   // Chain as it stands after this cycle's allocation
   wire [ING_CELL_W-1:0] chain_head_now = (alloc_take && ing_alloc_first) ? voq_free_cell :
       chain_head_q;
   wire [ING_CELL_W-1:0] chain_tail_now = alloc_take ? voq_free_cell : chain_tail_q;
-  wire [ING_CNT_W-1:0] chain_cells_now = (alloc_take && ing_alloc_first) ?
-      {{(ING_CNT_W - 1) {1'b0}}, 1'b1} :
-      chain_cells_q + {{(ING_CNT_W - 1) {1'b0}}, alloc_take};
+  wire [ING_CNT_W-1:0] chain_cells_now = (alloc_take && ing_alloc_first) ? CELL_ONE :
+      chain_cells_q + (alloc_take ? CELL_ONE : CELL_NONE);
   wire [CLASS_W-1:0] chain_class_now = (alloc_take && ing_alloc_first) ? ing_alloc_class :
       chain_class_q;
 
-  // Aborts never meet an allocation, so they return their chain at once. A
-  // retired multicast packet waits for a cycle with no allocation or abort,
-  // and admission requests stay down until it is back on the free list.
-  wire abort_return = ing_abort && (chain_cells_q != {ING_CNT_W{1'b0}});
-  wire ret_capture;
-  wire mc_deq_ok;
-  wire mc_deq_first;
-  wire mc_deq_done;
-  wire [ING_CELL_W-1:0] mc_deq_cell;
-  wire [LEN_W-1:0] mc_deq_len;
+  // Returns to the free list, one per cycle. An abort goes at once because
+  // the next packet may allocate in the following cycle, and a freed cell
+  // goes before the next one is read out. Flushed queues and retired
+  // multicast packets take the cycles left.
+  wire abort_return = ing_abort && !ing_abort_keep && (chain_cells_q != CELL_NONE);
   wire mc_retire;
   wire [ING_CELL_W-1:0] mc_retire_first;
   wire [ING_CELL_W-1:0] mc_retire_tail;
   wire [LEN_W-1:0] mc_retire_cells;
   wire [CLASS_W-1:0] mc_retire_class;
-  wire [LEN_W+ING_CNT_W-1:0] retire_cells_wide;
-  wire ret_serve = ret_pend_q && !alloc_take && !abort_return;
-  wire free_push = free_pend_q && !alloc_take && !abort_return && !ret_serve;
-  wire free_start;
-  wire [ING_CELL_W-1:0] free_start_cell;
-  wire [CLASS_W-1:0] free_start_class;
+  wire [LEN_W+ING_CNT_W-1:0] retire_cells_wide = {{ING_CNT_W{1'b0}}, mc_retire_cells};
+  wire ret_capture;
+  wire splice_valid;
+  wire [ING_CELL_W-1:0] splice_head;
+  wire [ING_CELL_W-1:0] splice_tail;
+  wire [ING_CNT_W-1:0] splice_cells;
+  wire [CLASS_W-1:0] splice_class;
+  wire free_push = free_pend_q && !alloc_from_free && !abort_return;
+  wire splice_push = splice_valid && !abort_return && !free_push;
+  wire ret_serve = ret_pend_q && !abort_return && !free_push && !splice_push;
+  wire free_taken = alloc_from_free || free_push;
+  wire splice_take = splice_push && !reinit;
 
-  // One link write per cycle
+  reg push_valid;
+  reg [ING_CELL_W-1:0] push_head;
+  reg [ING_CELL_W-1:0] push_tail;
+  reg [ING_CNT_W-1:0] push_cells;
+  reg [CLASS_W-1:0] push_class;
+
   always @(*) begin
-    link_we = 1'b0;
-    link_waddr = chain_tail_q;
-    link_wnext = voq_free_cell;
-    if (alloc_take && !ing_alloc_first) begin
-      link_we = 1'b1;
-    end else if (abort_return) begin
-      link_we = 1'b1;
-      link_wnext = fl_head_q;
-    end else if (ret_serve) begin
-      link_we = 1'b1;
-      link_waddr = ret_tail_q;
-      link_wnext = fl_head_q;
+    push_valid = 1'b1;
+    push_head  = ret_head_q;
+    push_tail  = ret_tail_q;
+    push_cells = ret_cells_q;
+    push_class = ret_class_q;
+    if (abort_return) begin
+      push_head  = chain_head_q;
+      push_tail  = chain_tail_q;
+      push_cells = chain_cells_q;
+      push_class = chain_class_q;
     end else if (free_push) begin
-      link_we = 1'b1;
-      link_waddr = free_cell_q;
-      link_wnext = fl_head_q;
+      push_head  = free_cell_q;
+      push_tail  = free_cell_q;
+      push_cells = CELL_ONE;
+      push_class = free_class_q;
+    end else if (splice_push) begin
+      push_head  = splice_head;
+      push_tail  = splice_tail;
+      push_cells = splice_cells;
+      push_class = splice_class;
+    end else if (!ret_serve) begin
+      push_valid = 1'b0;
     end
   end
+
+  // The list is empty after this cycle's allocation: a return becomes the
+  // whole list and needs no link
+  wire fl_drained = !fl_nonempty || (alloc_from_list && (fl_count_q == CELL_ONE));
+
+  assign free_link_we   = push_valid && !fl_drained;
+  assign free_link_addr = fl_tail_q;
+  assign free_link_next = push_head;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fl_head_q <= {ING_CELL_W{1'b0}};
-      fl_count_q <= {ING_CNT_W{1'b0}};
-      never_used_q <= {ING_CNT_W{1'b0}};
+      fl_tail_q <= {ING_CELL_W{1'b0}};
+      fl_count_q <= CELL_NONE;
+      never_used_q <= CELL_NONE;
+    end else if (reinit) begin
+      fl_head_q <= {ING_CELL_W{1'b0}};
+      fl_tail_q <= {ING_CELL_W{1'b0}};
+      fl_count_q <= CELL_NONE;
+      never_used_q <= CELL_NONE;
     end else begin
-      if (alloc_from_list) begin
-        fl_head_q  <= fl_next;
-        fl_count_q <= fl_count_q - 1'b1;
-      end else if (abort_return) begin
-        fl_head_q  <= chain_head_q;
-        fl_count_q <= fl_count_q + chain_cells_q;
-      end else if (ret_serve) begin
-        fl_head_q  <= ret_head_q;
-        fl_count_q <= fl_count_q + ret_cells_q;
-      end else if (free_push) begin
-        fl_head_q  <= free_cell_q;
-        fl_count_q <= fl_count_q + 1'b1;
+      fl_count_q <= fl_count_q - (alloc_from_list ? CELL_ONE : CELL_NONE) +
+          (push_valid ? push_cells : CELL_NONE);
+      if (push_valid && fl_drained) begin
+        fl_head_q <= push_head;
+      end else if (alloc_from_list) begin
+        fl_head_q <= fl_next;
+      end
+      if (push_valid) begin
+        fl_tail_q <= push_tail;
       end
       if (alloc_from_new) begin
-        never_used_q <= never_used_q + 1'b1;
+        never_used_q <= never_used_q + CELL_ONE;
       end
     end
   end
@@ -303,14 +377,14 @@ module sxb_voq #(
     if (!rst_n) begin
       chain_head_q  <= {ING_CELL_W{1'b0}};
       chain_tail_q  <= {ING_CELL_W{1'b0}};
-      chain_cells_q <= {ING_CNT_W{1'b0}};
+      chain_cells_q <= CELL_NONE;
       chain_class_q <= {CLASS_W{1'b0}};
     end else begin
       chain_head_q  <= chain_head_now;
       chain_tail_q  <= chain_tail_now;
       chain_class_q <= chain_class_now;
-      if (ing_commit || ing_abort) begin
-        chain_cells_q <= {ING_CNT_W{1'b0}};
+      if (ing_commit || ing_abort || reinit) begin
+        chain_cells_q <= CELL_NONE;
       end else begin
         chain_cells_q <= chain_cells_now;
       end
@@ -322,8 +396,10 @@ module sxb_voq #(
       ret_pend_q  <= 1'b0;
       ret_head_q  <= {ING_CELL_W{1'b0}};
       ret_tail_q  <= {ING_CELL_W{1'b0}};
-      ret_cells_q <= {ING_CNT_W{1'b0}};
+      ret_cells_q <= CELL_NONE;
       ret_class_q <= {CLASS_W{1'b0}};
+    end else if (reinit) begin
+      ret_pend_q <= 1'b0;
     end else if (ret_capture) begin
       ret_pend_q  <= 1'b1;
       ret_head_q  <= mc_retire_first;
@@ -336,13 +412,17 @@ module sxb_voq #(
   end
 
   // Cell waiting to be returned after its last read
-  wire free_taken = alloc_from_free || free_push;
+  wire free_start;
+  wire [ING_CELL_W-1:0] free_start_cell;
+  wire [CLASS_W-1:0] free_start_class;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       free_pend_q  <= 1'b0;
       free_cell_q  <= {ING_CELL_W{1'b0}};
       free_class_q <= {CLASS_W{1'b0}};
+    end else if (reinit) begin
+      free_pend_q <= 1'b0;
     end else if (free_start) begin
       free_pend_q  <= 1'b1;
       free_cell_q  <= free_start_cell;
@@ -362,15 +442,18 @@ module sxb_voq #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (cls = 0; cls < NUM_CLASSES; cls = cls + 1) begin
-        class_cells_q[cls] <= {ING_CNT_W{1'b0}};
+        class_cells_q[cls] <= CELL_NONE;
+      end
+    end else if (reinit) begin
+      for (cls = 0; cls < NUM_CLASSES; cls = cls + 1) begin
+        class_cells_q[cls] <= CELL_NONE;
       end
     end else begin
       for (cls = 0; cls < NUM_CLASSES; cls = cls + 1) begin
         class_cells_q[cls] <= class_cells_q[cls]
             + ((alloc_take && (ing_alloc_class == cls[CLASS_W-1:0])) ? CELL_ONE : CELL_NONE)
-            - ((abort_return && (chain_class_q == cls[CLASS_W-1:0])) ? chain_cells_q : CELL_NONE)
-            - ((ret_serve && (ret_class_q == cls[CLASS_W-1:0])) ? ret_cells_q : CELL_NONE)
-            - ((free_taken && (free_class_q == cls[CLASS_W-1:0])) ? CELL_ONE : CELL_NONE);
+            - ((push_valid && (push_class == cls[CLASS_W-1:0])) ? push_cells : CELL_NONE)
+            - ((alloc_from_free && (free_class_q == cls[CLASS_W-1:0])) ? CELL_ONE : CELL_NONE);
       end
     end
   end
@@ -390,20 +473,26 @@ module sxb_voq #(
   wire [VOQ_W-1:0] deq_voq = {seq_deq_out, seq_deq_class[CLS_IDX_W-1:0]};
   wire deq_slot = ready_q && (seq_phase == DEQ_PHASE) && seq_deq_valid;
   wire deq_take = deq_slot && !seq_deq_mc;
+  wire mc_deq_ok;
   wire mc_take = deq_slot && seq_deq_mc && mc_deq_ok;
   wire deq_first;
   wire [ING_CELL_W-1:0] deq_cell;
   wire [LEN_W-1:0] deq_len;
+  wire chain_we;
+  wire [ING_CELL_W-1:0] chain_addr;
+  wire [ING_CELL_W-1:0] chain_next;
+  wire release_valid = xpt_row_acc_valid && !xpt_row_acc_mc && xpt_row_acc_first;
+  wire [VOQ_W-1:0] release_voq = {xpt_row_acc_out, xpt_row_acc_class[CLS_IDX_W-1:0]};
+  wire flush_busy;
   wire [VOQ_W-1:0] evt_voq;
-  wire pend_check;
-  wire pend_single;
-  wire pend_double;
+  wire [1:0] pend_single_cnt;
+  wire [1:0] pend_double_cnt;
   wire [ING_CELL_W-1:0] pend_addr;
-  wire deq_len_check;
   wire deq_len_single;
   wire deq_len_double;
   wire hdr_check;
   wire [HDR_W-1:0] hdr_fixed;
+  wire hdr_link_used;
   reg [VOQ_W-1:0] rd_voq_q;
   reg rd_uc_q;
 
@@ -420,10 +509,17 @@ module sxb_voq #(
   ) u_queue (
       .clk(clk),
       .rst_n(rst_n),
+      .clear(reinit),
       .commit(uc_commit),
       .commit_voq({ing_pkt_dest[PORT_W-1:0], ing_pkt_class[CLS_IDX_W-1:0]}),
       .commit_first(chain_head_now),
+      .commit_tail(chain_tail_now),
       .commit_cells(ing_pkt_cells),
+      .chain_we(chain_we),
+      .chain_addr(chain_addr),
+      .chain_next(chain_next),
+      .release_valid(release_valid),
+      .release_voq(release_voq),
       .deq_take(deq_take),
       .deq_voq(deq_voq),
       .deq_first(deq_first),
@@ -433,16 +529,24 @@ module sxb_voq #(
       .hdr_voq(rd_voq_q),
       .hdr_last(hdr_fixed[HDR_LAST_BIT]),
       .hdr_next(deq_next),
+      .hdr_link_used(hdr_link_used),
+      .flush_start(seq_flush_valid && !reinit),
+      .flush_port(seq_flush_port),
+      .flush_busy(flush_busy),
+      .splice_valid(splice_valid),
+      .splice_head(splice_head),
+      .splice_tail(splice_tail),
+      .splice_cells(splice_cells),
+      .splice_class(splice_class),
+      .splice_take(splice_take),
       .evt_valid(voq_evt_valid),
       .evt_enq(voq_evt_enq),
       .evt_len(voq_evt_len),
       .evt_voq(evt_voq),
       .evt_cells(voq_evt_cells),
-      .pend_check(pend_check),
-      .pend_single(pend_single),
-      .pend_double(pend_double),
+      .pend_single_cnt(pend_single_cnt),
+      .pend_double_cnt(pend_double_cnt),
       .pend_addr(pend_addr),
-      .deq_len_check(deq_len_check),
       .deq_len_single(deq_len_single),
       .deq_len_double(deq_len_double)
   );
@@ -452,10 +556,21 @@ module sxb_voq #(
   assign voq_evt_out   = evt_voq[VOQ_W-1:CLS_IDX_W];
   assign voq_evt_class = {{(CLASS_W - CLS_IDX_W) {1'b0}}, evt_class_idx};
 
+  // Chain-side link write
+  always @(*) begin
+    chain_link_we   = alloc_link || chain_we;
+    chain_link_addr = alloc_link ? chain_tail_q : chain_addr;
+    chain_link_next = alloc_link ? voq_free_cell : chain_next;
+  end
+
   // ------------------------------------------------------------------
   // Dequeue command
   // ------------------------------------------------------------------
 
+  wire mc_deq_first;
+  wire mc_deq_done;
+  wire [ING_CELL_W-1:0] mc_deq_cell;
+  wire [LEN_W-1:0] mc_deq_len;
   reg dq_valid_q;
   reg dq_first_q;
   reg dq_uc_q;
@@ -503,6 +618,7 @@ module sxb_voq #(
   wire data_double;
   wire hdr_single;
   wire hdr_double;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rd_voq_q <= {VOQ_W{1'b0}};
@@ -559,116 +675,67 @@ module sxb_voq #(
   );
 
   // ------------------------------------------------------------------
-  // ECC reports, one per cycle, uncorrectable first
+  // ECC events
   // ------------------------------------------------------------------
 
-  // Only entries whose contents are used are checked. The link of a last
-  // cell and the packet link of the newest packet are never written, and
-  // their memories are not reset.
-  wire fl_check = alloc_from_list;
-  wire hdr_bad = hdr_check && hdr_double;
-  wire deq_link_check = hdr_check && !hdr_fixed[HDR_LAST_BIT];
-  wire link_bad = (fl_check && fl_link_double) || (deq_link_check && deq_link_double);
-  wire pend_bad = pend_double;
-  wire pend_fixed = pend_single;
-  wire deq_len_bad = deq_len_check && deq_len_double;
-  wire deq_len_fixed = deq_len_check && deq_len_single;
-  wire [ING_CELL_W+ECC_ADDR_W-1:0] ecc_pend_wide = {{ECC_ADDR_W{1'b0}}, pend_addr};
-  wire [ING_CELL_W+ECC_ADDR_W-1:0] ecc_deq_wide = {{ECC_ADDR_W{1'b0}}, deq_cell};
+  // Multicast record errors and flushed cells
+  wire mc_ecc_corr = 1'b0;
+  wire mc_ecc_uncorr = 1'b0;
+  wire [ING_CELL_W-1:0] mc_ecc_addr = {ING_CELL_W{1'b0}};
+  wire mc_flush_valid = 1'b0;
+  wire [ING_CNT_W-1:0] mc_flush_cells = CELL_NONE;
 
-  reg ecc_corr_q;
-  reg ecc_uncorr_q;
-  reg [ECC_MEM_W-1:0] ecc_mem_q;
-  reg [ECC_ADDR_W-1:0] ecc_addr_q;
-  reg reinit_req_q;
+  // Only words whose contents are used are checked. The link of the free
+  // list tail, the link of a last cell with nothing queued behind it and the
+  // packet link of the newest packet hold no value.
+  wire [ING_CELL_W-1:0] rd_cell_addr = rdata_addr_q[DATA_ADDR_W-1:WORD_IDX_W];
+  wire deq_link_check = hdr_check && (rd_uc_q ? hdr_link_used : !hdr_fixed[HDR_LAST_BIT]);
+  wire fl_link_check = alloc_from_list && (fl_count_q != CELL_ONE);
 
-  // Addresses are padded and cut to the log field, which holds 10 bits
-  wire [DATA_ADDR_W+ECC_ADDR_W-1:0] ecc_data_wide = {{ECC_ADDR_W{1'b0}}, rdata_addr_q};
-  wire [ING_CELL_W+ECC_ADDR_W-1:0] ecc_cell_wide = {
-    {ECC_ADDR_W{1'b0}}, rdata_addr_q[DATA_ADDR_W-1:WORD_IDX_W]
-  };
-  wire [ING_CELL_W+ECC_ADDR_W-1:0] ecc_fl_wide = {{ECC_ADDR_W{1'b0}}, fl_head_q};
-  wire [ECC_ADDR_W-1:0] ecc_data_addr = ecc_data_wide[ECC_ADDR_W-1:0];
-  wire [ECC_ADDR_W-1:0] ecc_cell_addr = ecc_cell_wide[ECC_ADDR_W-1:0];
-  wire [ECC_ADDR_W-1:0] ecc_fl_addr = ecc_fl_wide[ECC_ADDR_W-1:0];
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ecc_corr_q <= 1'b0;
-      ecc_uncorr_q <= 1'b0;
-      ecc_mem_q <= ECC_MEM_DATA;
-      ecc_addr_q <= {ECC_ADDR_W{1'b0}};
-      reinit_req_q <= 1'b0;
-    end else begin
-      ecc_corr_q   <= 1'b0;
-      ecc_uncorr_q <= 1'b0;
-      reinit_req_q <= hdr_bad || link_bad || pend_bad || deq_len_bad;
-      if (data_double) begin
-        ecc_uncorr_q <= 1'b1;
-        ecc_mem_q <= ECC_MEM_DATA;
-        ecc_addr_q <= ecc_data_addr;
-      end else if (hdr_bad) begin
-        ecc_uncorr_q <= 1'b1;
-        ecc_mem_q <= ECC_MEM_HDR;
-        ecc_addr_q <= ecc_cell_addr;
-      end else if (deq_link_check && deq_link_double) begin
-        ecc_uncorr_q <= 1'b1;
-        ecc_mem_q <= ECC_MEM_LINK;
-        ecc_addr_q <= ecc_cell_addr;
-      end else if (fl_check && fl_link_double) begin
-        ecc_uncorr_q <= 1'b1;
-        ecc_mem_q <= ECC_MEM_LINK;
-        ecc_addr_q <= ecc_fl_addr;
-      end else if (pend_bad) begin
-        ecc_uncorr_q <= 1'b1;
-        ecc_mem_q <= ECC_MEM_PKT;
-        ecc_addr_q <= ecc_pend_wide[ECC_ADDR_W-1:0];
-      end else if (deq_len_bad) begin
-        ecc_uncorr_q <= 1'b1;
-        ecc_mem_q <= ECC_MEM_PKT;
-        ecc_addr_q <= ecc_deq_wide[ECC_ADDR_W-1:0];
-      end else if (data_single) begin
-        ecc_corr_q <= 1'b1;
-        ecc_mem_q  <= ECC_MEM_DATA;
-        ecc_addr_q <= ecc_data_addr;
-      end else if (hdr_check && hdr_single) begin
-        ecc_corr_q <= 1'b1;
-        ecc_mem_q  <= ECC_MEM_HDR;
-        ecc_addr_q <= ecc_cell_addr;
-      end else if (deq_link_check && deq_link_single) begin
-        ecc_corr_q <= 1'b1;
-        ecc_mem_q  <= ECC_MEM_LINK;
-        ecc_addr_q <= ecc_cell_addr;
-      end else if (fl_check && fl_link_single) begin
-        ecc_corr_q <= 1'b1;
-        ecc_mem_q  <= ECC_MEM_LINK;
-        ecc_addr_q <= ecc_fl_addr;
-      end else if (pend_fixed) begin
-        ecc_corr_q <= 1'b1;
-        ecc_mem_q  <= ECC_MEM_PKT;
-        ecc_addr_q <= ecc_pend_wide[ECC_ADDR_W-1:0];
-      end else if (deq_len_fixed) begin
-        ecc_corr_q <= 1'b1;
-        ecc_mem_q  <= ECC_MEM_PKT;
-        ecc_addr_q <= ecc_deq_wide[ECC_ADDR_W-1:0];
-      end
-    end
-  end
-
-  assign voq_ecc_corr = ecc_corr_q;
-  assign voq_ecc_uncorr = ecc_uncorr_q;
-  assign voq_ecc_mem = ecc_mem_q;
-  assign voq_ecc_addr = ecc_addr_q;
-  assign voq_reinit_req = reinit_req_q;
+  sxb_voq_ecc #(
+      .ING_CELLS  (ING_CELLS),
+      .DATA_ADDR_W(DATA_ADDR_W)
+  ) u_ecc (
+      .clk(clk),
+      .rst_n(rst_n),
+      .data_single(data_single),
+      .data_double(data_double),
+      .data_addr(rdata_addr_q),
+      .deq_link_single(deq_link_check && deq_link_single),
+      .deq_link_double(deq_link_check && deq_link_double),
+      .deq_link_addr(rd_cell_addr),
+      .fl_link_single(fl_link_check && fl_link_single),
+      .fl_link_double(fl_link_check && fl_link_double),
+      .fl_link_addr(fl_head_q),
+      .hdr_single(hdr_check && hdr_single),
+      .hdr_double(hdr_check && hdr_double),
+      .hdr_addr(rd_cell_addr),
+      .pend_single_cnt(pend_single_cnt),
+      .pend_double_cnt(pend_double_cnt),
+      .pend_addr(pend_addr),
+      .deq_len_single(deq_len_single),
+      .deq_len_double(deq_len_double),
+      .deq_len_addr(deq_cell),
+      .mc_single(mc_ecc_corr),
+      .mc_double(mc_ecc_uncorr),
+      .mc_addr(mc_ecc_addr),
+      .broken(ecc_broken),
+      .corr_cnt(voq_ecc_corr_cnt),
+      .corr_mem(voq_ecc_corr_mem),
+      .corr_addr(voq_ecc_corr_addr),
+      .uncorr_cnt(voq_ecc_uncorr_cnt),
+      .uncorr_mem(voq_ecc_uncorr_mem),
+      .uncorr_addr(voq_ecc_uncorr_addr),
+      .reinit_req(voq_reinit_req)
+  );
 
   // ------------------------------------------------------------------
   // Multicast queues and lanes
   // ------------------------------------------------------------------
 
-  wire mc_commit = ing_commit && ing_pkt_mc;
+  wire mc_commit = ing_commit && ing_pkt_mc && !reinit;
 
   assign ret_capture = mc_retire;
-  assign retire_cells_wide = {{ING_CNT_W{1'b0}}, mc_retire_cells};
 
   sxb_voq_mc #(
       .PORT_ID(PORT_ID),
@@ -717,29 +784,42 @@ module sxb_voq #(
       .hdr_next(deq_next)
   );
 
-  assign voq_mc_retire   = mc_retire;
+  assign voq_mc_retire = mc_retire;
 
   // ------------------------------------------------------------------
-  // Not implemented yet: flush and reinitialization
+  // Flushed cells
   // ------------------------------------------------------------------
 
-  assign voq_flush_valid = 1'b0;
-  assign voq_flush_cells = {ING_CNT_W{1'b0}};
+  // At a reinitialization every cell in use is lost: queued, being read,
+  // or allocated to the packet arriving. Cells on their way back to the free
+  // list are not counted.
+  wire [ING_CNT_W-1:0] in_use = never_used_q - fl_count_q -
+      (free_pend_q ? CELL_ONE : CELL_NONE) - (ret_pend_q ? ret_cells_q : CELL_NONE) -
+      (abort_return ? chain_cells_q : CELL_NONE);
+
+  reg flush_valid_q;
+  reg [ING_CNT_W-1:0] flush_cells_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flush_valid_q <= 1'b0;
+      flush_cells_q <= CELL_NONE;
+    end else begin
+      flush_valid_q <= reinit ? (in_use != CELL_NONE) : splice_take;
+      flush_cells_q <= reinit ? in_use : splice_cells;
+    end
+  end
+
+  assign voq_flush_valid = flush_valid_q || mc_flush_valid;
+  assign voq_flush_cells = (flush_valid_q ? flush_cells_q : CELL_NONE) +
+      (mc_flush_valid ? mc_flush_cells : CELL_NONE);
 
   wire unused_ok = &{
     1'b0,
     rd_now,
+    flush_busy,
+    xpt_row_acc_class,
     retire_cells_wide[LEN_W+ING_CNT_W-1:ING_CNT_W],
-    ecc_data_wide,
-    ecc_cell_wide,
-    ecc_fl_wide,
-    ecc_pend_wide[ING_CELL_W+ECC_ADDR_W-1:ECC_ADDR_W],
-    ecc_deq_wide[ING_CELL_W+ECC_ADDR_W-1:ECC_ADDR_W],
-    ing_abort_keep,
-    pend_check,
-    seq_reinit,
-    seq_flush_valid,
-    seq_flush_port,
     ITERATIONS[0],
     EGR_CELLS[0],
     MAX_PKT_BYTES[0]

@@ -1,9 +1,8 @@
 // Unicast queue state of one input, one entry per VOQ ({output, class}) on
-// each access side. The enqueue side knows the last committed packet, the
-// delivery side the lengths the tile holds and the packets it has not been
-// told of yet, and the dequeue side the cell of the head packet being sent.
-// A commit or a slot release is applied per cycle, commits first, and each
-// sends at most one row event.
+// each access side. The cells of a VOQ are chained head to tail through the
+// cell links, so a flush hands the whole queue to the free list in one
+// splice. The delivery side tracks the lengths the tile holds and the packets
+// it has not been told of, and sends one row event per commit or slot release.
 module sxb_voq_queue #(
     parameter RADIX = 64,
     parameter DATA_W = 128,
@@ -17,12 +16,23 @@ module sxb_voq_queue #(
 ) (
     input wire clk,
     input wire rst_n,
+    input wire clear,
 
     // Committed packet
     input wire commit,
     input wire [VOQ_W-1:0] commit_voq,
     input wire [$clog2(ING_CELLS)-1:0] commit_first,
+    input wire [$clog2(ING_CELLS)-1:0] commit_tail,
     input wire [8:0] commit_cells,
+
+    // Link from the old tail of the queue to the committed packet
+    output wire chain_we,
+    output wire [$clog2(ING_CELLS)-1:0] chain_addr,
+    output wire [$clog2(ING_CELLS)-1:0] chain_next,
+
+    // Length slot consumed by the tile
+    input wire release_valid,
+    input wire [VOQ_W-1:0] release_voq,
 
     // Dequeue of the matched VOQ
     input wire deq_take,
@@ -36,6 +46,18 @@ module sxb_voq_queue #(
     input wire [VOQ_W-1:0] hdr_voq,
     input wire hdr_last,
     input wire [$clog2(ING_CELLS)-1:0] hdr_next,
+    output wire hdr_link_used,
+
+    // Flush of one output
+    input wire flush_start,
+    input wire [$clog2(RADIX)-1:0] flush_port,
+    output wire flush_busy,
+    output wire splice_valid,
+    output wire [$clog2(ING_CELLS)-1:0] splice_head,
+    output wire [$clog2(ING_CELLS)-1:0] splice_tail,
+    output wire [$clog2(ING_CELLS + 1)-1:0] splice_cells,
+    output wire [2:0] splice_class,
+    input wire splice_take,
 
     // Row event
     output wire evt_valid,
@@ -45,11 +67,9 @@ module sxb_voq_queue #(
     output wire [8:0] evt_cells,
 
     // Packet-link checks
-    output wire pend_check,
-    output wire pend_single,
-    output wire pend_double,
+    output wire [1:0] pend_single_cnt,
+    output wire [1:0] pend_double_cnt,
     output wire [$clog2(ING_CELLS)-1:0] pend_addr,
-    output wire deq_len_check,
     output wire deq_len_single,
     output wire deq_len_double
 );
@@ -58,11 +78,16 @@ module sxb_voq_queue #(
   `include "sxb_defs.vh"
 
   localparam NUM_VOQ = 1 << VOQ_W;
+  localparam CLS_IDX_W = VOQ_W - PORT_W;
   localparam LINK_CHECK_W = $clog2(ING_CELL_W + $clog2(ING_CELL_W) + 1) + 1;
   localparam PLEN_CHECK_W = $clog2(LEN_W + $clog2(LEN_W) + 1) + 1;
   localparam PLEN_W = LEN_W + PLEN_CHECK_W;
   localparam LINK_W = ING_CELL_W + LINK_CHECK_W;
   localparam [1:0] SLOTS_FULL = 2'd2;
+  localparam [31:0] LAST_CLASS_32 = NUM_CLASSES - 1;
+  localparam [CLS_IDX_W-1:0] LAST_CLASS = LAST_CLASS_32[CLS_IDX_W-1:0];
+  localparam [ING_CNT_W-1:0] COUNT_NONE = 0;
+  localparam [ING_CNT_W-1:0] COUNT_ONE = 1;
 
   // ------------------------------------------------------------------
   // Packet links: length of each queued packet at its first cell, and
@@ -94,23 +119,24 @@ module sxb_voq_queue #(
   reg commit_q;
   reg [VOQ_W-1:0] commit_voq_q;
   reg [ING_CELL_W-1:0] commit_first_q;
+  reg [ING_CELL_W-1:0] commit_tail_q;
   reg [LEN_W-1:0] commit_len_q;
   reg release_q;
   reg [VOQ_W-1:0] release_voq_q;
-  wire release_start = deq_take && deq_first;
-  wire [VOQ_W-1:0] release_start_voq = deq_voq;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       commit_q <= 1'b0;
       commit_voq_q <= {VOQ_W{1'b0}};
       commit_first_q <= {ING_CELL_W{1'b0}};
+      commit_tail_q <= {ING_CELL_W{1'b0}};
       commit_len_q <= {LEN_W{1'b0}};
     end else begin
-      commit_q <= commit;
+      commit_q <= commit && !clear;
       if (commit) begin
         commit_voq_q   <= commit_voq;
         commit_first_q <= commit_first;
+        commit_tail_q  <= commit_tail;
         commit_len_q   <= commit_cells;
       end
     end
@@ -123,29 +149,160 @@ module sxb_voq_queue #(
     if (!rst_n) begin
       release_q <= 1'b0;
       release_voq_q <= {VOQ_W{1'b0}};
-    end else if (release_start) begin
+    end else if (clear) begin
+      release_q <= 1'b0;
+    end else if (release_valid) begin
       release_q <= 1'b1;
-      release_voq_q <= release_start_voq;
+      release_voq_q <= release_voq;
     end else if (op_release) begin
       release_q <= 1'b0;
     end
   end
 
+  // ------------------------------------------------------------------
+  // Enqueue and dequeue sides: cells queued, head and tail cell
+  // ------------------------------------------------------------------
+
+  reg [NUM_VOQ*ING_CNT_W-1:0] cells_q;
+  reg [NUM_VOQ-1:0] in_pkt_q;
+  reg [NUM_VOQ-1:0] head_set_q;
+  reg [ING_CELL_W-1:0] head_mem[0:NUM_VOQ-1];
+  reg [ING_CELL_W-1:0] tail_mem[0:NUM_VOQ-1];
+
+  // Flush walk over the classes of one output
+  reg flush_busy_q;
+  reg [PORT_W-1:0] flush_port_q;
+  reg [CLS_IDX_W-1:0] flush_class_q;
+  wire [VOQ_W-1:0] flush_voq = {flush_port_q, flush_class_q};
+  wire [ING_CNT_W-1:0] flush_cells = cells_q[flush_voq*ING_CNT_W+:ING_CNT_W];
+  wire flush_step = flush_busy_q && (splice_take || (flush_cells == COUNT_NONE));
+
+  // Commit: the old tail links to the new packet while it is still queued,
+  // and an empty queue takes the packet as its head.
+  wire [ING_CNT_W-1:0] commit_before = cells_q[commit_voq_q*ING_CNT_W+:ING_CNT_W];
+  wire commit_deq_same = deq_take && (deq_voq == commit_voq_q);
+  wire [ING_CNT_W-1:0] commit_left = commit_before - (commit_deq_same ? COUNT_ONE : COUNT_NONE);
+  wire [ING_CNT_W+LEN_W-1:0] commit_after_wide = {{LEN_W{1'b0}}, commit_left} +
+      {{ING_CNT_W{1'b0}}, commit_len_q};
+  wire commit_head = commit_q && (commit_left == COUNT_NONE);
+  wire [ING_CNT_W-1:0] deq_before = cells_q[deq_voq*ING_CNT_W+:ING_CNT_W];
+
+  assign chain_we   = commit_q && (commit_before != COUNT_NONE);
+  assign chain_addr = tail_mem[commit_voq_q];
+  assign chain_next = commit_first_q;
+
+  // The link of a last cell leads to the next packet only if that packet was
+  // committed before the cell left the queue. Otherwise the commit has set
+  // the head itself, and the link must not overwrite it.
+  wire [ING_CNT_W-1:0] hdr_cells = cells_q[hdr_voq*ING_CNT_W+:ING_CNT_W];
+  wire hdr_commit_same = commit_head && (commit_voq_q == hdr_voq);
+  wire hdr_take_link = hdr_valid && !hdr_commit_same &&
+      (!hdr_last || ((hdr_cells != COUNT_NONE) && !head_set_q[hdr_voq]));
+
+  assign hdr_link_used = hdr_take_link;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cells_q <= {NUM_VOQ * ING_CNT_W{1'b0}};
+      in_pkt_q <= {NUM_VOQ{1'b0}};
+      head_set_q <= {NUM_VOQ{1'b0}};
+    end else if (clear) begin
+      cells_q <= {NUM_VOQ * ING_CNT_W{1'b0}};
+      in_pkt_q <= {NUM_VOQ{1'b0}};
+      head_set_q <= {NUM_VOQ{1'b0}};
+    end else begin
+      if (deq_take) begin
+        cells_q[deq_voq*ING_CNT_W+:ING_CNT_W] <= deq_before - COUNT_ONE;
+        head_set_q[deq_voq] <= 1'b0;
+      end
+      if (commit_q) begin
+        cells_q[commit_voq_q*ING_CNT_W+:ING_CNT_W] <= commit_after_wide[ING_CNT_W-1:0];
+      end
+      if (commit_head) begin
+        head_set_q[commit_voq_q] <= 1'b1;
+      end
+      if (hdr_valid) begin
+        in_pkt_q[hdr_voq] <= !hdr_last;
+      end
+      if (flush_step) begin
+        cells_q[flush_voq*ING_CNT_W+:ING_CNT_W] <= COUNT_NONE;
+        in_pkt_q[flush_voq] <= 1'b0;
+        head_set_q[flush_voq] <= 1'b0;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (commit_q) begin
+      tail_mem[commit_voq_q] <= commit_tail_q;
+    end
+    if (commit_head) begin
+      head_mem[commit_voq_q] <= commit_first_q;
+    end
+    if (hdr_take_link) begin
+      head_mem[hdr_voq] <= hdr_next;
+    end
+  end
+
+  assign deq_first = !in_pkt_q[deq_voq];
+  assign deq_cell  = head_mem[deq_voq];
+
+  wire [PLEN_W-1:0] deq_len_raw = pkt_len_mem[deq_cell];
+  wire deq_len_ecc_single;
+  wire deq_len_ecc_double;
+
+  sxb_secded_dec #(
+      .DATA_W (LEN_W),
+      .CHECK_W(PLEN_CHECK_W)
+  ) u_deq_len_dec (
+      .data(deq_len_raw[LEN_W-1:0]),
+      .check(deq_len_raw[PLEN_W-1:LEN_W]),
+      .data_fixed(deq_len),
+      .err_single(deq_len_ecc_single),
+      .err_double(deq_len_ecc_double)
+  );
+
+  // ------------------------------------------------------------------
+  // Flush: one splice per class of the output, empty queues skipped
+  // ------------------------------------------------------------------
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flush_busy_q  <= 1'b0;
+      flush_port_q  <= {PORT_W{1'b0}};
+      flush_class_q <= {CLS_IDX_W{1'b0}};
+    end else if (clear) begin
+      flush_busy_q <= 1'b0;
+    end else if (flush_start) begin
+      flush_busy_q  <= 1'b1;
+      flush_port_q  <= flush_port;
+      flush_class_q <= {CLS_IDX_W{1'b0}};
+    end else if (flush_step) begin
+      flush_busy_q  <= (flush_class_q != LAST_CLASS);
+      flush_class_q <= flush_class_q + 1'b1;
+    end
+  end
+
+  assign flush_busy   = flush_busy_q;
+  assign splice_valid = flush_busy_q && (flush_cells != COUNT_NONE);
+  assign splice_head  = head_mem[flush_voq];
+  assign splice_tail  = tail_mem[flush_voq];
+  assign splice_cells = flush_cells;
+  assign splice_class = {{(CLASS_W - CLS_IDX_W) {1'b0}}, flush_class_q};
+
+  // ------------------------------------------------------------------
   // Delivery side: length slots held by the tile and undelivered packets
+  // ------------------------------------------------------------------
+
   reg [2*NUM_VOQ-1:0] slots_q;
   reg [NUM_VOQ-1:0] pend_valid_q;
   reg [ING_CELL_W-1:0] pend_first_mem[0:NUM_VOQ-1];
-  reg [ING_CELL_W-1:0] slot0_mem[0:NUM_VOQ-1];
-  reg [ING_CELL_W-1:0] slot1_mem[0:NUM_VOQ-1];
-
-  // Enqueue side: first cell of the last committed packet
   reg [ING_CELL_W-1:0] last_first_mem[0:NUM_VOQ-1];
 
   wire [1:0] op_slots = slots_q[op_voq*2+:2];
   wire op_pend = pend_valid_q[op_voq];
   wire [ING_CELL_W-1:0] op_pend_first = pend_first_mem[op_voq];
   wire [ING_CELL_W-1:0] op_last_first = last_first_mem[op_voq];
-  wire [ING_CELL_W-1:0] op_slot1 = slot1_mem[op_voq];
   wire [PLEN_W-1:0] op_pend_len_raw = pkt_len_mem[op_pend_first];
   wire [LINK_W-1:0] op_pend_next_raw = pkt_next_mem[op_pend_first];
   wire [LEN_W-1:0] op_pend_len;
@@ -190,10 +347,6 @@ module sxb_voq_queue #(
   reg op_pend_new;
   reg op_pend_first_we;
   reg [ING_CELL_W-1:0] op_pend_first_new;
-  reg op_slot0_we;
-  reg [ING_CELL_W-1:0] op_slot0_new;
-  reg op_slot1_we;
-  reg [ING_CELL_W-1:0] op_slot1_new;
   reg op_next_we;
   reg op_evt_valid;
   reg op_evt_enq;
@@ -205,17 +358,13 @@ module sxb_voq_queue #(
     op_pend_new = op_pend;
     op_pend_first_we = 1'b0;
     op_pend_first_new = commit_first_q;
-    op_slot0_we = 1'b0;
-    op_slot0_new = commit_first_q;
-    op_slot1_we = 1'b0;
-    op_slot1_new = commit_first_q;
     op_next_we = 1'b0;
     op_evt_valid = 1'b0;
     op_evt_enq = 1'b0;
     op_evt_len = 1'b0;
     op_evt_cells = commit_len_q;
     if (commit_q) begin
-      // Commit: give the tile the length now if a slot is free and nothing waits
+      // Give the tile the length now if a slot is free and nothing waits
       op_evt_valid = 1'b1;
       op_evt_enq   = 1'b1;
       if (op_pend) begin
@@ -223,30 +372,16 @@ module sxb_voq_queue #(
       end else if (op_slots != SLOTS_FULL) begin
         op_evt_len   = 1'b1;
         op_slots_new = op_slots + 1'b1;
-        if (op_slots == 2'd0) begin
-          op_slot0_we = 1'b1;
-        end else begin
-          op_slot1_we = 1'b1;
-        end
       end else begin
         op_pend_new = 1'b1;
         op_pend_first_we = 1'b1;
       end
     end else if (op_release) begin
-      // Slot release: shift the slots and refill from the undelivered packets
-      op_slot0_new = op_slot1;
-      op_slot0_we  = (op_slots == SLOTS_FULL);
-      op_slot1_new = op_pend_first;
+      // Refill the freed slot from the undelivered packets
       op_evt_cells = op_pend_len;
       if (op_pend) begin
         op_evt_valid = 1'b1;
         op_evt_len   = 1'b1;
-        if (op_slots == SLOTS_FULL) begin
-          op_slot1_we = 1'b1;
-        end else begin
-          op_slot0_we  = 1'b1;
-          op_slot0_new = op_pend_first;
-        end
         if (op_pend_first == op_last_first) begin
           op_pend_new = 1'b0;
         end else begin
@@ -263,21 +398,22 @@ module sxb_voq_queue #(
     if (!rst_n) begin
       slots_q <= {2 * NUM_VOQ{1'b0}};
       pend_valid_q <= {NUM_VOQ{1'b0}};
+    end else if (clear) begin
+      slots_q <= {2 * NUM_VOQ{1'b0}};
+      pend_valid_q <= {NUM_VOQ{1'b0}};
     end else begin
       slots_q[op_voq*2+:2] <= op_slots_new;
       pend_valid_q[op_voq] <= op_pend_new;
+      if (flush_step) begin
+        slots_q[flush_voq*2+:2] <= 2'd0;
+        pend_valid_q[flush_voq] <= 1'b0;
+      end
     end
   end
 
   always @(posedge clk) begin
     if (op_pend_first_we) begin
       pend_first_mem[op_voq] <= op_pend_first_new;
-    end
-    if (op_slot0_we) begin
-      slot0_mem[op_voq] <= op_slot0_new;
-    end
-    if (op_slot1_we) begin
-      slot1_mem[op_voq] <= op_slot1_new;
     end
     if (op_next_we) begin
       pkt_next_mem[op_last_first] <= {pkt_next_check, commit_first_q};
@@ -302,9 +438,9 @@ module sxb_voq_queue #(
       evt_voq_q   <= {VOQ_W{1'b0}};
       evt_cells_q <= {LEN_W{1'b0}};
     end else begin
-      evt_valid_q <= op_evt_valid;
-      evt_enq_q   <= op_evt_enq;
-      evt_len_q   <= op_evt_len;
+      evt_valid_q <= op_evt_valid && !clear;
+      evt_enq_q   <= op_evt_enq && !clear;
+      evt_len_q   <= op_evt_len && !clear;
       if (op_evt_valid) begin
         evt_voq_q   <= op_voq;
         evt_cells_q <= op_evt_cells;
@@ -318,64 +454,34 @@ module sxb_voq_queue #(
   assign evt_voq   = evt_voq_q;
   assign evt_cells = evt_cells_q;
 
-
   // ------------------------------------------------------------------
-  // Dequeue side: cell of the head packet being sent
+  // Packet-link checks
   // ------------------------------------------------------------------
 
-  reg [NUM_VOQ-1:0] in_pkt_q;
-  reg [ING_CELL_W-1:0] cur_cell_mem[0:NUM_VOQ-1];
-
-  assign deq_first = !in_pkt_q[deq_voq];
-  assign deq_cell  = deq_first ? slot0_mem[deq_voq] : cur_cell_mem[deq_voq];
-
-  wire [PLEN_W-1:0] deq_len_raw = pkt_len_mem[deq_cell];
-
-  wire deq_len_ecc_single;
-  wire deq_len_ecc_double;
-
-  sxb_secded_dec #(
-      .DATA_W (LEN_W),
-      .CHECK_W(PLEN_CHECK_W)
-  ) u_deq_len_dec (
-      .data(deq_len_raw[LEN_W-1:0]),
-      .check(deq_len_raw[PLEN_W-1:LEN_W]),
-      .data_fixed(deq_len),
-      .err_single(deq_len_ecc_single),
-      .err_double(deq_len_ecc_double)
-  );
-
-
-  // Head cell of the VOQ after this one, once the header says where the packet ends
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      in_pkt_q <= {NUM_VOQ{1'b0}};
-    end else if (hdr_valid) begin
-      in_pkt_q[hdr_voq] <= !hdr_last;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (hdr_valid) begin
-      cur_cell_mem[hdr_voq] <= hdr_next;
-    end
-  end
-
-
-  // Packet-link checks. The packet link of the newest packet is never
-  // written, so it is checked only when a packet follows.
+  // The packet link of the newest packet is never written, so it is checked
+  // only when a packet follows.
   wire pend_read = op_release && op_pend;
   wire pend_next_read = pend_read && (op_pend_first != op_last_first);
+  wire pend_len_fixed = pend_read && pend_len_single;
+  wire pend_len_bad = pend_read && pend_len_double;
+  wire pend_next_fixed = pend_next_read && pend_next_single;
+  wire pend_next_bad = pend_next_read && pend_next_double;
+  wire deq_len_read = deq_take && deq_first;
 
-  assign pend_check = pend_read;
-  assign pend_single = (pend_read && pend_len_single) || (pend_next_read && pend_next_single);
-  assign pend_double = (pend_read && pend_len_double) || (pend_next_read && pend_next_double);
+  assign pend_single_cnt = {1'b0, pend_len_fixed} + {1'b0, pend_next_fixed};
+  assign pend_double_cnt = {1'b0, pend_len_bad} + {1'b0, pend_next_bad};
   assign pend_addr = op_pend_first;
-  assign deq_len_check = deq_take && deq_first;
-  assign deq_len_single = deq_len_ecc_single;
-  assign deq_len_double = deq_len_ecc_double;
+  assign deq_len_single = deq_len_read && deq_len_ecc_single;
+  assign deq_len_double = deq_len_read && deq_len_ecc_double;
 
-  wire unused_ok = &{1'b0, DATA_W[0], CELL_BEATS[0], NUM_CLASSES[0], ITERATIONS[0], RADIX[0],
-                     EGR_CELLS[0], MAX_PKT_BYTES[0]};
+  wire unused_ok = &{
+    1'b0,
+    commit_after_wide[ING_CNT_W+LEN_W-1:ING_CNT_W],
+    DATA_W[0],
+    CELL_BEATS[0],
+    ITERATIONS[0],
+    EGR_CELLS[0],
+    MAX_PKT_BYTES[0]
+  };
 
 endmodule
