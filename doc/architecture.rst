@@ -253,16 +253,74 @@ into two-beat words for the even write slots, allocates a new cell from
 header of each finished cell (``ing_hdr_*``) and ends the packet with
 ``ing_commit`` or ``ing_abort``. The packet's destination, class and length
 come with the commit. Every packet is reported once, in arrival order, by
-``ing_rx_pkt`` or by ``ing_drop`` with its reason. ``ing_abort_keep`` marks an abort whose chain must not
-go back to the free list because the buffer is being reinitialized.
+``ing_rx_pkt`` or by ``ing_drop`` with its reason. The one exception is a
+packet still arriving when its input is reinitialized (below).
 
-``sxb_voq`` chains the cells of the packet in progress as they are
-allocated, so a commit appends the whole chain to its queue in one link
-write and an abort splices it onto the free list in one link write. The free
-list is linked through the cell links with a never-used counter in front, so
-reset needs no walk. The per-input state is split by access side (cell
-links, cell headers, packet links, and queue state for dequeue, enqueue and
-delivery), so every access has its own port at every parameter end.
+``sxb_voq`` is the buffer manager. It owns the cell links, the free list and
+the chain of the packet being received, and it instantiates the per-VOQ
+queue state (``sxb_voq_queue``), the read-out with the data and header
+memories (``sxb_voq_read``), the multicast side (``sxb_voq_mc``) and the
+ECC event collector (``sxb_voq_ecc``). The cells of the packet in progress
+are chained as they are allocated. A unicast commit then links the old tail
+of its VOQ to the packet's first cell, so the cells of every VOQ form one
+chain from head to tail, and each VOQ keeps its cell count, head and tail.
+
+The free list is linked through the cell links with a never-used counter in
+front, so reset needs no walk. Cells leave at its head and returned chains
+join at its tail, so an allocation and a return can share a cycle. The
+cell-link memory has two write ports for this. The chain side writes the
+link of a new cell or of a queue's old tail, and the free side writes the
+link of the free-list tail. They never meet on one entry. One chain is
+returned per cycle, in this order:
+
+#. an aborted packet, because the next packet may allocate in the following
+   cycle;
+#. the cell just read out, which the next allocation takes directly if it
+   comes first;
+#. a flushed queue;
+#. a retired multicast packet, whose lane admissions wait until it is back.
+
+Flush and reinitialization
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A flush of output P (``seq_flush_valid``, ``seq_flush_port``) walks the
+classes of P in order. For a class whose queue holds cells, the whole chain
+from head to tail goes onto the free list in one return, its count goes out
+on ``voq_flush_valid`` and ``voq_flush_cells`` and leaves the class count,
+and the VOQ's slots, undelivered packets and in-packet state are cleared. An
+empty class takes one cycle. An abort can come at most every second cycle
+and a cell return once per cell time, so the flush ends within
+``4 * NUM_CLASSES + 4`` cycles of the strobe while the other outputs are
+served as usual. The sequencer raises the strobe only after the output has
+drained, so no cell of P is being read.
+
+``seq_reinit`` empties the input in the cycle it is raised. The free list
+and the never-used counter start again from zero, every queue and class
+count is cleared, and ``voq_flush_cells`` reports every cell in use: queued,
+being received, or waiting in a queue of the multicast side. Cells already on
+their way back to the free list are not counted. Whatever else happens in
+that cycle is dropped with the buffer. ``sxb_ing`` consumes a packet still
+arriving up to its last beat without allocating, and ends it with
+``ing_abort`` and ``ing_abort_keep``, which is neither a commit nor a drop.
+Its cells are part of the count.
+
+A double-bit error in a cell-link, header or packet-link word raises
+``voq_reinit_req`` for one cycle. From then until ``seq_reinit`` the buffer
+allocates only never-used cells, because a broken link could put a cell in
+use onto the free list. Returns still go onto the list, which nothing takes
+from, so no cell is handed out twice.
+
+ECC events
+~~~~~~~~~~
+
+Every word read that carries SECDED is checked when its contents are used,
+and a cycle can find several errors: a data word and its cell's header, the
+link of the cell read and the free-list head, two packet-link words on the
+delivery side and one on the dequeue side. ``voq_ecc_corr_cnt`` and
+``voq_ecc_uncorr_cnt`` count them (saturating at 7), and the mem and addr
+of each kind name one of them, the first in the order data, cell links,
+cell headers, packet links, multicast records. Data addresses are
+``{cell, word}`` and every other address is the cell, in 11 bits.
 
 Row events
 ~~~~~~~~~~
@@ -281,18 +339,28 @@ len          ``voq_evt_cells`` is the length of the next packet not yet given
 Both flags may be set in one event. The voq keeps per VOQ the number of
 lengths the tile holds (0 to 2) and sends a length event whenever the tile
 has a free slot and an undelivered packet exists. It learns that a slot was
-consumed from the dequeue command of a first cell.
+consumed from the row accept report of a unicast first cell, in the cycle
+after the accept. With ITERATIONS 1 the accept is in phase 1, the release
+is applied in phase 3 and the refill event is seen by the next snapshot. A
+commit and a slot release share one update port, commits first, so a
+release waits at most one cycle.
 
 Dequeue
 ~~~~~~~
 
 In the cell time after its round, a matched input reads the head cell of the
 named queue in the odd slots, corrects each word and streams the beats with
-the header on the first beat (``voq_xb_sop``). A double-bit error in a later
-word is found after the header has left, so ``ERR`` is held on the header
-lane for the rest of the cell and the egress takes it from every beat. Beat ``b`` leaves the voq in
-phase ``DEQ_LAT + b`` (5 + b) counted from the start of that cell time.
-Each 64-bit lane is checked by its own SECDED code.
+the header on the first beat (``voq_xb_sop``). The header and the cell's
+link come back in phase 4, and the link becomes the VOQ's new head. The link
+of a packet's last cell leads to the next packet only if that packet was
+committed while the cell was still queued. When the queue was empty at the
+commit, the commit sets the head itself and the link read is ignored.
+
+A double-bit error in a later data word is found after the header has
+left, so ``ERR`` is held on the header lane for the rest of the cell and the
+egress takes it from every beat. Beat ``b`` leaves the voq in phase
+``DEQ_LAT + b`` (5 + b) counted from the start of that cell time. Each
+64-bit lane is checked by its own SECDED code.
 
 Crossbar and output side
 ------------------------
@@ -318,10 +386,11 @@ Memories
 Memory                       Per       Size at defaults              Kept in
 ============================ ========= ============================= ============
 input data                   input     512 x (256 + 32)              macros
-cell links                   input     128 x (7 + SECDED)            flops
-cell headers                 input     128 x about 38 + SECDED       wrapper
-packet links                 input     128 x about 20 + SECDED       flops
-queue state, three sides     input     256 entries each              wrapper
+cell links, two write ports  input     128 x (7 + 5)                 flops
+cell headers                 input     128 x (42 + 7)                wrapper
+packet links                 input     128 x (9 + 5) and (7 + 5)     flops
+queue state                  input     256 VOQs: count, head, tail,  flops
+                                       slots, undelivered
 reassembly data              output    1024 x 256                    macros
 egress links, contexts       output    256 x 8, 2 x RADIX x classes  flops, wrapper
 completion queue             output    256 x about 20                wrapper

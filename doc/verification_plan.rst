@@ -195,6 +195,54 @@ reserved (top_jumbo_hold_r8), a multicast admission, a retired multicast
 packet and a hold set by an admission (top_multicast_r8), maximal matchings
 after each iteration count, and TREADY low for an odd beat count.
 
+Error injection
+---------------
+
+Every memory of an input that carries SECDED can be reached from a testbench
+below the input's ``sxb_voq`` instance, which is ``u_dut.g_port[p].u_voq``
+in tb_top and ``u_voq`` in tb_voq. Flipping one bit of an entry gives a
+corrected error when the entry is next read, and flipping two gives an
+uncorrectable one. An entry is checked only when its contents are used, so
+a flip in an entry that is not in use is never reported, and the next write
+of the entry removes it. In every entry the Hamming check bits sit above the
+data bits, with the overall parity bit at the top. ``W`` is
+``log2(ING_CELLS)`` (7 at the defaults).
+
+========================= ============================ =====================================
+Path below u_voq          Entry n                      Layout of an entry
+========================= ============================ =====================================
+``u_read.u_data_ram``     cell * CELL_BEATS/2 + word   data in bits 0 to 2*DATA_W-1, then 8
+                                                       check bits per 64-bit lane, lane l
+                                                       at 2*DATA_W + 8l
+``u_read.u_hdr_ram``      header of cell n             header in bits 0 to 41, check bits
+                                                       42 to 48
+``link_mem``              link of cell n               next cell in bits 0 to W-1, check
+                                                       bits W to LINK_W-1
+``u_queue.pkt_len_mem``   packet starting at cell n    length in cells in bits 0 to 8, check
+                                                       bits 9 to 13
+``u_queue.pkt_next_mem``  packet starting at cell n    first cell of the packet behind it in
+                                                       bits 0 to W-1, check bits W to
+                                                       LINK_W-1
+========================= ============================ =====================================
+
+An entry is read and checked at these points. A data word is checked when it
+is sent and the cell holds bytes there, and a header when its cell is sent.
+A cell link is checked when the cell is sent with another cell queued behind
+it, and when the cell leaves the free list with another free cell behind it.
+A packet length is checked when the packet's first cell is sent and when
+the length goes to the tile from the waiting packets. A packet link is
+checked when the packet behind goes to the tile from the waiting packets,
+so it holds a value only while that packet waits with no length slot free.
+
+``LINK_W`` is ``W + clog2(W + clog2(W) + 1) + 1`` (12 at the defaults, 13
+at ING_CELLS 256, 8 at ING_CELLS 16). The two RAM wrappers take a flip
+through their bound helper, ``u_inject.inject(entry, bit_a, bit_b,
+double)``, and the three arrays are written directly, for example
+``u_voq.link_mem[n][0] = ~u_voq.link_mem[n][0]``. tb_voq uses each of these
+paths: a double-bit error in the cell link, header, packet length and packet
+link of a queued cell, each followed by the reinitialization, and
+single-bit errors in a data word and its header found in the same cycle.
+
 Not covered yet
 ---------------
 
