@@ -10,6 +10,7 @@ module sxb_egr_chk #(
     input wire clk,
     input wire rst_n,
     input wire [$clog2(CELL_BEATS)-1:0] seq_phase,
+    input wire csr_port_en,
 
     // AXI4-Stream master
     input wire m_tvalid,
@@ -48,9 +49,10 @@ module sxb_egr_chk #(
     input wire sp_take_pg,
     input wire [$clog2(EGR_CELLS+1)-1:0] pg_reserved,
 
-    // Credits
+    // Credits and discards
     input wire egr_cred_valid,
-    input wire [$clog2(EGR_CELLS+1)-1:0] egr_cred_cnt
+    input wire [$clog2(EGR_CELLS+1)-1:0] egr_cred_cnt,
+    input wire [2:0] disc_pend_q
 );
 
   localparam CELL_W = $clog2(EGR_CELLS);
@@ -72,12 +74,13 @@ module sxb_egr_chk #(
   assert property (@(posedge clk) !rst_n |-> !m_tvalid)
   else $error("tvalid high in reset");
 
+  // A first beat not taken when the port is disabled is withdrawn
   a_valid_held :
-  assert property (m_tvalid && !m_tready |=> m_tvalid)
+  assert property (m_tvalid && !m_tready |=> m_tvalid || (!csr_port_en && !in_packet))
   else $error("tvalid dropped before tready");
 
   a_payload_stable :
-  assert property (m_tvalid && !m_tready |=> $stable(
+  assert property (m_tvalid && !m_tready ##1 m_tvalid |-> $stable(
       m_tdata
   ) && $stable(
       m_tkeep
@@ -101,6 +104,14 @@ module sxb_egr_chk #(
   a_keep_last :
   assert property (m_tvalid && m_tlast |-> m_tkeep[0] && ((m_tkeep & (m_tkeep + 1'b1)) == '0))
   else $error("tkeep of the last beat is not a run from byte 0");
+
+  a_no_start_disabled :
+  assert property (m_tvalid && !in_packet |-> csr_port_en)
+  else $error("packet started on a disabled port");
+
+  a_discard_count :
+  assert property (disc_pend_q != 3'd7)
+  else $error("discard count saturated");
 
   a_header_stable :
   assert property (in_packet && m_tvalid |-> m_tdest == $past(m_tdest) && m_tuser == $past(m_tuser))
@@ -232,6 +243,7 @@ bind sxb_egr sxb_egr_chk #(
     .clk(clk),
     .rst_n(rst_n),
     .seq_phase(seq_phase),
+    .csr_port_en(csr_port_en),
     .m_tvalid(m_tvalid),
     .m_tready(m_tready),
     .m_tdata(m_tdata),
@@ -262,5 +274,6 @@ bind sxb_egr sxb_egr_chk #(
     .sp_take_pg(sp_take_pg),
     .pg_reserved(pg_reserved),
     .egr_cred_valid(egr_cred_valid),
-    .egr_cred_cnt(egr_cred_cnt)
+    .egr_cred_cnt(egr_cred_cnt),
+    .disc_pend_q(disc_pend_q)
 );

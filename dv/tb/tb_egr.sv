@@ -27,8 +27,6 @@ module tb_egr;
     int cells;
     int err_cell;
     int sent_cells;
-    bit presented;
-    bit discardable;
     int done_cycle;
   } pkt_t;
 
@@ -118,7 +116,8 @@ module tb_egr;
   int err_percent = 0;
   int mc_percent = 30;
   int max_cells = 6;
-  int blocked_src = -1;
+  int min_cells = 1;
+  bit blocked[RADIX];
   bit traffic_on;
   bit no_new;
   bit full_cells;
@@ -197,8 +196,9 @@ module tb_egr;
       ctx_pkt[ctx_index(pkts[id].mc, pkts[id].src, pkts[id].class_id)] = -1;
       if (pkts[id].err_cell >= 0) begin
         err_drops_expected++;
+      end else if (!csr_port_en) begin
+        discards_expected++;
       end else begin
-        if (!csr_port_en) pkts[id].discardable = 1'b1;
         expected.push_back(id);
         pkts[id].done_cycle = cycles;
       end
@@ -211,8 +211,7 @@ module tb_egr;
     int   id;
     pkt_t pkt;
     for (int ctx = 0; ctx < NUM_CTX; ctx++) begin
-      if (ctx_pkt[ctx] >= 0 && pkts[ctx_pkt[ctx]].src != blocked_src)
-        active.push_back(ctx_pkt[ctx]);
+      if (ctx_pkt[ctx] >= 0 && !blocked[pkts[ctx_pkt[ctx]].src]) active.push_back(ctx_pkt[ctx]);
     end
     if ($urandom_range(99) < idle_percent) return -1;
     if (no_new) return (active.size() > 0) ? active[$urandom_range(active.size()-1)] : -1;
@@ -220,7 +219,7 @@ module tb_egr;
     pkt.src = $urandom_range(RADIX - 1);
     pkt.class_id = $urandom_range(NUM_CLASSES - 1);
     pkt.mc = ($urandom_range(99) < mc_percent);
-    if (pkt.src == blocked_src || ctx_pkt[ctx_index(pkt.mc, pkt.src, pkt.class_id)] >= 0) begin
+    if (blocked[pkt.src] || ctx_pkt[ctx_index(pkt.mc, pkt.src, pkt.class_id)] >= 0) begin
       return (active.size() > 0) ? active[0] : -1;
     end
     case ($urandom_range(
@@ -230,14 +229,12 @@ module tb_egr;
       1: pkt.bytes = $urandom_range(64, CELL_BYTES);
       default: pkt.bytes = $urandom_range(64, max_cells * CELL_BYTES);
     endcase
-    if (full_cells) pkt.bytes = $urandom_range(1, max_cells) * CELL_BYTES;
+    if (full_cells) pkt.bytes = $urandom_range(min_cells, max_cells) * CELL_BYTES;
     if (pkt.bytes > MAX_PKT_BYTES) pkt.bytes = MAX_PKT_BYTES;
     pkt.cells = (pkt.bytes + CELL_BYTES - 1) / CELL_BYTES;
     if (pkt.cells > credit) return (active.size() > 0) ? active[0] : -1;
     pkt.err_cell = ($urandom_range(99) < err_percent) ? $urandom_range(pkt.cells - 1) : -1;
     pkt.sent_cells = 0;
-    pkt.presented = 1'b0;
-    pkt.discardable = 1'b0;
     credit -= pkt.cells;
     id = pkts.size();
     pkts.push_back(pkt);
@@ -293,15 +290,6 @@ module tb_egr;
     int beat_bytes;
     logic [BEAT_BYTES-1:0] keep;
     if (rx_id < 0) begin
-      // A packet starts: skip packets that may have been discarded
-      while (expected.size() > 0 && pkts[expected[0]].discardable &&
-             (m_tdest != TDEST_OUT_W'(pkts[expected[0]].src) ||
-              data_byte(
-          expected[0], 0
-      ) != m_tdata[7:0])) begin
-        void'(expected.pop_front());
-        discards_expected++;
-      end
       if (expected.size() == 0) begin
         fail("egress sent a packet that was not expected");
         return;
@@ -349,14 +337,16 @@ module tb_egr;
       in_packet = 1'b0;
       held = 1'b0;
     end else begin
+      // A disabled port withdraws a first beat that was not taken
       if (held) begin
-        if (!m_tvalid) fail("tvalid dropped before tready");
-        else if (m_tdata !== held_data || m_tkeep !== held_keep || m_tlast !== held_last ||
+        if (!m_tvalid) begin
+          if (csr_port_en || in_packet) fail("tvalid dropped before tready");
+        end else if (m_tdata !== held_data || m_tkeep !== held_keep || m_tlast !== held_last ||
                  m_tdest !== held_dest || m_tuser !== held_user)
           fail("payload changed while tvalid && !tready");
       end
       if (in_packet && !m_tvalid) fail("tvalid gap inside a packet");
-      if (m_tvalid && expected.size() > 0 && rx_id < 0) pkts[expected[0]].presented = 1'b1;
+      if (m_tvalid && !in_packet && !csr_port_en) fail("packet started on a disabled port");
       // A packet complete for some cycles must be on its way
       if (full_cells && !m_tvalid && expected.size() > 0 &&
           cycles - pkts[expected[0]].done_cycle > START_CYCLES) begin
@@ -389,34 +379,62 @@ module tb_egr;
     repeat (count) @(negedge clk);
   endtask
 
-  // Waits until every expected packet has left or was discarded
+  // Waits until every expected packet has left
   task automatic drain(input int limit);
     int waited = 0;
-    while ((must_deliver() > 0 || rx_id >= 0) && waited < limit) begin
+    while ((expected.size() > 0 || rx_id >= 0) && waited < limit) begin
       @(negedge clk);
       waited++;
     end
     wait_cycles(EGR_CELLS * 2 + 16 * CELL_BEATS);
-    if (must_deliver() > 0 || rx_id >= 0)
+    if (expected.size() > 0 || rx_id >= 0)
       fail($sformatf("%0d packets still expected after drain", expected.size()));
-    // Whatever is left was discarded
-    while (expected.size() > 0) begin
-      void'(expected.pop_front());
-      discards_expected++;
-    end
   endtask
-
-  function automatic int must_deliver();
-    int count = 0;
-    foreach (expected[index]) if (!pkts[expected[index]].discardable) count++;
-    return count;
-  endfunction
 
   function automatic int active_count();
     int count = 0;
-    foreach (ctx_pkt[ctx]) if (ctx_pkt[ctx] >= 0 && pkts[ctx_pkt[ctx]].src != blocked_src) count++;
+    foreach (ctx_pkt[ctx]) if (ctx_pkt[ctx] >= 0 && !blocked[pkts[ctx_pkt[ctx]].src]) count++;
     return count;
   endfunction
+
+  // A packet of one context whose first cells are sent by the scenario
+  function automatic int new_packet(int src, int class_id, bit mc, int bytes);
+    pkt_t pkt;
+    int   id;
+    pkt.src = src;
+    pkt.class_id = class_id;
+    pkt.mc = mc;
+    pkt.bytes = bytes;
+    pkt.cells = (bytes + CELL_BYTES - 1) / CELL_BYTES;
+    pkt.err_cell = -1;
+    pkt.sent_cells = 0;
+    credit -= pkt.cells;
+    id = pkts.size();
+    pkts.push_back(pkt);
+    ctx_pkt[ctx_index(mc, src, class_id)] = id;
+    return id;
+  endfunction
+
+  // The reservations of a purged source come back whole
+  task automatic purge_sources(input int sources[$], input int reserved);
+    int base_credit;
+    base_credit = credit;
+    foreach (sources[index]) begin
+      @(negedge clk);
+      seq_purge_valid = 1'b1;
+      seq_purge_src   = PORT_W'(sources[index]);
+    end
+    @(negedge clk);
+    seq_purge_valid = 1'b0;
+    wait_cycles(40 * CELL_BEATS + 4 * NUM_CLASSES * sources.size());
+    if (credit - base_credit != reserved)
+      fail($sformatf("purge returned %0d credits, expected %0d", credit - base_credit, reserved));
+    foreach (sources[index]) begin
+      foreach (ctx_pkt[ctx])
+        if (ctx_pkt[ctx] >= 0 && pkts[ctx_pkt[ctx]].src == sources[index]) ctx_pkt[ctx] = -1;
+      blocked[sources[index]] = 1'b0;
+    end
+  endtask
 
   // Scenarios
   task automatic scenario_unicast();
@@ -473,7 +491,7 @@ module tb_egr;
   task automatic scenario_purge();
     int victim;
     int reserved;
-    int base_credit;
+    int sources[$];
     $display("scenario: purge of one source");
     ready_percent = 100;
     idle_percent = 0;
@@ -483,64 +501,94 @@ module tb_egr;
     reserved = 0;
     for (int class_id = 0; class_id < NUM_CLASSES; class_id++) begin
       for (int cast = 0; cast < 2; cast++) begin
-        pkt_t pkt;
-        int   id;
-        pkt.src = victim;
-        pkt.class_id = class_id;
-        pkt.mc = cast[0];
-        pkt.bytes = 3 * CELL_BYTES;
-        pkt.cells = 3;
-        pkt.err_cell = -1;
-        pkt.sent_cells = 0;
-        pkt.presented = 1'b0;
-        pkt.discardable = 1'b0;
-        if (credit < pkt.cells + 8) continue;
-        credit -= pkt.cells;
-        reserved += pkt.cells;
-        id = pkts.size();
-        pkts.push_back(pkt);
-        ctx_pkt[ctx_index(pkt.mc, pkt.src, pkt.class_id)] = id;
+        int id;
+        if (credit < 3 + 8) continue;
+        id = new_packet(victim, class_id, cast[0], 3 * CELL_BYTES);
+        reserved += 3;
         // One or two cells of it arrive
         force_cells.push_back(id);
         if (class_id % 2 == 0) force_cells.push_back(id);
       end
     end
     while (force_cells.size() > 0) @(negedge clk);
-    blocked_src = victim;
+    blocked[victim] = 1'b1;
     run_to_end(100);
-    base_credit = credit;
-    @(negedge clk);
-    seq_purge_valid = 1'b1;
-    seq_purge_src   = PORT_W'(victim);
-    @(negedge clk);
-    seq_purge_valid = 1'b0;
-    wait_cycles(40 * CELL_BEATS);
-    if (credit - base_credit != reserved)
-      fail($sformatf("purge returned %0d credits, expected %0d", credit - base_credit, reserved));
-    foreach (ctx_pkt[ctx])
-      if (ctx_pkt[ctx] >= 0 && pkts[ctx_pkt[ctx]].src == victim) ctx_pkt[ctx] = -1;
-    blocked_src = -1;
+    sources.push_back(victim);
+    purge_sources(sources, reserved);
     // The freed cells are usable again
     run_to_end(200);
   endtask
 
-  task automatic scenario_disable();
-    int delivered_before;
-    int partial;
-    $display("scenario: port disable with stored and partial packets");
+  // Two sources purged in consecutive cycles while the sink is stalled. One
+  // holds a jumbo of which only a few cells have arrived.
+  task automatic scenario_purge_stalled();
+    int jumbo;
+    int jumbo_cells;
+    int reserved;
+    int sources[$];
+    $display("scenario: purge of two sources, jumbo partly arrived, sink stalled");
+    sources.push_back(2 % RADIX);
+    sources.push_back(RADIX - 1);
     ready_percent = 0;
     idle_percent = 0;
     mc_percent = 30;
-    max_cells = 3;
-    traffic_on = 1'b1;
-    wait_cycles(40 * CELL_BEATS);
+    reserved = 0;
 
-    // The scheduler stops at once, so only the cell on the wires completes
+    jumbo = new_packet(sources[0], 0, 1'b0, MAX_PKT_BYTES);
+    jumbo_cells = pkts[jumbo].cells;
+    reserved += jumbo_cells;
+    for (int count = 0; count < 4 && count < jumbo_cells - 1; count++) force_cells.push_back(jumbo);
+    for (int class_id = 0; class_id < NUM_CLASSES; class_id++) begin
+      for (int cast = 0; cast < 2; cast++) begin
+        int id;
+        if (ctx_pkt[ctx_index(cast[0], sources[1], class_id)] >= 0 || credit < 2 + 16) continue;
+        id = new_packet(sources[1], class_id, cast[0], 2 * CELL_BYTES - 5);
+        reserved += 2;
+        force_cells.push_back(id);
+      end
+    end
+    if (credit >= 3 + 16) begin
+      force_cells.push_back(new_packet(sources[0], NUM_CLASSES - 1, 1'b1, 3 * CELL_BYTES));
+      reserved += 3;
+      force_cells.push_back(force_cells[$]);
+    end
+    while (force_cells.size() > 0) @(negedge clk);
+
+    // Other sources fill the memory behind the stalled sink
+    blocked[sources[0]] = 1'b1;
+    blocked[sources[1]] = 1'b1;
+    traffic_on = 1'b1;
+    wait_cycles(30 * CELL_BEATS);
+    no_new = 1'b1;
+    while (active_count() > 0) wait_cycles(CELL_BEATS);
+    traffic_on = 1'b0;
+    no_new = 1'b0;
+    if (!m_tvalid || expected.size() == 0) fail("no packet waits behind the stalled sink");
+
+    purge_sources(sources, reserved);
+    if (m_tvalid && m_tready) fail("sink not stalled during the purge");
+
+    // Stored packets leave and every credit is back
+    ready_percent = 100;
+    drain(200000);
+    if (credit != EGR_CELLS)
+      fail($sformatf("credit %0d after the purge, expected %0d", credit, EGR_CELLS));
+    run_to_end(100);
+  endtask
+
+  // Partial packets are purged whole and every stored packet is discarded,
+  // except one whose first beat the sink has taken
+  task automatic disable_now();
+    int partial;
     traffic_on  = 1'b0;
     csr_port_en = 1'b0;
-    wait_cycles(CELL_BEATS);
+    while (expected.size() > 0) begin
+      void'(expected.pop_front());
+      discards_expected++;
+    end
 
-    // Partial packets are purged whole, stored ones are discarded unless started
+    // The scheduler stops at once, so only the cell on the wires completes
+    wait_cycles(CELL_BEATS);
     partial = 0;
     foreach (ctx_pkt[ctx]) begin
       if (ctx_pkt[ctx] >= 0) begin
@@ -549,20 +597,80 @@ module tb_egr;
       end
     end
     discards_expected += partial;
-    foreach (expected[index])
-      if (!pkts[expected[index]].presented) pkts[expected[index]].discardable = 1'b1;
+  endtask
+
+  task automatic scenario_disable();
+    int delivered_before;
+    int discards_before;
+    $display("scenario: port disable with the sink stalled and a packet waiting");
+    ready_percent = 0;
+    idle_percent = 0;
+    mc_percent = 30;
+    max_cells = 3;
+    traffic_on = 1'b1;
+    wait_cycles(40 * CELL_BEATS);
+    if (!m_tvalid || rx_id >= 0) fail("no packet waits unstarted at the disable");
+
     delivered_before = delivered;
+    discards_before  = discards_seen;
+    disable_now();
+    wait_cycles(8 * CELL_BEATS);
+    if (m_tvalid) fail("tvalid still high after the disable");
     ready_percent = 70;
     drain(200000);
     wait_cycles(8 * CELL_BEATS + 4 * RADIX);
     if (credit != EGR_CELLS)
       fail($sformatf("credit %0d after the disable, expected %0d", credit, EGR_CELLS));
+    if (delivered != delivered_before) fail("a packet left the disabled port");
+    if (discards_seen == discards_before) fail("no packet was discarded");
+    $display("disable: %0d discarded", discards_seen - discards_before);
     csr_port_en = 1'b1;
     max_cells   = 6;
-    if (discards_seen == 0) fail("no packet was discarded");
-    $display("disable: %0d delivered, %0d partial purged, %0d discarded",
-             delivered - delivered_before, partial, discards_seen);
     run_to_end(300);
+  endtask
+
+  task automatic scenario_disable_started();
+    int delivered_before;
+    int discards_before;
+    int started;
+    $display("scenario: port disable inside a packet with the sink stalled");
+    ready_percent = 100;
+    idle_percent = 0;
+    full_cells = 1'b1;
+    min_cells = 3;
+    traffic_on = 1'b1;
+    wait_cycles(20 * CELL_BEATS);
+    // Stall the sink inside a packet and let more packets complete
+    while (rx_id < 0 || pkts[rx_id].bytes - rx_beat * BEAT_BYTES < 2 * BEAT_BYTES) @(negedge clk);
+    ready_percent = 0;
+    @(negedge clk);
+    m_tready = 1'b0;
+    started = rx_id;
+    wait_cycles(10 * CELL_BEATS);
+    for (int wait_count = 0; wait_count < 100 && expected.size() == 0; wait_count++) begin
+      wait_cycles(CELL_BEATS);
+    end
+    if (expected.size() == 0) fail("no packet stored behind the started one");
+
+    delivered_before = delivered;
+    discards_before  = discards_seen;
+    disable_now();
+    wait_cycles(20 * CELL_BEATS);
+    if (!m_tvalid) fail("the started packet was not kept");
+    ready_percent = 70;
+    drain(200000);
+    wait_cycles(8 * CELL_BEATS + 4 * RADIX);
+    if (delivered != delivered_before + 1) begin
+      fail($sformatf("%0d packets left after the disable, expected the started packet %0d",
+                     delivered - delivered_before, started));
+    end
+    if (credit != EGR_CELLS)
+      fail($sformatf("credit %0d after the disable, expected %0d", credit, EGR_CELLS));
+    $display("disable inside a packet: %0d discarded", discards_seen - discards_before);
+    csr_port_en = 1'b1;
+    full_cells = 1'b0;
+    min_cells = 1;
+    run_to_end(200);
   endtask
 
   initial begin
@@ -578,7 +686,9 @@ module tb_egr;
     scenario_slow_sink();
     scenario_errors();
     scenario_purge();
+    scenario_purge_stalled();
     scenario_disable();
+    scenario_disable_started();
 
     // Final accounting
     wait_cycles(20 * CELL_BEATS);

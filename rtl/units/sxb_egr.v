@@ -303,7 +303,12 @@ module sxb_egr #(
     if (!rst_n) begin
       arr_in_cell <= 1'b0;
       wr_pend <= 1'b0;
+      arr_beat_next <= {BEAT_IDX_W{1'b0}};
     end else begin
+      if (xb_eg_valid) begin
+        arr_beat_next <= beat_idx + 1'b1;
+      end
+
       if (xb_eg_sop) begin
         arr_in_cell <= 1'b1;
       end else if (beat_use && beat_final) begin
@@ -319,9 +324,6 @@ module sxb_egr #(
   end
 
   always @(posedge clk) begin
-    if (xb_eg_valid) begin
-      arr_beat_next <= beat_idx + 1'b1;
-    end
     if (xb_eg_sop) begin
       arr_last_beat <= hdr_last_beat;
     end
@@ -593,6 +595,7 @@ module sxb_egr #(
   wire [WORD_W-1:0] ram_rdata;
   wire tx_pkt;
   wire tx_discard;
+  wire tx_drop_pkt;
 
   sxb_egr_tx #(
       .RADIX(RADIX),
@@ -624,6 +627,7 @@ module sxb_egr #(
       .tx_free_cell(fl_push_cell),
       .tx_pkt(tx_pkt),
       .tx_discard(tx_discard),
+      .tx_drop_pkt(tx_drop_pkt),
       .m_tvalid(m_tvalid),
       .m_tready(m_tready),
       .m_tdata(m_tdata),
@@ -658,6 +662,27 @@ module sxb_egr #(
       .rdata(ram_rdata)
   );
 
+  // Discards of the sender, its output buffer and the purge can meet in one
+  // cycle, so we count them here and report one per cycle. The sender and the
+  // purge give fewer than one per cycle together and the buffer holds at most
+  // three words, which keeps the count below 8.
+  localparam DISC_W = 3;
+
+  reg [DISC_W-1:0] disc_pend_q;
+
+  wire pg_discard = sp_take_pg && !csr_port_en;
+  wire [DISC_W-1:0] disc_total = disc_pend_q + {{(DISC_W - 1) {1'b0}}, tx_discard} +
+      {{(DISC_W - 1) {1'b0}}, tx_drop_pkt} + {{(DISC_W - 1) {1'b0}}, pg_discard};
+  wire disc_report = (disc_total != {DISC_W{1'b0}});
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      disc_pend_q <= {DISC_W{1'b0}};
+    end else begin
+      disc_pend_q <= disc_total - {{(DISC_W - 1) {1'b0}}, disc_report};
+    end
+  end
+
   // Credits and statistics
   reg egr_cred_valid_q;
   reg [CRED_W-1:0] egr_cred_cnt_q;
@@ -685,7 +710,7 @@ module sxb_egr #(
       end
       egr_tx_pkt_q   <= tx_pkt;
       egr_err_drop_q <= sp_take_err;
-      egr_discard_q  <= tx_discard || (sp_take_pg && !csr_port_en);
+      egr_discard_q  <= disc_report;
     end
   end
 

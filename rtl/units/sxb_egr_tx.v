@@ -1,8 +1,9 @@
 // Sender of one output. It takes packets from the completion queue in order,
 // walks their cells and reads one word per odd slot into a two-word buffer, so
 // a packet leaves without gaps at one beat per cycle. Each cell is handed back
-// to the free list after its last read, and a packet taken while the port is
-// disabled is walked without reads and discarded.
+// to the free list after its last read. While the port is disabled a packet is
+// walked without reads, and words already read for a packet whose first beat
+// has not been taken are dropped from the buffer.
 module sxb_egr_tx #(
     parameter RADIX = 64,
     parameter DATA_W = 128,
@@ -45,6 +46,7 @@ module sxb_egr_tx #(
     output wire [$clog2(EGR_CELLS)-1:0] tx_free_cell,
     output wire tx_pkt,
     output wire tx_discard,
+    output wire tx_drop_pkt,
 
     // AXI4-Stream master
     output wire m_tvalid,
@@ -158,6 +160,8 @@ module sxb_egr_tx #(
   wire tx_pop;
   wire tx_push;
   reg tg_valid;
+  reg tx_in_pkt;
+  reg tx_dropping;
 
   // The read data holds in the memory until the next read, so it serves as a
   // third buffer entry. Counting it keeps m_tready off the read decision.
@@ -262,9 +266,16 @@ module sxb_egr_tx #(
   reg [TUSER_OUT_W-1:0] tx_user[0:1];
   reg tx_half;
 
+  // A disabled port starts no packet. Outside a packet the head word is
+  // dropped instead of shown, which withdraws a first beat that the sink has
+  // not taken by the time the disable is applied. Once a packet is being
+  // dropped it is dropped to its end, even if the port comes back meanwhile.
+  wire tx_any = (tx_count != 2'd0);
+  wire tx_drop = tx_any && !tx_in_pkt && (!csr_port_en || tx_dropping);
+
   wire tx_word_end = tx_half || !tx_two[0];
   wire tx_beat = m_tvalid && m_tready;
-  assign tx_pop  = tx_beat && tx_word_end;
+  assign tx_pop  = (tx_beat && tx_word_end) || tx_drop;
 
   // Entry written by an arriving word, after a pop if there is one
   assign tx_push = tg_valid && ((tx_count != 2'd2) || tx_pop);
@@ -273,13 +284,21 @@ module sxb_egr_tx #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tx_count <= 2'd0;
-      tx_half  <= 1'b0;
+      tx_half <= 1'b0;
+      tx_in_pkt <= 1'b0;
+      tx_dropping <= 1'b0;
     end else begin
       tx_count <= tx_count + {1'b0, tx_push} - {1'b0, tx_pop};
       if (tx_pop) begin
         tx_half <= 1'b0;
       end else if (tx_beat) begin
         tx_half <= 1'b1;
+      end
+      if (tx_beat) begin
+        tx_in_pkt <= !m_tlast;
+      end
+      if (tx_drop) begin
+        tx_dropping <= !tx_last[0];
       end
     end
   end
@@ -311,12 +330,13 @@ module sxb_egr_tx #(
     end
   end
 
-  assign m_tvalid = (tx_count != 2'd0);
-  assign m_tdata  = tx_half ? tx_data[0][DATA_W+:DATA_W] : tx_data[0][0+:DATA_W];
-  assign m_tlast  = tx_last[0] && tx_word_end;
-  assign m_tkeep  = m_tlast ? tx_keep[0] : {BEAT_BYTES{1'b1}};
-  assign m_tdest  = {{(TDEST_OUT_W - PORT_W) {1'b0}}, tx_src[0]};
-  assign m_tuser  = tx_user[0];
-  assign tx_pkt   = tx_beat && m_tlast;
+  assign m_tvalid = tx_any && !tx_drop;
+  assign m_tdata = tx_half ? tx_data[0][DATA_W+:DATA_W] : tx_data[0][0+:DATA_W];
+  assign m_tlast = tx_last[0] && tx_word_end;
+  assign m_tkeep = m_tlast ? tx_keep[0] : {BEAT_BYTES{1'b1}};
+  assign m_tdest = {{(TDEST_OUT_W - PORT_W) {1'b0}}, tx_src[0]};
+  assign m_tuser = tx_user[0];
+  assign tx_pkt = tx_beat && m_tlast;
+  assign tx_drop_pkt = tx_drop && tx_last[0];
 
 endmodule
