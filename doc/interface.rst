@@ -563,6 +563,9 @@ Bit Name           Event
 5   EGR_ERR        an output dropped a packet with an uncorrectable error
 === ============== ==========================================================
 
+``REINIT`` is set when the input is reinitialized, not when the error is
+found. The reinitialization of a disabled port's own input does not set it.
+
 Logs
 ~~~~
 

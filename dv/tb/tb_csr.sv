@@ -85,6 +85,7 @@ module tb_csr #(
   logic [RADIX*3-1:0] voq_ecc_uncorr_mem = '0;
   logic [RADIX*11-1:0] voq_ecc_uncorr_addr = '0;
   logic [RADIX-1:0] voq_reinit_req = '0;
+  logic [RADIX-1:0] seq_reinit = '0;
   logic [RADIX-1:0] seq_flush_done = '0;
 
   sxb_csr #(
@@ -134,6 +135,7 @@ module tb_csr #(
       .voq_ecc_uncorr_mem(voq_ecc_uncorr_mem),
       .voq_ecc_uncorr_addr(voq_ecc_uncorr_addr),
       .voq_reinit_req(voq_reinit_req),
+      .seq_reinit(seq_reinit),
       .seq_flush_done(seq_flush_done)
   );
 
@@ -196,6 +198,7 @@ module tb_csr #(
   logic [31:0] m_uncorr_log;
   logic [31:0] m_drop_log;
   logic [RADIX-1:0] m_flush_done;
+  logic [RADIX-1:0] m_reinit_owed;
 
   function automatic int clamp_thresh(input logic [9:0] value);
     return (value > ING_CELLS) ? ING_CELLS : value;
@@ -220,6 +223,7 @@ module tb_csr #(
     m_uncorr_log = '0;
     m_drop_log = '0;
     m_flush_done = '0;
+    m_reinit_owed = '0;
   endtask
 
   function automatic logic [RADIX-1:0] model_members(input int g);
@@ -232,7 +236,7 @@ module tb_csr #(
 
   // Events and rounds into the model, at the edge the block samples them
   always @(posedge clk) begin
-    if (psel || |{ing_drop, egr_err_drop, voq_ecc_corr_cnt, voq_ecc_uncorr_cnt, voq_reinit_req,
+    if (psel || |{ing_drop, egr_err_drop, voq_ecc_corr_cnt, voq_ecc_uncorr_cnt, seq_reinit,
                   seq_flush_done})
       quiet_cycles <= 0;
     else quiet_cycles <= quiet_cycles + 1;
@@ -250,11 +254,12 @@ module tb_csr #(
         if (voq_mc_retire[p]) m_count[p][14]++;
         if (egr_discard[p]) m_count[p][15]++;
         if (seq_flush_done[p]) m_flush_done[p] = 1'b1;
+        if (seq_reinit[p] && (m_reinit_owed[p] || voq_reinit_req[p])) m_irq_raw[2] = 1'b1;
+        m_reinit_owed[p] = (m_reinit_owed[p] && !seq_reinit[p]) || voq_reinit_req[p];
         if (voq_ecc_uncorr_cnt[p*3+:3] != 0 && voq_ecc_uncorr_mem[p*3+:3] == 3'd0)
           m_irq_raw[1] = 1'b1;
       end
       if (|voq_ecc_corr_cnt) m_irq_raw[0] = 1'b1;
-      if (|voq_reinit_req) m_irq_raw[2] = 1'b1;
       if (|ing_drop) m_irq_raw[3] = 1'b1;
       if (|seq_flush_done) m_irq_raw[4] = 1'b1;
       if (|egr_err_drop) m_irq_raw[5] = 1'b1;
@@ -445,6 +450,7 @@ module tb_csr #(
     voq_ecc_uncorr_mem = '0;
     voq_ecc_uncorr_addr = '0;
     voq_reinit_req = '0;
+    seq_reinit = '0;
     seq_flush_done = '0;
   endtask
 
@@ -793,6 +799,7 @@ module tb_csr #(
         voq_ecc_uncorr_mem[p*3+:3] = 3'($urandom % 5);
         voq_ecc_uncorr_addr[p*11+:11] = 11'($urandom);
         voq_reinit_req[p] = ($urandom % 211 == 0);
+        seq_reinit[p] = ($urandom % 101 == 0);
         seq_flush_done[p] = ($urandom % 131 == 0);
       end
     end
@@ -891,6 +898,10 @@ module tb_csr #(
 
     @(negedge clk);
     voq_reinit_req[0] = 1'b1;
+    @(negedge clk);
+    quiet_events();
+    wait_cycles(5);
+    seq_reinit[0] = 1'b1;
     @(negedge clk);
     quiet_events();
     wait_cycles(3);

@@ -58,6 +58,7 @@ module sxb_csr #(
     input wire [RADIX * 3-1:0] voq_ecc_uncorr_mem,
     input wire [RADIX * 11-1:0] voq_ecc_uncorr_addr,
     input wire [RADIX-1:0] voq_reinit_req,
+    input wire [RADIX-1:0] seq_reinit,
     input wire [RADIX-1:0] seq_flush_done
 );
 
@@ -100,6 +101,7 @@ module sxb_csr #(
   reg [RADIX*ECC_CNT_W-1:0] ev_uncorr_cnt_q;
   reg [RADIX*ECC_MEM_W-1:0] ev_uncorr_mem_q;
   reg [RADIX*LOG_ADDR_W-1:0] ev_uncorr_addr_q;
+  reg [RADIX-1:0] ev_reinit_req_q;
   reg [RADIX-1:0] ev_reinit_q;
   reg [RADIX-1:0] ev_flush_done_q;
 
@@ -120,6 +122,7 @@ module sxb_csr #(
       ev_uncorr_cnt_q <= {(RADIX * ECC_CNT_W) {1'b0}};
       ev_uncorr_mem_q <= {(RADIX * ECC_MEM_W) {1'b0}};
       ev_uncorr_addr_q <= {(RADIX * LOG_ADDR_W) {1'b0}};
+      ev_reinit_req_q <= {RADIX{1'b0}};
       ev_reinit_q <= {RADIX{1'b0}};
       ev_flush_done_q <= {RADIX{1'b0}};
     end else begin
@@ -138,7 +141,8 @@ module sxb_csr #(
       ev_uncorr_cnt_q <= voq_ecc_uncorr_cnt;
       ev_uncorr_mem_q <= voq_ecc_uncorr_mem;
       ev_uncorr_addr_q <= voq_ecc_uncorr_addr;
-      ev_reinit_q <= voq_reinit_req;
+      ev_reinit_req_q <= voq_reinit_req;
+      ev_reinit_q <= seq_reinit;
       ev_flush_done_q <= seq_flush_done;
     end
   end
@@ -530,6 +534,21 @@ module sxb_csr #(
     end
   end
 
+  // Inputs owed a reinitialization for a memory error. A port disable
+  // reinitializes its own input too, and that one must not raise IRQ_REINIT.
+  reg  [RADIX-1:0] reinit_owed_q;
+  wire [RADIX-1:0] reinit_err_done;
+
+  assign reinit_err_done = ev_reinit_q & (reinit_owed_q | ev_reinit_req_q);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reinit_owed_q <= {RADIX{1'b0}};
+    end else begin
+      reinit_owed_q <= (reinit_owed_q & ~ev_reinit_q) | ev_reinit_req_q;
+    end
+  end
+
   // Interrupts
   reg [IRQ_W-1:0] irq_raw_q;
   reg [IRQ_W-1:0] irq_enable_q;
@@ -550,7 +569,7 @@ module sxb_csr #(
     irq_set = {IRQ_W{1'b0}};
     irq_set[IRQ_ECC_CORR] = |ev_corr;
     irq_set[IRQ_ECC_UNCORR] = |uncorr_data;
-    irq_set[IRQ_REINIT] = |ev_reinit_q;
+    irq_set[IRQ_REINIT] = |reinit_err_done;
     irq_set[IRQ_DROP] = |ev_drop_q;
     irq_set[IRQ_FLUSH_DONE] = |ev_flush_done_q;
     irq_set[IRQ_EGR_ERR] = |ev_egr_err_q;

@@ -605,6 +605,7 @@ sxb_param_check #(
       .voq_ecc_uncorr_mem(voq_ecc_uncorr_mem),
       .voq_ecc_uncorr_addr(voq_ecc_uncorr_addr),
       .voq_reinit_req(voq_reinit_req),
+      .seq_reinit(seq_reinit),
       .seq_flush_done(seq_flush_done)
   );
 
