@@ -514,11 +514,16 @@ Shadow registers and apply
 ``PORT_EN``, ``WEIGHT`` and ``THRESH`` are written to shadow copies. Writing
 1 to ``CTRL.APPLY`` sets ``STATUS.APPLY_PENDING``. At the next round boundary
 every shadow register is copied to the active configuration at once and
-``APPLY_PENDING`` clears. Software must wait for ``APPLY_PENDING`` to clear
-before writing the shadows again. If it does not, whether a write that lands
-in the apply cycle is taken by that apply is not defined. Reads of the shadow
-registers return the shadow value. ``CTRL`` reads as 0. A ``THRESH`` value above ``ING_CELLS`` reads back as
-written and acts as ``ING_CELLS``. ``CONFIG2`` holds the low 16 bits of
+``APPLY_PENDING`` clears. Software should wait for ``APPLY_PENDING`` to clear
+before writing the shadows again. A write is done at the end of its first
+access cycle (the first with ``penable`` high). A shadow write whose first
+access cycle is the apply cycle is not taken by that apply, because the apply
+copies the value the shadow held before the write. The new value waits in the
+shadow for the next apply. A ``CTRL.APPLY`` write in the apply cycle leaves
+``APPLY_PENDING`` set, so it is taken at the following round boundary. Reads
+of the shadow registers return the shadow value. ``CTRL`` reads as 0. A
+``THRESH`` value above ``ING_CELLS`` reads back as written and acts as
+``ING_CELLS``. ``CONFIG2`` holds the low 16 bits of
 ``MAX_PKT_BYTES``.
 
 Multicast group table
@@ -527,9 +532,10 @@ Multicast group table
 The table has 256 entries of ``RADIX`` member bits, all empty after reset.
 To write entry ``g``, software writes ``GRP_INDEX`` and the ``GRP_DATA``
 words and then writes 1 to ``GRP_CTRL.WRITE``. The entry is written at the
-next round boundary and ``BUSY`` is set until then. To read an entry,
-software writes ``GRP_INDEX`` and then ``GRP_CTRL.READ``, waits for ``BUSY``
-to clear and reads ``GRP_DATA``. A write to ``GRP_INDEX``, ``GRP_DATA`` or
+next round boundary and ``BUSY`` is set until then. A ``GRP_CTRL.WRITE``
+whose first access cycle is a round boundary is written at the following
+boundary. To read an entry, software writes ``GRP_INDEX`` and then
+``GRP_CTRL.READ``, waits for ``BUSY`` to clear and reads ``GRP_DATA``. A write to ``GRP_INDEX``, ``GRP_DATA`` or
 ``GRP_CTRL`` while ``BUSY`` is set completes with ``pslverr`` and is
 ignored. A ``GRP_CTRL`` write with both bits set performs the write only.
 Bits 0 and 1 read as the pending write and read. An admission in the cycle

@@ -167,6 +167,7 @@ module tb_csr #(
   int phase = 0;
   bit seq_read_busy = 1'b0;
   bit seq_read_random = 1'b0;
+  int seq_read_index = -1;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) phase <= 0;
@@ -338,7 +339,7 @@ module tb_csr #(
       next_phase = (phase + 1) % CELL_BEATS;
       if (next_phase != SNAP && next_phase != (SNAP + 1) % CELL_BEATS) begin
         seq_grp_rd  = 1'b1;
-        seq_grp_idx = 8'($urandom);
+        seq_grp_idx = (seq_read_index >= 0) ? 8'(seq_read_index) : 8'($urandom);
       end
     end
     seq_rd_prev  = seq_grp_rd;
@@ -968,6 +969,533 @@ module tb_csr #(
     check_status_regs();
   endtask
 
+  // Decode model of the register map
+  function automatic bit map_hit(input logic [15:0] addr);
+    if (addr[1:0] != 2'b00) return 1'b0;
+    if (addr inside {A_ID, A_CONFIG0, A_CONFIG1, A_CONFIG2, A_CTRL, A_STATUS, A_IRQ_RAW,
+                     A_IRQ_ENABLE, A_IRQ_STATUS, A_GRP_INDEX, A_GRP_CTRL})
+      return 1'b1;
+    if (addr inside {A_CORR_LOG, A_UNCORR_LOG, A_DROP_LOG}) return 1'b1;
+    if (addr >= A_GRP_DATA && addr < A_GRP_DATA + 16) return 1'b1;
+    if (addr >= A_PORT_EN && addr < A_PORT_EN + 16) return 1'b1;
+    if (addr >= A_PORT_EN_ACTIVE && addr < A_PORT_EN_ACTIVE + 16) return 1'b1;
+    if (addr >= A_FLUSH_DONE && addr < A_FLUSH_DONE + 16) return 1'b1;
+    if (addr >= A_WEIGHT && addr < A_WEIGHT + 32) return 1'b1;
+    if (addr >= A_THRESH && addr < A_THRESH + 32) return 1'b1;
+    return (addr >= A_STATS) && (32'(addr) < 32'(A_STATS) + 64 * RADIX);
+  endfunction
+
+  function automatic bit map_read_only(input logic [15:0] addr);
+    if (addr inside {A_ID, A_CONFIG0, A_CONFIG1, A_CONFIG2, A_STATUS, A_IRQ_STATUS}) return 1'b1;
+    if (addr >= A_PORT_EN_ACTIVE && addr < A_PORT_EN_ACTIVE + 16) return 1'b1;
+    return addr >= A_STATS;
+  endfunction
+
+  // Every word below the counters, the counters of absent ports (every third
+  // word above RADIX 32), a sample above them, and every register at each
+  // misaligned offset
+  task automatic test_decode_sweep();
+    logic [15:0] addr;
+    logic [15:0] mapped[$];
+    int errored = 0;
+    logic [31:0] grp_index;
+
+    reg_read(A_GRP_INDEX, grp_index);
+
+    for (int a = 0; a < 32'h1000; a += 4) begin
+      addr = 16'(a);
+      if (map_hit(addr)) mapped.push_back(addr);
+      else begin
+        expect_error(1'b0, addr, '0);
+        expect_error(1'b1, addr, 32'hFFFF_FFFF);
+        errored++;
+      end
+    end
+    for (int a = 32'h1000 + 64 * RADIX; a < 32'h3000; a += 4) begin
+      if (RADIX > 32 && (a / 4) % 3 != 0) continue;
+      expect_error(1'b0, 16'(a), '0);
+      expect_error(1'b1, 16'(a), 32'hFFFF_FFFF);
+      errored++;
+    end
+    for (int i = 0; i < 64; i++) begin
+      addr = 16'(32'h3000 + ($urandom % 32'hD000));
+      if (map_hit(addr)) continue;
+      expect_error(1'b0, addr, '0);
+      expect_error(1'b1, addr, 32'hFFFF_FFFF);
+      errored++;
+    end
+    mapped.push_back(A_STATS);
+    mapped.push_back(16'(A_STATS + 64 * (RADIX - 1) + 60));
+    foreach (mapped[i]) begin
+      for (int offset = 1; offset < 4; offset++) begin
+        expect_error(1'b0, mapped[i] + 16'(offset), '0);
+        expect_error(1'b1, mapped[i] + 16'(offset), 32'hFFFF_FFFF);
+        errored++;
+      end
+    end
+    $display("decode sweep: %0d unmapped or misaligned addresses", errored);
+
+    // Refused writes change nothing
+    expect_read(A_PORT_EN, port_word(m_port_en_shadow, 0), "PORT_EN after misaligned writes");
+    expect_read(A_IRQ_ENABLE, 32'(m_irq_enable), "IRQ_ENABLE after misaligned writes");
+    expect_read(A_WEIGHT, 32'(m_weight_shadow[0]), "WEIGHT0 after misaligned writes");
+    expect_read(A_GRP_INDEX, grp_index, "GRP_INDEX after misaligned writes");
+  endtask
+
+  // Every read-only word refuses a write
+  task automatic test_read_only_writes();
+    logic [15:0] targets[$];
+    targets = '{A_ID, A_CONFIG0, A_CONFIG1, A_CONFIG2, A_STATUS, A_IRQ_STATUS};
+    for (int k = 0; k < 4; k++) targets.push_back(A_PORT_EN_ACTIVE + 16'(4 * k));
+    for (int k = 0; k < 16; k++) begin
+      targets.push_back(A_STATS + 16'(4 * k));
+      targets.push_back(A_STATS + 16'(64 * (RADIX - 1) + 4 * k));
+      targets.push_back(A_STATS + 16'(64 * ($urandom % RADIX) + 4 * k));
+    end
+    foreach (targets[i]) begin
+      checks++;
+      if (!map_read_only(targets[i]))
+        fail($sformatf("%04h is not read-only in the model", targets[i]));
+      expect_error(1'b1, targets[i], 32'hFFFF_FFFF);
+    end
+    check_after_refused_writes();
+  endtask
+
+  task automatic check_after_refused_writes();
+    expect_read(A_ID, 32'h5842_0100, "ID after refused writes");
+    expect_read(A_STATUS, 32'(m_apply_pending), "STATUS after refused writes");
+    for (int k = 0; k < 4; k++)
+      expect_read(A_PORT_EN_ACTIVE + 16'(4 * k), port_word(m_port_en_active, k),
+                  "PORT_EN_ACTIVE after refused writes");
+    for (int k = 0; k < 16; k++)
+      expect_read(A_STATS + 16'(4 * k), m_count[0][k], "counter after refused writes");
+  endtask
+
+  // Counters are loaded near their end by a hierarchical deposit, because
+  // counting to 2^32 with events would take hours of simulation.
+  logic [31:0] preset[RADIX][16];
+  event preset_load;
+
+  for (genvar p = 0; p < RADIX; p++) begin : g_preset_port
+    for (genvar k = 0; k < 16; k++) begin : g_preset_count
+      always @(preset_load) dut.u_stats.g_port[p].g_cnt[k].cnt_q = preset[p][k];
+    end
+  end
+
+  // Every counter of every port through its wrap. A burst drives every event
+  // of every port for 16 cycles: two events of each drop reason, 16 of every
+  // other single event, and counts for FLUSH_CELLS and the ECC counters.
+  task automatic test_wrap();
+    localparam int BURST = 16;
+    for (int p = 0; p < RADIX; p++) begin
+      for (int k = 0; k < 16; k++) begin
+        int room;
+        if (k >= 2 && k <= 9) room = 1 + $urandom % 2;
+        else if (k == 10) room = 1 + $urandom % (BURST * ING_CELLS / 2);
+        else if (k == 12 || k == 13) room = 1 + $urandom % 40;
+        else room = 1 + $urandom % BURST;
+        preset[p][k] = 32'hFFFF_FFFF - 32'(room - 1);
+      end
+    end
+    wait_cycles(3);
+    ->preset_load;
+    for (int p = 0; p < RADIX; p++) for (int k = 0; k < 16; k++) m_count[p][k] = preset[p][k];
+    for (int p = 0; p < RADIX; p += (RADIX > 8) ? RADIX / 8 : 1)
+      for (int k = 0; k < 16; k += 5)
+        expect_read(A_STATS + 16'(64 * p + 4 * k), preset[p][k], "counter after deposit");
+
+    for (int t = 0; t < BURST; t++) begin
+      @(negedge clk);
+      ing_rx_pkt = '1;
+      egr_tx_pkt = '1;
+      ing_drop = '1;
+      egr_err_drop = '1;
+      voq_mc_retire = '1;
+      egr_discard = '1;
+      voq_flush_valid = '1;
+      for (int p = 0; p < RADIX; p++) begin
+        ing_drop_rsn[p*4+:4] = 4'(2 + (t + p) % 8);
+        voq_flush_cells[p*ING_CNT_W+:ING_CNT_W] = ING_CNT_W'(ING_CELLS - t % 3);
+        voq_ecc_corr_cnt[p*3+:3] = 3'(7 - t % 2);
+        voq_ecc_corr_mem[p*3+:3] = 3'(t % 5);
+        voq_ecc_uncorr_cnt[p*3+:3] = 3'(1 + (t + p) % 7);
+        voq_ecc_uncorr_mem[p*3+:3] = 3'(1 + t % 4);
+      end
+    end
+    @(negedge clk);
+    quiet_events();
+    wait_cycles(3);
+
+    for (int p = 0; p < RADIX; p++) begin
+      for (int k = 0; k < 16; k++) begin
+        checks++;
+        if (m_count[p][k] >= preset[p][k])
+          fail($sformatf("port %0d counter %0d did not reach its wrap in the model", p, k));
+      end
+    end
+    check_counters();
+    check_status_regs();
+  endtask
+
+  // Waits for the negedge two cycles before an apply, so that an access
+  // started now has its first access cycle in the apply cycle
+  task automatic align_to_apply();
+    do @(negedge clk); while (phase != (SNAP + CELL_BEATS - 2) % CELL_BEATS);
+  endtask
+
+  bit first_access_apply;
+  bit in_access = 1'b0;
+  always @(posedge clk) begin
+    if (psel && penable) begin
+      if (!in_access) first_access_apply <= seq_cfg_apply;
+      in_access <= !pready;
+    end else in_access <= 1'b0;
+  end
+
+  task automatic check_landed(input string what);
+    checks++;
+    if (!first_access_apply) fail($sformatf("%s did not land in the apply cycle", what));
+  endtask
+
+  // Writes whose first access cycle is the apply cycle
+  task automatic test_apply_cycle();
+    logic [RADIX-1:0] old_enables;
+    logic [RADIX-1:0] new_enables;
+    logic [31:0] data;
+    logic [RADIX-1:0] members;
+    int g;
+
+    // A shadow write in the apply cycle misses that apply
+    old_enables = m_port_en_active;
+    new_enables = old_enables;
+    new_enables[0] = 1'b0;
+    new_enables[RADIX-1] = 1'b0;
+    clear_of_apply(3);
+    reg_write(A_CTRL, 32'h1);
+    m_apply_pending = 1'b1;
+    align_to_apply();
+    reg_write(A_PORT_EN, port_word(new_enables, 0));
+    check_landed("PORT_EN write");
+    if (RADIX > 32) begin
+      clear_of_apply(3);
+      reg_write(A_PORT_EN + 16'(4 * ((RADIX - 1) / 32)), port_word(new_enables, (RADIX - 1) / 32));
+    end
+    m_port_en_shadow = new_enables;
+    align_to_apply();
+    reg_write(A_WEIGHT, 32'h0000_0007);
+    check_landed("WEIGHT write");
+    m_weight_shadow[0] = 8'd7;
+    expect_read(A_STATUS, 0, "STATUS after the apply");
+    expect_read(A_PORT_EN_ACTIVE, port_word(old_enables, 0), "PORT_EN_ACTIVE keeps the old value");
+    expect_read(A_PORT_EN, port_word(new_enables, 0), "PORT_EN keeps the new value");
+    checks++;
+    if (csr_port_en !== old_enables) fail("a shadow write in the apply cycle was taken");
+    clear_of_apply(3);
+    reg_write(A_CTRL, 32'h1);
+    m_apply_pending = 1'b1;
+    while (m_apply_pending) @(negedge clk);
+    @(negedge clk);
+    checks++;
+    if (csr_port_en !== new_enables || csr_weight[7:0] !== 8'd7)
+      fail("the next apply missed the write");
+
+    // An APPLY in the apply cycle is taken at the next boundary
+    clear_of_apply(3);
+    reg_write(A_PORT_EN, port_word(old_enables, 0));
+    if (RADIX > 32) begin
+      clear_of_apply(3);
+      reg_write(A_PORT_EN + 16'(4 * ((RADIX - 1) / 32)), port_word(old_enables, (RADIX - 1) / 32));
+    end
+    m_port_en_shadow = old_enables;
+    align_to_apply();
+    reg_write(A_CTRL, 32'h1);
+    check_landed("APPLY");
+    m_apply_pending = 1'b1;
+    checks++;
+    if (csr_port_en !== new_enables) fail("APPLY in the apply cycle was taken at once");
+    while (m_apply_pending) @(negedge clk);
+    @(negedge clk);
+    checks++;
+    if (csr_port_en !== old_enables)
+      fail("APPLY in the apply cycle was not taken at the next boundary");
+
+    // An APPLY in the apply cycle while one is pending: both boundaries apply
+    clear_of_apply(3);
+    reg_write(A_WEIGHT, 32'h0000_0001);
+    m_weight_shadow[0] = 8'd1;
+    clear_of_apply(3);
+    reg_write(A_CTRL, 32'h1);
+    m_apply_pending = 1'b1;
+    align_to_apply();
+    reg_write(A_CTRL, 32'h1);
+    check_landed("second APPLY");
+    m_apply_pending = 1'b1;
+    expect_read(A_STATUS, 32'h1, "APPLY_PENDING kept by an APPLY in the apply cycle");
+    while (m_apply_pending) @(negedge clk);
+    expect_read(A_STATUS, 0, "STATUS after the second boundary");
+
+    // A table write command in the apply cycle is written at the next
+    // boundary. The entry starts with no enabled member, and the sequencer
+    // reads it in every phase it may.
+    do g = $urandom % 256; while (model_live(g));
+    seq_read_index = g;
+    seq_read_busy = 1'b1;
+    members = random_members();
+    members[0] = 1'b1;
+    for (int k = 0; k < (RADIX + 31) / 32; k++)
+      reg_write(A_GRP_DATA + 16'(4 * k), port_word(members, k));
+    reg_write(A_GRP_INDEX, 32'(g));
+    align_to_apply();
+    reg_write(A_GRP_CTRL, 32'h1);
+    check_landed("GRP_CTRL.WRITE");
+    m_grp_write_pending = 1'b1;
+    m_grp_write_index = 8'(g);
+    m_grp_write_data = members;
+    checks++;
+    if (csr_grp_live[g] !== 1'b0)
+      fail("live bit set by a table write at the boundary of its command");
+    reg_read(A_GRP_CTRL, data);
+    checks++;
+    if (!data[31] || !data[0])
+      fail($sformatf("GRP_CTRL reads %08h after a write in the apply cycle", data));
+    wait_grp_idle();
+    seq_read_busy  = 1'b0;
+    seq_read_index = -1;
+    checks++;
+    if (csr_grp_live[g] !== model_live(g)) fail("live bit of the entry written at the boundary");
+    grp_read_check(g);
+  endtask
+
+  // Group registers refuse writes while BUSY, every word of them
+  task automatic test_group_busy();
+    logic [RADIX-1:0] members;
+    int g = $urandom % 256;
+    members = random_members();
+    apply_hold = 1'b1;
+    grp_write(g, members);
+    expect_error(1'b1, A_GRP_INDEX, 32'(g ^ 8'h55));
+    for (int k = 0; k < 4; k++) expect_error(1'b1, A_GRP_DATA + 16'(4 * k), 32'hA5A5_5A5A);
+    expect_error(1'b1, A_GRP_CTRL, 32'h1);
+    expect_error(1'b1, A_GRP_CTRL, 32'h2);
+    expect_read(A_GRP_INDEX, 32'(g), "GRP_INDEX while busy");
+    for (int k = 0; k < 4; k++)
+      expect_read(A_GRP_DATA + 16'(4 * k), port_word(members, k), "GRP_DATA while busy");
+    expect_read(A_GRP_CTRL, 32'h8000_0001, "GRP_CTRL while busy");
+    apply_hold = 1'b0;
+    wait_grp_idle();
+    grp_read_check(g);
+  endtask
+
+  // One source of each interrupt bit, as the block sees it
+  task automatic raise_irq_event(input int bit_index, input int p);
+    case (bit_index)
+      0: begin
+        voq_ecc_corr_cnt[p*3+:3] = 3'd1;
+        voq_ecc_corr_mem[p*3+:3] = 3'd3;
+      end
+      1: begin
+        voq_ecc_uncorr_cnt[p*3+:3] = 3'd1;
+        voq_ecc_uncorr_mem[p*3+:3] = 3'd0;
+      end
+      2: seq_reinit[p] = 1'b1;
+      3: begin
+        ing_drop[p] = 1'b1;
+        ing_drop_rsn[p*4+:4] = 4'd5;
+      end
+      4: seq_flush_done[p] = 1'b1;
+      default: egr_err_drop[p] = 1'b1;
+    endcase
+  endtask
+
+  task automatic pulse_irq_event(input int bit_index, input int p);
+    if (bit_index == 2) begin
+      @(negedge clk);
+      voq_reinit_req[p] = 1'b1;
+      @(negedge clk);
+      quiet_events();
+      wait_cycles(2);
+    end
+    @(negedge clk);
+    raise_irq_event(bit_index, p);
+    @(negedge clk);
+    quiet_events();
+    wait_cycles(3);
+  endtask
+
+  // A W1C write of IRQ_RAW with an event driven lead cycles before its first
+  // access cycle. With lead 1 the event reaches IRQ_RAW in the clearing cycle.
+  task automatic clear_with_event(input int bit_index, input int p, input int lead);
+    if (bit_index == 2) begin
+      @(negedge clk);
+      voq_reinit_req[p] = 1'b1;
+      @(negedge clk);
+      quiet_events();
+      wait_cycles(2);
+    end
+    fork
+      reg_write(A_IRQ_RAW, 32'(1 << bit_index));
+      begin
+        // setup cycle is the first negedge in reg_write, access the second
+        repeat (2 - lead) @(negedge clk);
+        raise_irq_event(bit_index, p);
+        @(negedge clk);
+        quiet_events();
+      end
+    join
+    wait_cycles(3);
+  endtask
+
+  // Every interrupt source raised, masked, enabled and cleared
+  task automatic test_irq_sources();
+    int p;
+    reg_write(A_IRQ_ENABLE, 0);
+    m_irq_enable = '0;
+    reg_write(A_IRQ_RAW, 32'h3F);
+    m_irq_raw = '0;
+    for (int b = 0; b < 6; b++) begin
+      p = $urandom % RADIX;
+      pulse_irq_event(b, p);
+      expect_read(A_IRQ_RAW, 32'(1 << b), $sformatf("IRQ_RAW with source %0d", b));
+      expect_read(A_IRQ_STATUS, 0, $sformatf("IRQ_STATUS with source %0d masked", b));
+      checks++;
+      if (irq !== 1'b0) fail($sformatf("irq with source %0d masked", b));
+
+      reg_write(A_IRQ_ENABLE, 32'(1 << b));
+      m_irq_enable = 6'(1 << b);
+      expect_read(A_IRQ_STATUS, 32'(1 << b), $sformatf("IRQ_STATUS with source %0d enabled", b));
+      checks++;
+      if (irq !== 1'b1) fail($sformatf("irq low with source %0d enabled", b));
+
+      clear_with_event(b, p, 1);
+      expect_read(A_IRQ_RAW, 32'(1 << b), $sformatf("IRQ_RAW %0d after a clear meeting its event", b
+                  ));
+      checks++;
+      if (irq !== 1'b1) fail($sformatf("irq low after a clear meeting event %0d", b));
+
+      clear_with_event(b, p, 2);
+      m_irq_raw = '0;
+      expect_read(A_IRQ_RAW, 0, $sformatf("IRQ_RAW %0d after an event one cycle before the clear", b
+                  ));
+      checks++;
+      if (irq !== 1'b0) fail($sformatf("irq high after clearing source %0d", b));
+      check_status_regs();
+      for (int k = 0; k < 4; k++) begin
+        reg_write(A_FLUSH_DONE + 16'(4 * k), 32'hFFFF_FFFF);
+      end
+      m_flush_done = '0;
+    end
+
+    // Not interrupt sources: a disable's own reinitialization, an
+    // uncorrectable error outside the data memory
+    @(negedge clk);
+    seq_reinit[0] = 1'b1;
+    @(negedge clk);
+    quiet_events();
+    @(negedge clk);
+    voq_ecc_uncorr_cnt[2:0] = 3'd1;
+    voq_ecc_uncorr_mem[2:0] = 3'd1;
+    @(negedge clk);
+    quiet_events();
+    wait_cycles(3);
+    expect_read(A_IRQ_RAW, 0, "IRQ_RAW after a disable and a link error");
+    reg_write(A_IRQ_ENABLE, 0);
+    m_irq_enable = '0;
+  endtask
+
+  // Two memories of one input in one cycle, and ECC reports at several inputs
+  task automatic test_ecc_counts();
+    int p = RADIX - 1;
+    int q = RADIX / 2;
+    logic [31:0] corr_before;
+    logic [31:0] uncorr_before;
+    corr_before   = m_count[p][12];
+    uncorr_before = m_count[p][13];
+
+    // Data and cell link words corrected together, a header and a packet
+    // link word uncorrectable together: the data and header words are named
+    @(negedge clk);
+    voq_ecc_corr_cnt[p*3+:3] = 3'd2;
+    voq_ecc_corr_mem[p*3+:3] = 3'd0;
+    voq_ecc_corr_addr[p*11+:11] = 11'h7F3;
+    voq_ecc_uncorr_cnt[p*3+:3] = 3'd2;
+    voq_ecc_uncorr_mem[p*3+:3] = 3'd2;
+    voq_ecc_uncorr_addr[p*11+:11] = 11'h03C;
+    @(negedge clk);
+    quiet_events();
+    wait_cycles(3);
+    expect_read(A_STATS + 16'(64 * p + 4 * 12), corr_before + 2, "ECC_CORR after two memories");
+    expect_read(A_STATS + 16'(64 * p + 4 * 13), uncorr_before + 2, "ECC_UNCORR after two memories");
+    expect_read(A_CORR_LOG, 32'h8000_0000 | (32'(p) << 16) | 32'h7F3, "ECC_CORR_LOG, data word");
+    expect_read(A_UNCORR_LOG, 32'h8000_0000 | (32'd2 << 24) | (32'(p) << 16) | 32'h03C,
+                "ECC_UNCORR_LOG, header word");
+
+    // Counts at two inputs in back-to-back cycles, the lower input logged
+    for (int t = 0; t < 3; t++) begin
+      @(negedge clk);
+      voq_ecc_corr_cnt[p*3+:3] = 3'(7 - t);
+      voq_ecc_corr_mem[p*3+:3] = 3'd1;
+      voq_ecc_corr_cnt[q*3+:3] = 3'(1 + t);
+      voq_ecc_corr_mem[q*3+:3] = 3'(4 - t);
+      voq_ecc_corr_addr[q*11+:11] = 11'(100 * t);
+      voq_ecc_uncorr_cnt[q*3+:3] = 3'd5;
+      voq_ecc_uncorr_mem[q*3+:3] = 3'd4;
+      voq_ecc_uncorr_addr[q*11+:11] = 11'h400 + 11'(t);
+    end
+    @(negedge clk);
+    quiet_events();
+    wait_cycles(3);
+    for (int port = 0; port < RADIX; port += (port == 0) ? q : RADIX - 1 - q)
+      for (int k = 12; k < 14; k++)
+        expect_read(A_STATS + 16'(64 * port + 4 * k), m_count[port][k], $sformatf(
+                    "port %0d counter %0d after ECC bursts", port, k));
+    check_status_regs();
+  endtask
+
+  // Back-to-back flush reports of one input, and single events in
+  // consecutive cycles at every port
+  task automatic test_flush_counts();
+    int p = $urandom % RADIX;
+    int sum = 0;
+    for (int t = 0; t < 6; t++) begin
+      @(negedge clk);
+      voq_flush_valid[p] = 1'b1;
+      voq_flush_cells[p*ING_CNT_W+:ING_CNT_W] = ING_CNT_W'((t == 2) ? ING_CELLS : 1 + $urandom % 9);
+      sum += voq_flush_cells[p*ING_CNT_W+:ING_CNT_W];
+      voq_flush_valid[RADIX-1-p] = (t % 2 == 0);
+      voq_flush_cells[(RADIX-1-p)*ING_CNT_W+:ING_CNT_W] = ING_CNT_W'(t + 1);
+      voq_mc_retire = '1;
+      egr_discard = '1;
+    end
+    @(negedge clk);
+    quiet_events();
+    wait_cycles(3);
+    $display("flush reports of port %0d in 6 cycles: %0d cells", p, sum);
+    check_counters();
+  endtask
+
+  // FLUSH_DONE: a set in the clearing cycle wins, bits above RADIX stay zero
+  task automatic test_flush_done_clear();
+    int p = $urandom % RADIX;
+    pulse_irq_event(4, p);
+    fork
+      reg_write(A_FLUSH_DONE + 16'(4 * (p / 32)), 32'hFFFF_FFFF);
+      begin
+        @(negedge clk);
+        seq_flush_done[p] = 1'b1;
+        @(negedge clk);
+        quiet_events();
+      end
+    join
+    wait_cycles(3);
+    check_status_regs();
+    reg_write(A_FLUSH_DONE + 16'(4 * (p / 32)), 32'hFFFF_FFFF);
+    m_flush_done[p] = 1'b0;
+    for (int k = 0; k < 4; k++)
+      expect_read(A_FLUSH_DONE + 16'(4 * k), port_word(m_flush_done, k), "FLUSH_DONE after clear");
+    reg_write(A_IRQ_RAW, 32'h3F);
+    m_irq_raw = '0;
+  endtask
+
   // Reset in the middle of an access returns every register to its reset value
   task automatic test_mid_reset();
     fork
@@ -1011,6 +1539,16 @@ module tb_csr #(
     test_counters();
     test_read_during_event();
     test_logs_irq();
+    test_decode_sweep();
+    test_read_only_writes();
+    test_group_busy();
+    test_apply_cycle();
+    test_irq_sources();
+    test_ecc_counts();
+    test_flush_counts();
+    test_flush_done_clear();
+    test_counters();
+    test_wrap();
     test_counters();
     test_mid_reset();
 
