@@ -75,10 +75,10 @@ Weaknesses
 * ``sxb_voq`` keeps the per-VOQ queue state in flops, not behind
   ``sxb_ram_sp``. At RADIX 128 with 8 classes that is about 30,000 flops per
   input.
-* ``sxb_voq`` reports one ECC event per cycle, so several errors found in one
-  cycle are counted once.
-* The ECC log's 10-bit address field is one bit short for the input data
-  memory at ING_CELLS 256 with CELL_BEATS 16.
+* ``sxb_voq`` reports one ECC event per cycle, so several errors it finds in
+  one cycle are counted once. The register block adds a count per input and
+  kind, and ``sxb_top`` passes each buffer event on as a count of one until
+  the buffer reports counts.
 * ``sxb_voq.v`` holds about 840 lines of logic, past the 600-line guide.
 * A port disable lets one more packet through than the specification allows
   when the sink is stalled, because the egress counts a packet as started
@@ -89,7 +89,6 @@ Weaknesses
 * The scoreboard attributes an occupancy drop (``DROP_THRESH``,
   ``DROP_NOBUF``) to the newest started packet that could have it, which is
   exact only with idle cycles between packets.
-* Not tested: counter wrap, an apply or group write landing in the apply
-  cycle, port disable in mid-traffic, a destination disabled while a packet
-  to it is arriving (the last-beat recheck), errors in the link, header and
-  packet-link memories.
+* Not tested at the top level: port disable in mid-traffic, a destination
+  disabled while a packet to it is arriving (the last-beat recheck), errors
+  in the link, header and packet-link memories.

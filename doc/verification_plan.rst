@@ -195,6 +195,62 @@ reserved (top_jumbo_hold_r8), a multicast admission, a retired multicast
 packet and a hold set by an admission (top_multicast_r8), maximal matchings
 after each iteration count, and TREADY low for an odd beat count.
 
+Register block
+--------------
+
+``tb_csr`` drives ``sxb_csr`` on its own. It plays the sequencer, with an
+apply strobe in the snapshot phase of every cell time and group table reads
+in every other phase but the one after the snapshot, and it drives every
+event input directly. A model written from the Registers section of
+doc/interface.rst predicts every register, counter, log and interrupt bit.
+The active configuration, ``irq`` and the members returned to each
+sequencer read are compared with the model every cycle, and everything else
+is read back over APB.
+
+=================== =========================================================
+Check               Stimulus
+=================== =========================================================
+reset values        every register and 40 random counters, after reset and
+                    after a reset in the middle of an access
+decode errors       every word below 0x1000 that is not in the map, the
+                    counters of absent ports up to 0x2FFC (every third word
+                    above RADIX 32), 64 random words above them, and each
+                    register at byte offsets 1 to 3, read and written
+read-only writes    ID, CONFIG0 to CONFIG2, STATUS, IRQ_STATUS,
+                    PORT_EN_ACTIVE and 48 counters
+shadow and apply    random words and strobes, a threshold above ING_CELLS,
+                    APPLY_PENDING held over a withheld boundary
+apply cycle         a PORT_EN write, a WEIGHT write, CTRL.APPLY with and
+                    without an apply pending, and GRP_CTRL.WRITE, each with
+                    its first access cycle in the apply cycle
+group table         24 writes and reads, every group register written while
+                    BUSY, and the live vector after writes and after an
+                    apply that disables the only member of spread entries
+counters            300 cycles of random events at every port, twice, then
+                    every counter read
+counter wrap        every counter of every port loaded 1 to 1024 below 2^32
+                    and carried past it by 16 cycles of every event
+interrupts          each of the six sources raised while masked, enabled,
+                    and cleared with its event reaching IRQ_RAW in the
+                    clearing cycle (the bit stays set) and a cycle earlier
+                    (the bit clears), plus a disable's own reinitialization
+                    and a link error, which set nothing
+ECC counts          two memories of one input in one cycle (adds 2, both
+                    logs written), counts up to 7 at two inputs on
+                    consecutive cycles
+flush counts        six back-to-back flush reports of one input, and
+                    MC_RETIRED and EGR_DISCARD events on consecutive cycles
+FLUSH_DONE          set again by an event in its clearing cycle, words above
+                    RADIX read zero
+logs                lowest port logged, VALID cleared only with byte 3
+                    strobed, an event beats a clear
+=================== =========================================================
+
+The counters are brought near their wrap by a hierarchical deposit into the
+counter flops (``u_stats.g_port[p].g_cnt[k].cnt_q``), because counting to
+2^32 by events would take hours. The suite runs at RADIX 4, 8, 16 and 64,
+with one and eight classes, and with 4 and 16 beats per cell.
+
 Not covered yet
 ---------------
 

@@ -28,7 +28,12 @@ module sxb_csr_chk #(
     input wire [NUM_CLASSES*$clog2(ING_CELLS+1)-1:0] csr_thresh,
     input wire [5:0] irq_raw,
     input wire [5:0] irq_enable,
+    input wire [5:0] irq_set,
     input wire irq,
+
+    // Flush done bits
+    input wire [RADIX-1:0] flush_done_ev,
+    input wire [RADIX-1:0] flush_done,
 
     // Group table
     input wire seq_grp_rd,
@@ -153,6 +158,14 @@ module sxb_csr_chk #(
   assert property (irq == |(irq_raw & irq_enable))
   else $error("irq differs from IRQ_RAW & IRQ_ENABLE");
 
+  a_irq_event_wins :
+  assert property (##1 (irq_raw & $past(irq_set)) == $past(irq_set))
+  else $error("an interrupt event did not set its IRQ_RAW bit");
+
+  a_flush_done_event_wins :
+  assert property (##1 (flush_done & $past(flush_done_ev)) == $past(flush_done_ev))
+  else $error("a flush done event did not set its FLUSH_DONE bit");
+
   // Group table port
   a_table_write_at_apply :
   assert property (tbl_write |-> seq_cfg_apply && !seq_grp_rd)
@@ -196,7 +209,10 @@ bind sxb_csr sxb_csr_chk #(
     .csr_thresh(csr_thresh),
     .irq_raw(irq_raw_q),
     .irq_enable(irq_enable_q),
+    .irq_set(irq_set),
     .irq(irq),
+    .flush_done_ev(ev_flush_done_q),
+    .flush_done(flush_done_q),
     .seq_grp_rd(seq_grp_rd),
     .seq_grp_idx(seq_grp_idx),
     .csr_grp_members(csr_grp_members),
