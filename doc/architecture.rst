@@ -256,11 +256,12 @@ come with the commit. Every packet is reported once, in arrival order, by
 ``ing_rx_pkt`` or by ``ing_drop`` with its reason. The one exception is a
 packet still arriving when its input is reinitialized (below).
 
-``sxb_voq`` is the buffer manager. It owns the cell links, the free list and
-the chain of the packet being received, and it instantiates the per-VOQ
-queue state (``sxb_voq_queue``), the read-out with the data and header
-memories (``sxb_voq_read``), the multicast side (``sxb_voq_mc``) and the
-ECC event collector (``sxb_voq_ecc``). The cells of the packet in progress
+``sxb_voq`` is the buffer manager. It holds the dequeue command and the
+flush count, and it instantiates the cell links with the free list and the
+chain of the packet being received (``sxb_voq_links``), the per-VOQ queue
+state (``sxb_voq_queue``), the read-out with the data and header memories
+(``sxb_voq_read``), the multicast side (``sxb_voq_mc``) and the ECC event
+collector (``sxb_voq_ecc``). The cells of the packet in progress
 are chained as they are allocated. A unicast commit then links the old tail
 of its VOQ to the packet's first cell, so the cells of every VOQ form one
 chain from head to tail, and each VOQ keeps its cell count, head and tail.

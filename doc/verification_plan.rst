@@ -216,7 +216,7 @@ Path below u_voq          Entry n                      Layout of an entry
                                                        at 2*DATA_W + 8l
 ``u_read.u_hdr_ram``      header of cell n             header in bits 0 to 41, check bits
                                                        42 to 48
-``link_mem``              link of cell n               next cell in bits 0 to W-1, check
+``u_links.link_mem``      link of cell n               next cell in bits 0 to W-1, check
                                                        bits W to LINK_W-1
 ``u_queue.pkt_len_mem``   packet starting at cell n    length in cells in bits 0 to 8, check
                                                        bits 9 to 13
@@ -238,7 +238,7 @@ so it holds a value only while that packet waits with no length slot free.
 at ING_CELLS 256, 8 at ING_CELLS 16). The two RAM wrappers take a flip
 through their bound helper, ``u_inject.inject(entry, bit_a, bit_b,
 double)``, and the three arrays are written directly, for example
-``u_voq.link_mem[n][0] = ~u_voq.link_mem[n][0]``. tb_voq uses each of these
+``u_voq.u_links.link_mem[n][0] ^= 1``. tb_voq uses each of these
 paths: a double-bit error in the cell link, header, packet length and packet
 link of a queued cell, each followed by the reinitialization, and
 single-bit errors in a data word and its header found in the same cycle.

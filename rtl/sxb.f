@@ -4,6 +4,7 @@ rtl/units/sxb_ing.v
 rtl/units/sxb_voq_read.v
 rtl/units/sxb_voq_queue.v
 rtl/units/sxb_voq_ecc.v
+rtl/units/sxb_voq_links.v
 rtl/units/sxb_voq.v
 rtl/units/sxb_xbar.v
 rtl/units/sxb_egr.v

@@ -855,7 +855,7 @@ module tb_voq #(
   // Buffer empty: every cell free and no class holding any
   task automatic check_empty(input string step);
     int free_cells;
-    free_cells = int'(u_voq.fl_count_q) + ING_CELLS - int'(u_voq.never_used_q);
+    free_cells = int'(u_voq.u_links.fl_count_q) + ING_CELLS - int'(u_voq.u_links.never_used_q);
     if (free_cells != ING_CELLS)
       fail($sformatf("%s: %0d free cells, expected %0d", step, free_cells, ING_CELLS));
     for (int c = 0; c < NUM_CLASSES; c++) begin
@@ -1020,9 +1020,9 @@ module tb_voq #(
     chain = alloc_log;
     alloc_log.delete();
     if (chain.size() != 2) fail($sformatf("aborted packet took %0d cells", chain.size()));
-    else if (u_voq.fl_tail_q != chain[1] ||
-             u_voq.link_mem[chain[0]][ING_CELL_W-1:0] != ING_CELL_W'(chain[1]))
-      fail($sformatf("aborted chain %p not at the free list tail %0d", chain, u_voq.fl_tail_q));
+    else if (u_voq.u_links.fl_tail_q != chain[1] ||
+             u_voq.u_links.link_mem[chain[0]][ING_CELL_W-1:0] != ING_CELL_W'(chain[1]))
+      fail($sformatf("aborted chain %p not at the free list tail %0d", chain, u_voq.u_links.fl_tail_q));
     send_packet(0, 2, 0, 2 * CELL_BYTES);
     wait_cycles(4);
     check_outcomes("abort");
@@ -1176,8 +1176,8 @@ module tb_voq #(
     others = (RADIX < 4) ? RADIX : 4;
     for (int i = 0; i < packets; i++) begin
       int bytes;
-      bytes = random_bytes(min_int(MAX_PKT_CELLS, 6));
       bit to_port;
+      bytes = random_bytes(min_int(MAX_PKT_CELLS, 6));
       if (i == packets / 3) deq_skip_port = port;
       // The masked output holds at most half the buffer, so the others keep room
       to_port = (i % 2 == 0) &&
@@ -1358,8 +1358,8 @@ module tb_voq #(
     bad_cell = (which == MEM_PKT_NEXT) ? alloc_log[2] : alloc_log[0];
     case (which)
       MEM_LINK: begin
-        u_voq.link_mem[bad_cell][0] = ~u_voq.link_mem[bad_cell][0];
-        u_voq.link_mem[bad_cell][1] = ~u_voq.link_mem[bad_cell][1];
+        u_voq.u_links.link_mem[bad_cell][0] = ~u_voq.u_links.link_mem[bad_cell][0];
+        u_voq.u_links.link_mem[bad_cell][1] = ~u_voq.u_links.link_mem[bad_cell][1];
       end
       MEM_HDR: u_voq.u_read.u_hdr_ram.u_inject.inject(bad_cell, 0, 1, 1'b1);
       MEM_PKT_LEN: begin
@@ -1372,7 +1372,7 @@ module tb_voq #(
       end
     endcase
 
-    // One bad_cell is read, and the error stops the input
+    // One cell is read, and the error stops the input
     ecc_allowed = 1'b1;
     xb_check = 1'b0;
     deq_budget = 1;
@@ -1384,7 +1384,7 @@ module tb_voq #(
               bad_cell);
     if (reinit_requests() != 1)
       fail($sformatf("%s: %0d reinitialization requests", step, reinit_requests()));
-    if (u_voq.broken_q !== 1'b1) fail($sformatf("%s: free list still in use", step));
+    if (u_voq.u_links.broken_q !== 1'b1) fail($sformatf("%s: free list still in use", step));
 
     $display("tb_voq: %s error at cell %0d reported, %0d cells lost at the reinitialization", step,
              bad_cell, model_unsent(-1));
@@ -1404,7 +1404,49 @@ module tb_voq #(
     step_traffic_after(step);
   endtask
 
-  // Single-bit errors in the data word and the header of one bad_cell, found in
+  // Double-bit error in the link of the free-list head, found when the cell
+  // is allocated. Only never-used cells are handed out after it.
+  task automatic step_free_error();
+    int head;
+    int fresh;
+    int expected;
+    reset_all();
+    deq_enable = 1'b1;
+    for (int i = 0; i < 4; i++) send_packet(0, (PORT_ID + 1) % RADIX, 0, CELL_BYTES);
+    drain();
+    check_outcomes("free list");
+    deq_enable = 1'b0;
+    head = int'(u_voq.u_links.fl_head_q);
+    fresh = int'(u_voq.u_links.never_used_q);
+    u_voq.u_links.link_mem[head][0] = ~u_voq.u_links.link_mem[head][0];
+    u_voq.u_links.link_mem[head][3] = ~u_voq.u_links.link_mem[head][3];
+    ecc_allowed = 1'b1;
+    alloc_log.delete();
+    send_packet(0, (PORT_ID + 1) % RADIX, 0, CELL_BYTES);
+    send_packet(0, (PORT_ID + 2) % RADIX, 0, CELL_BYTES);
+    wait_cycles(8);
+    check_outcomes("free list");
+    check_ecc("free list", 1'b1, 1, ECC_MEM_LINK, head);
+    if (reinit_requests() != 1)
+      fail($sformatf("free list: %0d reinitialization requests", reinit_requests()));
+    if (alloc_log.size() != 2 || alloc_log[0] != head || alloc_log[1] != fresh)
+      fail($sformatf("free list: allocations %p after the error, expected %0d then %0d",
+                     alloc_log, head, fresh));
+    expected = model_unsent(-1);
+    model_drop_queues(-1);
+    pulse_reinit();
+    wait_cycles(4);
+    if (flush_seen != expected)
+      fail($sformatf("free list: reinitialization counted %0d cells, expected %0d", flush_seen,
+                     expected));
+    $display("tb_voq: free-list error at cell %0d reported, %0d cells lost", head, flush_seen);
+    check_empty("free list");
+    ecc_seen.delete();
+    ecc_allowed = 1'b0;
+    step_traffic_after("free list");
+  endtask
+
+  // Single-bit errors in the data word and the header of one cell, found in
   // the same cycle
   task automatic step_two_errors();
     int bad_cell;
@@ -1462,6 +1504,7 @@ module tb_voq #(
     step_link_error(MEM_HDR);
     step_link_error(MEM_PKT_LEN);
     step_link_error(MEM_PKT_NEXT);
+    step_free_error();
     step_two_errors();
 
     $display("tb_voq: %0d cells dequeued, %0d errors", cells_sent, errors);

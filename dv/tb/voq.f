@@ -7,6 +7,7 @@ rtl/units/sxb_ing.v
 rtl/units/sxb_voq_read.v
 rtl/units/sxb_voq_queue.v
 rtl/units/sxb_voq_ecc.v
+rtl/units/sxb_voq_links.v
 rtl/units/sxb_voq_mc.v
 rtl/units/sxb_voq.v
 dv/tb/tb_voq.sv

@@ -2,8 +2,9 @@
 // The ingress writes words in even phases and the dequeue reads them in odd
 // phases. Cells of the packet in progress are chained as they are allocated
 // and a commit links the packet behind its queue's tail, so an abort or a
-// flush hands a whole chain to the free list in one link write. The per-VOQ
-// state is in sxb_voq_queue and the read-out in sxb_voq_read.
+// flush hands a whole chain to the free list in one link write. The links
+// and free list are in sxb_voq_links, the per-VOQ state in sxb_voq_queue and
+// the read-out in sxb_voq_read.
 module sxb_voq #(
     parameter PORT_ID = 0,
     parameter RADIX = 64,
@@ -111,17 +112,10 @@ module sxb_voq #(
 
   // Memory shapes
   localparam DATA_ADDR_W = ING_CELL_W + WORD_IDX_W;
-  localparam LINK_CHECK_W = $clog2(ING_CELL_W + $clog2(ING_CELL_W) + 1) + 1;
-  localparam LINK_W = ING_CELL_W + LINK_CHECK_W;
 
   localparam [PHASE_W-1:0] DEQ_PHASE = 1;
   localparam [PHASE_W-1:0] READ_PHASE = 3;
-  localparam [31:0] CELLS_32 = ING_CELLS;
-  localparam [ING_CNT_W-1:0] CELLS_ALL = CELLS_32[ING_CNT_W-1:0];
-  localparam [ING_CNT_W-1:0] CELL_ONE = 1;
   localparam [ING_CNT_W-1:0] CELL_NONE = 0;
-
-  integer cls;
 
   // Ready after reset
   reg ready_q;
@@ -140,336 +134,99 @@ module sxb_voq #(
   // happens in that cycle is dropped with it.
   wire reinit = seq_reinit;
 
-  // After an uncorrectable error in a link, header or packet-link word no
-  // chain can be trusted, so until the reinitialization we allocate only
-  // never-used cells. Returns still go onto the free list, which nothing
-  // takes from, so no cell can be handed out twice.
+  // ------------------------------------------------------------------
+  // Cell links and free list
+  // ------------------------------------------------------------------
+
   wire ecc_broken;
-  reg  broken_q;
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      broken_q <= 1'b0;
-    end else if (reinit) begin
-      broken_q <= 1'b0;
-    end else if (ecc_broken) begin
-      broken_q <= 1'b1;
-    end
-  end
-
-  // ------------------------------------------------------------------
-  // Cell links, SECDED per entry
-  // ------------------------------------------------------------------
-
-  // Two write ports: the chain side links a new cell to its packet or a
-  // committed packet to its queue, and the free side links a returned chain
-  // behind the free-list tail. They never write the same entry.
-  reg [LINK_W-1:0] link_mem[0:ING_CELLS-1];
-  reg chain_link_we;
-  reg [ING_CELL_W-1:0] chain_link_addr;
-  reg [ING_CELL_W-1:0] chain_link_next;
-  wire [LINK_CHECK_W-1:0] chain_link_check;
-  wire free_link_we;
-  wire [ING_CELL_W-1:0] free_link_addr;
-  wire [ING_CELL_W-1:0] free_link_next;
-  wire [LINK_CHECK_W-1:0] free_link_check;
-
-  sxb_secded_enc #(
-      .DATA_W (ING_CELL_W),
-      .CHECK_W(LINK_CHECK_W)
-  ) u_chain_link_enc (
-      .data (chain_link_next),
-      .check(chain_link_check)
-  );
-
-  sxb_secded_enc #(
-      .DATA_W (ING_CELL_W),
-      .CHECK_W(LINK_CHECK_W)
-  ) u_free_link_enc (
-      .data (free_link_next),
-      .check(free_link_check)
-  );
-
-  always @(posedge clk) begin
-    if (chain_link_we) begin
-      link_mem[chain_link_addr] <= {chain_link_check, chain_link_next};
-    end
-    if (free_link_we) begin
-      link_mem[free_link_addr] <= {free_link_check, free_link_next};
-    end
-  end
-
-  // Free list read port
-  reg [ING_CELL_W-1:0] fl_head_q;
-  wire [LINK_W-1:0] fl_link_raw = link_mem[fl_head_q];
-  wire [ING_CELL_W-1:0] fl_next;
-  wire fl_link_single;
-  wire fl_link_double;
-
-  sxb_secded_dec #(
-      .DATA_W (ING_CELL_W),
-      .CHECK_W(LINK_CHECK_W)
-  ) u_fl_link_dec (
-      .data(fl_link_raw[ING_CELL_W-1:0]),
-      .check(fl_link_raw[LINK_W-1:ING_CELL_W]),
-      .data_fixed(fl_next),
-      .err_single(fl_link_single),
-      .err_double(fl_link_double)
-  );
-
-  // Dequeue read port
+  wire [ING_CELL_W-1:0] chain_head_now;
+  wire [ING_CELL_W-1:0] chain_tail_now;
+  wire chain_we;
+  wire [ING_CELL_W-1:0] chain_addr;
+  wire [ING_CELL_W-1:0] chain_next;
+  wire free_start;
+  wire [ING_CELL_W-1:0] free_start_cell;
+  wire [CLASS_W-1:0] free_start_class;
   wire [ING_CELL_W-1:0] rd_cell_q;
-  wire [LINK_W-1:0] deq_link_raw = link_mem[rd_cell_q];
   wire [ING_CELL_W-1:0] deq_next;
   wire deq_link_single;
   wire deq_link_double;
-
-  sxb_secded_dec #(
-      .DATA_W (ING_CELL_W),
-      .CHECK_W(LINK_CHECK_W)
-  ) u_deq_link_dec (
-      .data(deq_link_raw[ING_CELL_W-1:0]),
-      .check(deq_link_raw[LINK_W-1:ING_CELL_W]),
-      .data_fixed(deq_next),
-      .err_single(deq_link_single),
-      .err_double(deq_link_double)
-  );
-
-  // ------------------------------------------------------------------
-  // Free list and packet chain
-  // ------------------------------------------------------------------
-
-  // Returned chains join the free list at its tail and allocations leave at
-  // its head, so a return and an allocation can share a cycle.
-  reg [ING_CELL_W-1:0] fl_tail_q;
-  reg [ING_CNT_W-1:0] fl_count_q;
-  reg [ING_CNT_W-1:0] never_used_q;
-  reg [ING_CELL_W-1:0] chain_head_q;
-  reg [ING_CELL_W-1:0] chain_tail_q;
-  reg [ING_CNT_W-1:0] chain_cells_q;
-  reg [CLASS_W-1:0] chain_class_q;
-  reg free_pend_q;
-  reg [ING_CELL_W-1:0] free_cell_q;
-  reg [CLASS_W-1:0] free_class_q;
-  reg ret_pend_q;
-  reg [ING_CELL_W-1:0] ret_head_q;
-  reg [ING_CELL_W-1:0] ret_tail_q;
-  reg [ING_CNT_W-1:0] ret_cells_q;
-  reg [CLASS_W-1:0] ret_class_q;
-
-  wire fl_nonempty = (fl_count_q != CELL_NONE);
-  wire fl_usable = fl_nonempty && !broken_q;
-  wire pend_usable = free_pend_q && !broken_q;
-  wire never_used_left = (never_used_q != CELLS_ALL);
-
-  // A cell just read out goes straight to the next allocation
-  assign voq_free_valid = ready_q && (pend_usable || fl_usable || never_used_left);
-  assign voq_free_cell = pend_usable ? free_cell_q :
-      fl_usable ? fl_head_q : never_used_q[ING_CELL_W-1:0];
-
-  wire alloc_take = ing_alloc && voq_free_valid;
-  wire alloc_from_free = alloc_take && pend_usable;
-  wire alloc_from_list = alloc_take && !pend_usable && fl_usable;
-  wire alloc_from_new = alloc_take && !pend_usable && !fl_usable;
-  wire alloc_link = alloc_take && !ing_alloc_first;
-  wire uc_commit = ing_commit && !ing_pkt_mc && !reinit;
-
-  // Chain as it stands after this cycle's allocation
-  wire [ING_CELL_W-1:0] chain_head_now = (alloc_take && ing_alloc_first) ? voq_free_cell :
-      chain_head_q;
-  wire [ING_CELL_W-1:0] chain_tail_now = alloc_take ? voq_free_cell : chain_tail_q;
-  wire [ING_CNT_W-1:0] chain_cells_now = (alloc_take && ing_alloc_first) ? CELL_ONE :
-      chain_cells_q + (alloc_take ? CELL_ONE : CELL_NONE);
-  wire [CLASS_W-1:0] chain_class_now = (alloc_take && ing_alloc_first) ? ing_alloc_class :
-      chain_class_q;
-
-  // Returns to the free list, one per cycle. An abort goes at once because
-  // the next packet may allocate in the following cycle, and a freed cell
-  // goes before the next one is read out. Flushed queues and retired
-  // multicast packets take the cycles left.
-  wire abort_return = ing_abort && !ing_abort_keep && (chain_cells_q != CELL_NONE);
   wire mc_retire;
   wire [ING_CELL_W-1:0] mc_retire_first;
   wire [ING_CELL_W-1:0] mc_retire_tail;
   wire [LEN_W-1:0] mc_retire_cells;
   wire [CLASS_W-1:0] mc_retire_class;
-  wire [LEN_W+ING_CNT_W-1:0] retire_cells_wide = {{ING_CNT_W{1'b0}}, mc_retire_cells};
-  wire ret_capture;
+  wire ret_pend_q;
   wire splice_valid;
   wire [ING_CELL_W-1:0] splice_head;
   wire [ING_CELL_W-1:0] splice_tail;
   wire [ING_CNT_W-1:0] splice_cells;
   wire [CLASS_W-1:0] splice_class;
-  wire free_push = free_pend_q && !alloc_from_free && !abort_return;
-  wire splice_push = splice_valid && !abort_return && !free_push;
-  wire ret_serve = ret_pend_q && !abort_return && !free_push && !splice_push;
-  wire free_taken = alloc_from_free || free_push;
-  wire splice_take = splice_push && !reinit;
+  wire splice_take;
+  wire [ING_CNT_W-1:0] in_use;
+  wire fl_link_single;
+  wire fl_link_double;
+  wire [ING_CELL_W-1:0] fl_head;
 
-  reg push_valid;
-  reg [ING_CELL_W-1:0] push_head;
-  reg [ING_CELL_W-1:0] push_tail;
-  reg [ING_CNT_W-1:0] push_cells;
-  reg [CLASS_W-1:0] push_class;
-
-  always @(*) begin
-    push_valid = 1'b1;
-    push_head  = ret_head_q;
-    push_tail  = ret_tail_q;
-    push_cells = ret_cells_q;
-    push_class = ret_class_q;
-    if (abort_return) begin
-      push_head  = chain_head_q;
-      push_tail  = chain_tail_q;
-      push_cells = chain_cells_q;
-      push_class = chain_class_q;
-    end else if (free_push) begin
-      push_head  = free_cell_q;
-      push_tail  = free_cell_q;
-      push_cells = CELL_ONE;
-      push_class = free_class_q;
-    end else if (splice_push) begin
-      push_head  = splice_head;
-      push_tail  = splice_tail;
-      push_cells = splice_cells;
-      push_class = splice_class;
-    end else if (!ret_serve) begin
-      push_valid = 1'b0;
-    end
-  end
-
-  // The list is empty after this cycle's allocation: a return becomes the
-  // whole list and needs no link
-  wire fl_drained = !fl_nonempty || (alloc_from_list && (fl_count_q == CELL_ONE));
-
-  assign free_link_we   = push_valid && !fl_drained;
-  assign free_link_addr = fl_tail_q;
-  assign free_link_next = push_head;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      fl_head_q <= {ING_CELL_W{1'b0}};
-      fl_tail_q <= {ING_CELL_W{1'b0}};
-      fl_count_q <= CELL_NONE;
-      never_used_q <= CELL_NONE;
-    end else if (reinit) begin
-      fl_head_q <= {ING_CELL_W{1'b0}};
-      fl_tail_q <= {ING_CELL_W{1'b0}};
-      fl_count_q <= CELL_NONE;
-      never_used_q <= CELL_NONE;
-    end else begin
-      fl_count_q <= fl_count_q - (alloc_from_list ? CELL_ONE : CELL_NONE) +
-          (push_valid ? push_cells : CELL_NONE);
-      if (push_valid && fl_drained) begin
-        fl_head_q <= push_head;
-      end else if (alloc_from_list) begin
-        fl_head_q <= fl_next;
-      end
-      if (push_valid) begin
-        fl_tail_q <= push_tail;
-      end
-      if (alloc_from_new) begin
-        never_used_q <= never_used_q + CELL_ONE;
-      end
-    end
-  end
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      chain_head_q  <= {ING_CELL_W{1'b0}};
-      chain_tail_q  <= {ING_CELL_W{1'b0}};
-      chain_cells_q <= CELL_NONE;
-      chain_class_q <= {CLASS_W{1'b0}};
-    end else begin
-      chain_head_q  <= chain_head_now;
-      chain_tail_q  <= chain_tail_now;
-      chain_class_q <= chain_class_now;
-      if (ing_commit || ing_abort || reinit) begin
-        chain_cells_q <= CELL_NONE;
-      end else begin
-        chain_cells_q <= chain_cells_now;
-      end
-    end
-  end
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ret_pend_q  <= 1'b0;
-      ret_head_q  <= {ING_CELL_W{1'b0}};
-      ret_tail_q  <= {ING_CELL_W{1'b0}};
-      ret_cells_q <= CELL_NONE;
-      ret_class_q <= {CLASS_W{1'b0}};
-    end else if (reinit) begin
-      ret_pend_q <= 1'b0;
-    end else if (ret_capture) begin
-      ret_pend_q  <= 1'b1;
-      ret_head_q  <= mc_retire_first;
-      ret_tail_q  <= mc_retire_tail;
-      ret_cells_q <= retire_cells_wide[ING_CNT_W-1:0];
-      ret_class_q <= mc_retire_class;
-    end else if (ret_serve) begin
-      ret_pend_q <= 1'b0;
-    end
-  end
-
-  // Cell waiting to be returned after its last read
-  wire free_start;
-  wire [ING_CELL_W-1:0] free_start_cell;
-  wire [CLASS_W-1:0] free_start_class;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      free_pend_q  <= 1'b0;
-      free_cell_q  <= {ING_CELL_W{1'b0}};
-      free_class_q <= {CLASS_W{1'b0}};
-    end else if (reinit) begin
-      free_pend_q <= 1'b0;
-    end else if (free_start) begin
-      free_pend_q  <= 1'b1;
-      free_cell_q  <= free_start_cell;
-      free_class_q <= free_start_class;
-    end else if (free_taken) begin
-      free_pend_q <= 1'b0;
-    end
-  end
-
-  // ------------------------------------------------------------------
-  // Cells held per class
-  // ------------------------------------------------------------------
-
-  reg [ING_CNT_W-1:0] class_cells_q[0:NUM_CLASSES-1];
-  reg [NUM_CLASSES*ING_CNT_W-1:0] class_cells_flat;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (cls = 0; cls < NUM_CLASSES; cls = cls + 1) begin
-        class_cells_q[cls] <= CELL_NONE;
-      end
-    end else if (reinit) begin
-      for (cls = 0; cls < NUM_CLASSES; cls = cls + 1) begin
-        class_cells_q[cls] <= CELL_NONE;
-      end
-    end else begin
-      for (cls = 0; cls < NUM_CLASSES; cls = cls + 1) begin
-        class_cells_q[cls] <= class_cells_q[cls]
-            + ((alloc_take && (ing_alloc_class == cls[CLASS_W-1:0])) ? CELL_ONE : CELL_NONE)
-            - ((push_valid && (push_class == cls[CLASS_W-1:0])) ? push_cells : CELL_NONE)
-            - ((alloc_from_free && (free_class_q == cls[CLASS_W-1:0])) ? CELL_ONE : CELL_NONE);
-      end
-    end
-  end
-
-  always @(*) begin
-    for (cls = 0; cls < NUM_CLASSES; cls = cls + 1) begin
-      class_cells_flat[cls*ING_CNT_W+:ING_CNT_W] = class_cells_q[cls];
-    end
-  end
-
-  assign voq_class_cells = class_cells_flat;
+  sxb_voq_links #(
+      .RADIX(RADIX),
+      .DATA_W(DATA_W),
+      .CELL_BEATS(CELL_BEATS),
+      .NUM_CLASSES(NUM_CLASSES),
+      .ITERATIONS(ITERATIONS),
+      .ING_CELLS(ING_CELLS),
+      .EGR_CELLS(EGR_CELLS),
+      .MAX_PKT_BYTES(MAX_PKT_BYTES)
+  ) u_links (
+      .clk(clk),
+      .rst_n(rst_n),
+      .ready(ready_q),
+      .reinit(reinit),
+      .ecc_broken(ecc_broken),
+      .ing_alloc(ing_alloc),
+      .ing_alloc_first(ing_alloc_first),
+      .ing_alloc_class(ing_alloc_class),
+      .ing_commit(ing_commit),
+      .ing_abort(ing_abort),
+      .ing_abort_keep(ing_abort_keep),
+      .free_valid(voq_free_valid),
+      .free_cell(voq_free_cell),
+      .chain_head(chain_head_now),
+      .chain_tail(chain_tail_now),
+      .chain_we(chain_we),
+      .chain_addr(chain_addr),
+      .chain_next(chain_next),
+      .free_start(free_start),
+      .free_start_cell(free_start_cell),
+      .free_start_class(free_start_class),
+      .rd_cell(rd_cell_q),
+      .deq_next(deq_next),
+      .deq_link_single(deq_link_single),
+      .deq_link_double(deq_link_double),
+      .retire(mc_retire),
+      .retire_first(mc_retire_first),
+      .retire_tail(mc_retire_tail),
+      .retire_cells(mc_retire_cells),
+      .retire_class(mc_retire_class),
+      .ret_pend(ret_pend_q),
+      .splice_valid(splice_valid),
+      .splice_head(splice_head),
+      .splice_tail(splice_tail),
+      .splice_cells(splice_cells),
+      .splice_class(splice_class),
+      .splice_take(splice_take),
+      .class_cells(voq_class_cells),
+      .in_use(in_use),
+      .fl_link_single(fl_link_single),
+      .fl_link_double(fl_link_double),
+      .fl_head(fl_head)
+  );
 
   // ------------------------------------------------------------------
   // Unicast queues
   // ------------------------------------------------------------------
 
+  wire uc_commit = ing_commit && !ing_pkt_mc && !reinit;
   wire [VOQ_W-1:0] deq_voq = {seq_deq_out, seq_deq_class[CLS_IDX_W-1:0]};
   wire deq_slot = ready_q && (seq_phase == DEQ_PHASE) && seq_deq_valid;
   wire deq_take = deq_slot && !seq_deq_mc;
@@ -478,9 +235,6 @@ module sxb_voq #(
   wire deq_first;
   wire [ING_CELL_W-1:0] deq_cell;
   wire [LEN_W-1:0] deq_len;
-  wire chain_we;
-  wire [ING_CELL_W-1:0] chain_addr;
-  wire [ING_CELL_W-1:0] chain_next;
   wire release_valid = xpt_row_acc_valid && !xpt_row_acc_mc && xpt_row_acc_first;
   wire [VOQ_W-1:0] release_voq = {xpt_row_acc_out, xpt_row_acc_class[CLS_IDX_W-1:0]};
   wire flush_busy;
@@ -555,13 +309,6 @@ module sxb_voq #(
 
   assign voq_evt_out   = evt_voq[VOQ_W-1:CLS_IDX_W];
   assign voq_evt_class = {{(CLASS_W - CLS_IDX_W) {1'b0}}, evt_class_idx};
-
-  // Chain-side link write
-  always @(*) begin
-    chain_link_we   = alloc_link || chain_we;
-    chain_link_addr = alloc_link ? chain_tail_q : chain_addr;
-    chain_link_next = alloc_link ? voq_free_cell : chain_next;
-  end
 
   // ------------------------------------------------------------------
   // Dequeue command
@@ -690,7 +437,6 @@ module sxb_voq #(
   // packet link of the newest packet hold no value.
   wire [ING_CELL_W-1:0] rd_cell_addr = rdata_addr_q[DATA_ADDR_W-1:WORD_IDX_W];
   wire deq_link_check = hdr_check && (rd_uc_q ? hdr_link_used : !hdr_fixed[HDR_LAST_BIT]);
-  wire fl_link_check = alloc_from_list && (fl_count_q != CELL_ONE);
 
   sxb_voq_ecc #(
       .ING_CELLS  (ING_CELLS),
@@ -704,9 +450,9 @@ module sxb_voq #(
       .deq_link_single(deq_link_check && deq_link_single),
       .deq_link_double(deq_link_check && deq_link_double),
       .deq_link_addr(rd_cell_addr),
-      .fl_link_single(fl_link_check && fl_link_single),
-      .fl_link_double(fl_link_check && fl_link_double),
-      .fl_link_addr(fl_head_q),
+      .fl_link_single(fl_link_single),
+      .fl_link_double(fl_link_double),
+      .fl_link_addr(fl_head),
       .hdr_single(hdr_check && hdr_single),
       .hdr_double(hdr_check && hdr_double),
       .hdr_addr(rd_cell_addr),
@@ -734,8 +480,6 @@ module sxb_voq #(
   // ------------------------------------------------------------------
 
   wire mc_commit = ing_commit && ing_pkt_mc && !reinit;
-
-  assign ret_capture = mc_retire;
 
   sxb_voq_mc #(
       .PORT_ID(PORT_ID),
@@ -790,13 +534,6 @@ module sxb_voq #(
   // Flushed cells
   // ------------------------------------------------------------------
 
-  // At a reinitialization every cell in use is lost: queued, being read,
-  // or allocated to the packet arriving. Cells on their way back to the free
-  // list are not counted.
-  wire [ING_CNT_W-1:0] in_use = never_used_q - fl_count_q -
-      (free_pend_q ? CELL_ONE : CELL_NONE) - (ret_pend_q ? ret_cells_q : CELL_NONE) -
-      (abort_return ? chain_cells_q : CELL_NONE);
-
   reg flush_valid_q;
   reg [ING_CNT_W-1:0] flush_cells_q;
 
@@ -819,7 +556,6 @@ module sxb_voq #(
     rd_now,
     flush_busy,
     xpt_row_acc_class,
-    retire_cells_wide[LEN_W+ING_CNT_W-1:ING_CNT_W],
     ITERATIONS[0],
     EGR_CELLS[0],
     MAX_PKT_BYTES[0]
