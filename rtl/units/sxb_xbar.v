@@ -114,7 +114,9 @@ module sxb_xbar #(
   endgenerate
 
   // First level, one register per output and bank. Each bank keeps its own
-  // copy of the select to limit the fanout of the mux select lines.
+  // copy of the select, decoded to one hot when it is loaded, so a select bit
+  // goes straight into the AND-OR tree of one lane. A binary select had its
+  // decoder and a fanout of thousands on the critical path at RADIX 64.
   reg [RADIX*NUM_BANKS-1:0] xb_bank_valid_s2;
   reg [RADIX*NUM_BANKS*LANE_W-1:0] xb_bank_lane_s2;
 
@@ -124,29 +126,38 @@ module sxb_xbar #(
     for (out = 0; out < RADIX; out = out + 1) begin : g_level1
       for (bank = 0; bank < NUM_BANKS; bank = bank + 1) begin : g_bank
         localparam SLOT = out * NUM_BANKS + bank;
-        reg [LOW_W-1:0] src_low;
+        reg [BANK_SIZE-1:0] src_one_hot;
         wire [BANK_SIZE-1:0] bank_valid;
         wire [BANK_SIZE*LANE_W-1:0] bank_lane;
+        reg [LANE_W-1:0] picked_lane;
+        integer member;
 
         always @(posedge clk) begin
           if (seq_phase == LEVEL1_PHASE) begin
-            src_low <= xb_sel_src_s0[out*PORT_W+:LOW_W];
+            src_one_hot <= {{(BANK_SIZE - 1) {1'b0}}, 1'b1} << xb_sel_src_s0[out*PORT_W+:LOW_W];
           end
         end
 
         assign bank_valid = xb_in_valid_s1[bank*BANK_SIZE+:BANK_SIZE];
         assign bank_lane  = xb_in_lane_s1[bank*BANK_SIZE*LANE_W+:BANK_SIZE*LANE_W];
 
+        always @(*) begin
+          picked_lane = {LANE_W{1'b0}};
+          for (member = 0; member < BANK_SIZE; member = member + 1) begin
+            picked_lane = picked_lane | (bank_lane[member*LANE_W+:LANE_W] & {LANE_W{src_one_hot[member]}});
+          end
+        end
+
         always @(posedge clk or negedge rst_n) begin
           if (!rst_n) begin
             xb_bank_valid_s2[SLOT] <= 1'b0;
           end else begin
-            xb_bank_valid_s2[SLOT] <= xb_sel_valid_s1[out] && bank_valid[src_low];
+            xb_bank_valid_s2[SLOT] <= xb_sel_valid_s1[out] && |(bank_valid & src_one_hot);
           end
         end
 
         always @(posedge clk) begin
-          xb_bank_lane_s2[SLOT*LANE_W+:LANE_W] <= bank_lane[src_low*LANE_W+:LANE_W];
+          xb_bank_lane_s2[SLOT*LANE_W+:LANE_W] <= picked_lane;
         end
       end
     end
