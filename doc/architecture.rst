@@ -300,16 +300,59 @@ Crossbar and output side
 ``sxb_xbar`` registers its inputs, selects in two levels of at most 16:1
 with a register between them, and registers its outputs, so beat ``b``
 reaches ``sxb_egr`` in phase ``DEQ_LAT + 3 + b``. It delays the select
-internally to meet the data. Several outputs may select one input.
+internally to meet the data. Several outputs may select one input. For each
+bank, every output keeps its own copy of the select decoded to one hot, so a
+select flop feeds the AND-OR tree of one lane (171 bits at the defaults) and
+nothing else.
+
+Reassembly
+~~~~~~~~~~
 
 ``sxb_egr`` writes arriving words into its reassembly memory on even slots
 and links them per context (source, class and cast), with its own free list.
 A context knows the reserved length of its packet. When the last cell
-arrives the packet joins the completion queue. The AXI4-Stream master reads
-on odd slots through a small prefetch buffer, so ``tvalid`` has no gaps
-inside a packet, and every freed cell returns one credit on
-``egr_cred_valid`` and ``egr_cred_cnt``. A purge of a source returns the
-whole outstanding reservation of its partial packets.
+arrives the packet joins the completion queue. The sender (``sxb_egr_tx``)
+reads on odd slots through a small prefetch buffer, so ``tvalid`` has no gaps
+inside a packet. A cell goes back to the free list once its last word has
+been read, and every freed cell returns one credit on ``egr_cred_valid`` and
+``egr_cred_cnt``. A packet with ``ERR`` on any beat is dropped whole when its
+last cell has been written: its chain is spliced onto the free list in one
+link write and all its cells are credited in one return.
+
+Purge
+~~~~~
+
+On ``seq_purge_valid`` the egress walks the contexts of the named source,
+unicast and multicast in every class, that hold a partial packet. Each chain
+is spliced onto the free list, and the context's whole reserved length is
+returned in one credit return, cells not yet arrived included. For example,
+a jumbo of 72 cells with 10 arrived frees 10 cells and returns 72 credits.
+Purges of several sources are queued, and a context takes at least three
+cycles.
+
+The sequencer purges only after the cell times in flight have drained, so no
+cell of a purged context can arrive later. A checker asserts this, because
+such a cell would be linked behind a cell that is already free.
+
+Port disable
+~~~~~~~~~~~~
+
+A disable takes effect when ``csr_port_en`` falls at the apply. From then on
+the output starts no packet:
+
+* A packet whose first beat the sink has taken is finished, however long the
+  sink stalls.
+* A first beat that is shown but not taken is withdrawn, so ``tvalid`` falls
+  without a handshake. This is the only case in which the egress breaks the
+  AXI4-Stream rule that ``tvalid`` holds until the beat is taken.
+* Words already read for packets not started are dropped from the output
+  buffer, and later packets are walked without reads. Their cells are freed
+  and credited as they are walked.
+* After the drain the egress purges the partial packets of every source.
+
+Each packet lost in these ways counts once in ``EGR_DISCARD``. The sender,
+its buffer and the purge can each report a discard in the same cycle, so the
+egress keeps a small count and reports one per cycle.
 
 Memories
 --------
