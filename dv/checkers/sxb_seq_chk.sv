@@ -33,7 +33,15 @@ module sxb_seq_chk #(
     input wire [RADIX * $clog2(RADIX)-1:0] seq_deq_out,
     input wire [RADIX * $clog2(RADIX + 1)-1:0] seq_deq_cnt,
     input wire [RADIX-1:0] seq_xb_valid,
-    input wire [RADIX * $clog2(RADIX)-1:0] seq_xb_src
+    input wire [RADIX * $clog2(RADIX)-1:0] seq_xb_src,
+    input wire [RADIX-1:0] port_en_q,
+    input wire [RADIX-1:0] seq_reinit,
+    input wire seq_flush_valid,
+    input wire [$clog2(RADIX)-1:0] seq_flush_port,
+    input wire seq_purge_valid,
+    input wire [$clog2(RADIX)-1:0] seq_purge_src,
+    input wire [RADIX-1:0] seq_flush_done,
+    input wire seq_walk_valid
 );
 
   `include "sxb_consts.vh"
@@ -160,6 +168,111 @@ module sxb_seq_chk #(
       seq_deq_valid, seq_deq_mc, seq_deq_out, seq_deq_cnt, seq_xb_valid, seq_xb_src
   ));
 
+  // Flush passes
+  //
+  // A pass ends with its strobes at most PASS_CYCLES after the cycle it was
+  // picked in, and a disabled port's flush done follows one cycle later, so
+  // the done of a port comes within 2 + k * PASS_CYCLES of its apply, where k
+  // counts the passes that end after the apply up to its own.
+  localparam int DRAIN_CYCLES = 2 * CELL_BEATS + DEQ_LAT + XBAR_LAT + 5;
+  localparam int PASS_CYCLES = 2 * CELL_BEATS + DRAIN_CYCLES + RADIX + 2;
+  // Last beat of a cell to its egress context update
+  localparam int EGR_SETTLE = 3;
+
+  // The drain alone covers the cell times in flight at every legal shape
+  function automatic int drain_needed(input int beats, input int iterations);
+    return 2 * beats - (2 * iterations - 1) + DEQ_LAT + XBAR_LAT - 1 + EGR_SETTLE;
+  endfunction
+
+  initial begin
+    int beats;
+    for (int shape = 0; shape < 3; shape++) begin
+      beats = 4 << shape;
+      for (int iterations = 1; iterations <= beats / 2; iterations++) begin
+        if (2 * beats + DEQ_LAT + XBAR_LAT + 5 < drain_needed(beats, iterations))
+          $error("flush drain too short at CELL_BEATS %0d, ITERATIONS %0d", beats, iterations);
+      end
+    end
+  end
+
+  int cycle_q;
+  int act_count_q;
+  int apply_cycle[RADIX];
+  int apply_acts[RADIX];
+  bit disable_open[RADIX];
+  int last_row_match[RADIX];
+  int last_col_match[RADIX];
+  wire act_now = seq_purge_valid;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cycle_q <= 0;
+      act_count_q <= 0;
+      for (int p = 0; p < RADIX; p++) begin
+        disable_open[p] <= 1'b0;
+        last_row_match[p] <= -1000;
+        last_col_match[p] <= -1000;
+      end
+    end else begin
+      cycle_q <= cycle_q + 1;
+      if (act_now) act_count_q <= act_count_q + 1;
+      for (int p = 0; p < RADIX; p++) begin
+        if (port_en_q[p] && !csr_port_en[p]) begin
+          disable_open[p] <= 1'b1;
+          apply_cycle[p] <= cycle_q - 1;
+          apply_acts[p] <= act_count_q + (act_now ? 1 : 0);
+        end else if (seq_flush_done[p]) begin
+          disable_open[p] <= 1'b0;
+        end
+        if (seq_deq_valid[p]) last_row_match[p] <= cycle_q;
+        if (seq_xb_valid[p]) last_col_match[p] <= cycle_q;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int p = 0; p < RADIX; p++) begin
+        if (seq_flush_done[p]) begin
+          int passes;
+          passes = act_count_q - apply_acts[p];
+          a_flush_done_open :
+          assert (disable_open[p])
+          else $error("flush done of port %0d without a disable", p);
+          a_flush_done_bound :
+          assert (cycle_q <= apply_cycle[p] + 2 + passes * PASS_CYCLES)
+          else
+            $error(
+                "flush done of port %0d at %0d cycles after its apply, over the bound of %0d passes",
+                p,
+                cycle_q - apply_cycle[p],
+                passes
+            );
+        end
+      end
+      if (act_now) begin
+        a_flush_drained_row :
+        assert (cycle_q - last_row_match[seq_purge_src] >= DEQ_LAT + XBAR_LAT - 1 + EGR_SETTLE)
+        else $error("input %0d flushed %0d cycles after its last matching", seq_purge_src,
+                    cycle_q - last_row_match[seq_purge_src]);
+        a_flush_drained_col :
+        assert (!seq_flush_valid ||
+                cycle_q - last_col_match[seq_flush_port] >= DEQ_LAT + XBAR_LAT - 1 + EGR_SETTLE)
+        else $error("output %0d flushed %0d cycles after its last matching", seq_flush_port,
+                    cycle_q - last_col_match[seq_flush_port]);
+      end
+    end
+  end
+
+  a_flush_strobes :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      seq_purge_valid |-> $onehot(seq_reinit) && seq_reinit == (1 << seq_purge_src) &&
+      (!seq_flush_valid || seq_flush_port == seq_purge_src) &&
+      seq_phase == (SNAP_PHASE + 1) % CELL_BEATS);
+
+  a_walk_before_strobes :
+  assert property (@(posedge clk) disable iff (!rst_n) seq_walk_valid |-> !seq_purge_valid);
+
 endmodule
 
 module sxb_seq_col_chk #(
@@ -189,6 +302,7 @@ module sxb_seq_col_chk #(
     input wire hold_top_q,
     input wire [8:0] hold_len_q,
     input wire [$clog2(EGR_CELLS + 1)-1:0] credit_q,
+    input wire [(($clog2(EGR_CELLS + 1) > 9) ? $clog2(EGR_CELLS + 1) : 9)+2:0] walk_ret_q,
     input wire [(($clog2(EGR_CELLS + 1) > 9) ? $clog2(EGR_CELLS + 1) : 9)+2:0] credit_calc
 );
 
@@ -207,6 +321,7 @@ module sxb_seq_col_chk #(
     if (adm_reserve) outstanding_next += adm_dec_len;
     if (rsv_take) outstanding_next += hold_len_q;
     if (hold_return) outstanding_next -= hold_len_q;
+    outstanding_next -= int'(walk_ret_q);
     credit_signed = $signed(credit_calc);
   end
 

@@ -16,6 +16,7 @@ module tb_seq_smoke;
 
   localparam int WATCHDOG_CYCLES = 20000;
   localparam int LAST_REPORT_PHASE = (2 * ITERATIONS) % CELL_BEATS;
+  localparam int PASS_LIMIT = 4 * CELL_BEATS + DEQ_LAT + XBAR_LAT + RADIX + 20;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -90,6 +91,10 @@ module tb_seq_smoke;
   wire seq_purge_valid;
   wire [PORT_W-1:0] seq_purge_src;
   wire [RADIX-1:0] seq_flush_done;
+  wire seq_walk_valid;
+  wire [PORT_W-1:0] seq_walk_row;
+  logic [RADIX*4-1:0] xpt_walk_owed;
+  logic [4*9-1:0] xpt_walk_len;
 
   sxb_seq #(
       .RADIX(RADIX),
@@ -165,7 +170,11 @@ module tb_seq_smoke;
       .seq_flush_port(seq_flush_port),
       .seq_purge_valid(seq_purge_valid),
       .seq_purge_src(seq_purge_src),
-      .seq_flush_done(seq_flush_done)
+      .seq_flush_done(seq_flush_done),
+      .seq_walk_valid(seq_walk_valid),
+      .seq_walk_row(seq_walk_row),
+      .xpt_walk_owed(xpt_walk_owed),
+      .xpt_walk_len(xpt_walk_len)
   );
 
   // Watchdog
@@ -373,6 +382,16 @@ module tb_seq_smoke;
   endfunction
 
   // Tests
+  task automatic wait_done(input int port);
+    int waited = 0;
+    while (waited < PASS_LIMIT && !seq_flush_done[port]) begin
+      next_cycle();
+      waited++;
+    end
+    check(seq_flush_done[port], $sformatf("flush done of port %0d", port));
+    next_cycle();
+  endtask
+
   task automatic test_reset();
     check(seq_phase == 0, "phase is not 0 in the first cycle after reset");
     for (int o = 0; o < RADIX; o++) begin
@@ -396,6 +415,9 @@ module tb_seq_smoke;
     check(seq_col_en == csr_port_en && seq_row_en == csr_port_en, "enables follow the active configuration");
     csr_port_en = {RADIX{1'b1}};
     next_cycle();
+
+    // Even a one-cycle disable runs its flush pass to the end
+    wait_done(1);
   endtask
 
   task automatic test_unicast();
@@ -547,6 +569,7 @@ module tb_seq_smoke;
     credit[1] -= 6;
     check_credit(1, "admission to the enabled member");
     csr_port_en[3] = 1'b1;
+    wait_done(3);
 
     // Output 1 too full for lane 1: a hold is set and the admission waits
     drain_credit(1, lane1_len + MAX_PKT_CELLS - 1);
@@ -568,6 +591,66 @@ module tb_seq_smoke;
     end
     check(seq_col_hold_valid == '0, "admission holds released");
   endtask
+
+  // Multicast lanes of the tile rows, as far as the reservation walk reads them
+  bit lane_act[RADIX][2];
+  bit lane_first[RADIX][2];
+  int lane_left[RADIX][2];
+  bit lane_res[RADIX][2][RADIX];
+  bit lane_next[RADIX][2];
+  int lane_next_len[RADIX][2];
+  bit lane_next_fan[RADIX][2][RADIX];
+
+  task automatic clear_lanes();
+    for (int i = 0; i < RADIX; i++) begin
+      for (int l = 0; l < 2; l++) begin
+        lane_act[i][l] = 0;
+        lane_first[i][l] = 0;
+        lane_left[i][l] = 0;
+        lane_next[i][l] = 0;
+        lane_next_len[i][l] = 0;
+        for (int o = 0; o < RADIX; o++) begin
+          lane_res[i][l][o] = 0;
+          lane_next_fan[i][l][o] = 0;
+        end
+      end
+    end
+  endtask
+
+  // The array answers a walk step one cycle later, and clears its row and
+  // column at the strobes
+  always @(posedge clk) begin
+    if (rst_n && seq_walk_valid) begin
+      int i;
+      i = seq_walk_row;
+      for (int o = 0; o < RADIX; o++) begin
+        for (int l = 0; l < 2; l++) begin
+          xpt_walk_owed[o*4+2*l] <= lane_act[i][l] && lane_first[i][l] && lane_res[i][l][o];
+          xpt_walk_owed[o*4+2*l+1] <= lane_next[i][l] && lane_next_fan[i][l][o];
+        end
+      end
+      xpt_walk_len <= {
+        9'(lane_next_len[i][1]), 9'(lane_left[i][1]), 9'(lane_next_len[i][0]), 9'(lane_left[i][0])
+      };
+    end else begin
+      xpt_walk_owed <= '0;
+      xpt_walk_len  <= '0;
+    end
+    if (rst_n && seq_purge_valid) begin
+      for (int l = 0; l < 2; l++) begin
+        lane_act[seq_purge_src][l]  = 0;
+        lane_next[seq_purge_src][l] = 0;
+      end
+      if (seq_flush_valid) begin
+        for (int i = 0; i < RADIX; i++) begin
+          for (int l = 0; l < 2; l++) begin
+            lane_res[i][l][seq_flush_port] = 0;
+            lane_next_fan[i][l][seq_flush_port] = 0;
+          end
+        end
+      end
+    end
+  end
 
   // Flush strobes seen
   int reinit_seen;
@@ -625,7 +708,7 @@ module tb_seq_smoke;
     voq_reinit_req[in] = 1'b0;
     check(!seq_row_en[in], "reinit masks the input");
     check(seq_row_en[0] && seq_col_en[in], "reinit masks only the input");
-    wait_strobe(4 * CELL_BEATS + 20);
+    wait_strobe(PASS_LIMIT);
     check(strobe_port == in && flush_seen == 0, "reinit strobes name the input");
     next_cycle();
     credit[3] += len;
@@ -652,7 +735,7 @@ module tb_seq_smoke;
     csr_port_en[port] = 1'b0;
     next_cycle();
     check(!seq_row_en[port] && !seq_col_en[port], "disabled port leaves the round");
-    wait_strobe(4 * CELL_BEATS + 20);
+    wait_strobe(PASS_LIMIT);
     check(strobe_port == port && flush_seen == 1, "disable strobes name the port");
     next_cycle();
     credit[port] += len;
@@ -662,6 +745,132 @@ module tb_seq_smoke;
     csr_port_en[port] = 1'b1;
     repeat (2) next_cycle();
     check(seq_row_en[port] && seq_col_en[port], "port back after enable");
+  endtask
+
+  // Reservations of admitted multicast packets come back through the walk:
+  // at a reinitialization every output the input's lanes still owe, and at a
+  // disable every row's debt to the port, each counted once.
+  task automatic reserve(input int out, input int cells);
+    uc_accept(out, 0, 0, 1'b1, cells);
+    credit[out] -= cells;
+  endtask
+
+  task automatic test_reinit_walk();
+    int in = 1;
+    int o_a = 2;
+    int o_b = 3;
+    int o_c = 0;
+    reinit_seen = 0;
+    flush_seen = 0;
+    done_seen = 0;
+
+    // Lane 1 on the first cell of a 5-cell packet still owed at o_a and
+    // o_b, and a 4-cell packet admitted behind it to o_b and o_c. Lane 0 is
+    // past its first cell, so its outputs hold egress contexts instead.
+    clear_lanes();
+    lane_act[in][1] = 1;
+    lane_first[in][1] = 1;
+    lane_left[in][1] = 5;
+    lane_res[in][1][o_a] = 1;
+    lane_res[in][1][o_b] = 1;
+    lane_next[in][1] = 1;
+    lane_next_len[in][1] = 4;
+    lane_next_fan[in][1][o_b] = 1;
+    lane_next_fan[in][1][o_c] = 1;
+    lane_act[in][0] = 1;
+    lane_left[in][0] = 7;
+    lane_res[in][0][o_c] = 1;
+    // Another row's debt stays
+    lane_act[0][0] = 1;
+    lane_first[0][0] = 1;
+    lane_left[0][0] = 6;
+    lane_res[0][0][o_a] = 1;
+    reserve(o_a, 11);
+    reserve(o_b, 9);
+    reserve(o_c, 4);
+
+    voq_reinit_req[in] = 1'b1;
+    next_cycle();
+    voq_reinit_req[in] = 1'b0;
+    wait_strobe(PASS_LIMIT);
+    repeat (2) next_cycle();
+    credit[o_a] += 5;
+    credit[o_b] += 9;
+    credit[o_c] += 4;
+    check_credit(o_a, "reinit walk: active packet owed at o_a");
+    check_credit(o_b, "reinit walk: both packets owed at o_b");
+    check_credit(o_c, "reinit walk: admitted packet owed at o_c");
+    check(done_seen == 0, "reinit walk: no flush done");
+    give_back(o_a, 6);
+  endtask
+
+  task automatic test_disable_walk();
+    int port = 2;
+    int other = 4 % RADIX;
+    reinit_seen = 0;
+    flush_seen = 0;
+    done_seen = 0;
+
+    // Rows 0 and 3 owe the port an active and an admitted packet, row 5 owes
+    // it a packet whose cells it already took, and the port's own input owes
+    // itself and another output.
+    clear_lanes();
+    lane_act[0][0] = 1;
+    lane_first[0][0] = 1;
+    lane_left[0][0] = 6;
+    lane_res[0][0][port] = 1;
+    lane_res[0][0][other] = 1;
+    lane_next[3 % RADIX][1] = 1;
+    lane_next_len[3 % RADIX][1] = 7;
+    lane_next_fan[3 % RADIX][1][port] = 1;
+    lane_act[5 % RADIX][1] = 1;
+    lane_left[5 % RADIX][1] = 2;
+    lane_res[5 % RADIX][1][port] = 1;
+    lane_act[port][1] = 1;
+    lane_first[port][1] = 1;
+    lane_left[port][1] = 3;
+    lane_res[port][1][port] = 1;
+    lane_res[port][1][other] = 1;
+    reserve(port, 16);
+    reserve(other, 3);
+
+    csr_port_en[port] = 1'b0;
+    next_cycle();
+    wait_strobe(PASS_LIMIT);
+    repeat (2) next_cycle();
+    credit[port] += 16;
+    credit[other] += 3;
+    check(flush_seen == 1 && done_seen == 1, "disable walk: one flush and one done");
+    check_credit(port, "disable walk: every row's debt to the port");
+    check_credit(other, "disable walk: the port's own input");
+    check(credit[0] == room0(0), "disable walk: nothing at other outputs");
+    csr_port_en[port] = 1'b1;
+    repeat (2) next_cycle();
+  endtask
+
+  // Two ports disabled one round apart are served one after the other
+  task automatic test_two_disables();
+    int first = 1;
+    int second = 6 % RADIX;
+    int waited = 0;
+    int done_mask = 0;
+    clear_lanes();
+    goto_phase(SNAP_PHASE);
+    csr_port_en[first] = 1'b0;
+    repeat (CELL_BEATS) next_cycle();
+    csr_port_en[second] = 1'b0;
+    while (done_mask != 3 && waited < 3 * PASS_LIMIT) begin
+      if (seq_flush_done[first]) done_mask |= 1;
+      if (seq_flush_done[second]) done_mask |= 2;
+      next_cycle();
+      waited++;
+    end
+    check(done_mask == 3, $sformatf("two disables: done mask %0d after %0d cycles", done_mask, waited));
+    check(!seq_row_en[first] && !seq_row_en[second], "two disables: both stay out");
+    csr_port_en[first]  = 1'b1;
+    csr_port_en[second] = 1'b1;
+    repeat (2) next_cycle();
+    check(seq_row_en[first] && seq_col_en[second], "two disables: both back");
   endtask
 
   task automatic test_idle();
@@ -696,6 +905,9 @@ module tb_seq_smoke;
     xpt_row_acc_out = '0;
     xpt_row_acc_cnt = '0;
     xpt_row_adm_free = {2 * RADIX{1'b1}};
+    xpt_walk_owed = '0;
+    xpt_walk_len = '0;
+    clear_lanes();
     clear_reports();
     for (int g = 0; g < 256; g++) group_table[g] = '0;
     for (int o = 0; o < RADIX; o++) credit[o] = EGR_CELLS;
@@ -714,6 +926,9 @@ module tb_seq_smoke;
     test_admission();
     test_reinit();
     test_disable();
+    test_reinit_walk();
+    test_disable_walk();
+    test_two_disables();
     test_idle();
 
     repeat (2 * CELL_BEATS) next_cycle();

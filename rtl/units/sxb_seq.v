@@ -94,7 +94,13 @@ module sxb_seq #(
     output wire [$clog2(RADIX)-1:0] seq_flush_port,
     output wire seq_purge_valid,
     output wire [$clog2(RADIX)-1:0] seq_purge_src,
-    output wire [RADIX-1:0] seq_flush_done
+    output wire [RADIX-1:0] seq_flush_done,
+
+    // Reservation walk over the tile rows
+    output wire seq_walk_valid,
+    output wire [$clog2(RADIX)-1:0] seq_walk_row,
+    input wire [RADIX * 4-1:0] xpt_walk_owed,
+    input wire [4 * (9)-1:0] xpt_walk_len
 );
 
   `include "sxb_consts.vh"
@@ -148,6 +154,8 @@ module sxb_seq #(
   wire flush_act;
   wire flush_act_disable;
   wire [PORT_W-1:0] flush_act_port;
+  wire walk_disable;
+  wire [PORT_W-1:0] walk_port;
 
   sxb_seq_flush #(
       .RADIX(RADIX),
@@ -168,6 +176,10 @@ module sxb_seq #(
       .flush_act(flush_act),
       .flush_act_disable(flush_act_disable),
       .flush_act_port(flush_act_port),
+      .seq_walk_valid(seq_walk_valid),
+      .seq_walk_row(seq_walk_row),
+      .walk_disable(walk_disable),
+      .walk_port(walk_port),
       .seq_reinit(seq_reinit),
       .seq_flush_valid(seq_flush_valid),
       .seq_flush_port(seq_flush_port),
@@ -247,6 +259,23 @@ module sxb_seq #(
       .seq_adm_hold(seq_adm_hold)
   );
 
+  // The tiles answer a walk step one cycle later. Every output takes the
+  // reinitialized row, and a disabled output takes every row.
+  reg walk_data_q;
+  reg [PORT_W-1:0] walk_data_row_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      walk_data_q <= 1'b0;
+      walk_data_row_q <= {PORT_W{1'b0}};
+    end else begin
+      walk_data_q <= seq_walk_valid;
+      walk_data_row_q <= seq_walk_row;
+    end
+  end
+
+  wire walk_row_hit = walk_data_q && (walk_data_row_q == walk_port);
+
   // Output slices
   generate
     for (port = 0; port < RADIX; port = port + 1) begin : g_col
@@ -292,6 +321,9 @@ module sxb_seq #(
           .flush_act(flush_act),
           .flush_port(flush_act_port),
           .flush_col(flush_act && flush_act_disable && (flush_act_port == port)),
+          .walk_take(walk_row_hit || (walk_data_q && walk_disable && (walk_port == port))),
+          .walk_owed(xpt_walk_owed[port*4+:4]),
+          .walk_len(xpt_walk_len),
           .col_room0(seq_col_room0[port*CRED_W+:CRED_W]),
           .col_roomn(seq_col_roomn[port*CRED_W+:CRED_W]),
           .col_hold_valid(seq_col_hold_valid[port]),

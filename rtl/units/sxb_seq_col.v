@@ -56,6 +56,11 @@ module sxb_seq_col #(
     input wire [$clog2(RADIX)-1:0] flush_port,
     input wire flush_col,
 
+    // Multicast reservations returned by the row walk
+    input wire walk_take,
+    input wire [3:0] walk_owed,
+    input wire [4 * 9-1:0] walk_len,
+
     // Column state
     output wire [$clog2(EGR_CELLS + 1)-1:0] col_room0,
     output wire [$clog2(EGR_CELLS + 1)-1:0] col_roomn,
@@ -155,10 +160,28 @@ module sxb_seq_col #(
   wire rsv_take = seq_rsv_phase && hold_open && (credit_ext >= rsv_need) &&
       !hold_drop && !adm_reserve;
 
+  // Walk returns, summed a cycle ahead of the credit
+  reg [CALC_W-1:0] walk_sum;
+  reg [CALC_W-1:0] walk_ret_q;
+  integer slot;
+
+  always @(*) begin
+    walk_sum = {CALC_W{1'b0}};
+    for (slot = 0; slot < 4; slot = slot + 1) begin
+      if (walk_owed[slot])
+        walk_sum = walk_sum + {{(CALC_W - LEN_W) {1'b0}}, walk_len[slot*LEN_W+:LEN_W]};
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) walk_ret_q <= {CALC_W{1'b0}};
+    else walk_ret_q <= walk_take ? walk_sum : {CALC_W{1'b0}};
+  end
+
   // Credit
   wire [CALC_W-1:0] ret_ext = egr_cred_valid ? {{(CALC_W - CRED_W) {1'b0}}, egr_cred_cnt} : {CALC_W{1'b0}};
   wire [CALC_W-1:0] acc_ext = acc_charge ? {{(CALC_W - LEN_W) {1'b0}}, xpt_acc_len} : {CALC_W{1'b0}};
-  wire [CALC_W-1:0] credit_base = credit_ext + ret_ext - acc_ext;
+  wire [CALC_W-1:0] credit_base = credit_ext + ret_ext + walk_ret_q - acc_ext;
   wire [CALC_W-1:0] credit_hold = hold_return ? credit_base + hold_len_ext :
       rsv_take ? credit_base - hold_len_ext : credit_base;
 

@@ -1,8 +1,9 @@
 // Flush and reinitialization sequencing of the sequencer.
-// Ports with a pending reinitialization or a new disable are served one at a
-// time. The served input is masked from the next snapshot, and after the cell
-// times in flight have drained we raise the reinit, purge and flush strobes
-// for one cycle, release its holds and, for a disable, report the flush done.
+// Ports with a pending reinitialization or a new disable are served one pass
+// at a time. The served input is masked from the next snapshot, and once the
+// cell times in flight have drained we walk the tile rows to return the
+// multicast reservations that no output will use, then raise the reinit,
+// purge and flush strobes in the cycle after a snapshot.
 module sxb_seq_flush #(
     parameter RADIX = 64,
     parameter DATA_W = 128,
@@ -25,6 +26,12 @@ module sxb_seq_flush #(
     output wire flush_act_disable,
     output wire [$clog2(RADIX)-1:0] flush_act_port,
 
+    // Reservation walk over the tile rows
+    output wire seq_walk_valid,
+    output wire [$clog2(RADIX)-1:0] seq_walk_row,
+    output wire walk_disable,
+    output wire [$clog2(RADIX)-1:0] walk_port,
+
     output wire [RADIX-1:0] seq_reinit,
     output wire seq_flush_valid,
     output wire [$clog2(RADIX)-1:0] seq_flush_port,
@@ -42,21 +49,26 @@ module sxb_seq_flush #(
   localparam integer DRAIN_NUM = 2 * CELL_BEATS + DEQ_LAT + XBAR_LAT + 4;
   localparam DRAIN_W = $clog2(DRAIN_NUM + 1);
   localparam [DRAIN_W-1:0] DRAIN_CYCLES = DRAIN_NUM[DRAIN_W-1:0];
+  localparam integer LAST_ROW_NUM = RADIX - 1;
+  localparam [PORT_W-1:0] LAST_ROW = LAST_ROW_NUM[PORT_W-1:0];
 
-  localparam [1:0] ST_IDLE = 2'd0;
-  localparam [1:0] ST_SNAP = 2'd1;
-  localparam [1:0] ST_DRAIN = 2'd2;
-  localparam [1:0] ST_ACT = 2'd3;
+  localparam [2:0] ST_IDLE = 3'd0;
+  localparam [2:0] ST_SNAP = 3'd1;
+  localparam [2:0] ST_DRAIN = 3'd2;
+  localparam [2:0] ST_WALK = 3'd3;
+  localparam [2:0] ST_ALIGN = 3'd4;
+  localparam [2:0] ST_ACT = 3'd5;
 
   integer port;
 
   // Requests
   reg [RADIX-1:0] reinit_pend_q;
   reg [RADIX-1:0] disable_pend_q;
-  reg [1:0] state_q;
+  reg [2:0] state_q;
   reg [PORT_W-1:0] port_q;
   reg disable_q;
   reg [DRAIN_W-1:0] drain_q;
+  reg [PORT_W-1:0] row_q;
   reg [RADIX-1:0] served_q;
 
   wire [RADIX-1:0] pending = reinit_pend_q | disable_pend_q;
@@ -107,6 +119,7 @@ module sxb_seq_flush #(
       port_q <= {PORT_W{1'b0}};
       disable_q <= 1'b0;
       drain_q <= {DRAIN_W{1'b0}};
+      row_q <= {PORT_W{1'b0}};
       served_q <= {RADIX{1'b0}};
     end else begin
       case (state_q)
@@ -125,8 +138,21 @@ module sxb_seq_flush #(
           end
         end
         ST_DRAIN: begin
-          if (drain_q == {DRAIN_W{1'b0}}) state_q <= ST_ACT;
-          else drain_q <= drain_q - 1'b1;
+          if (drain_q == {DRAIN_W{1'b0}}) begin
+            state_q <= ST_WALK;
+            row_q   <= {PORT_W{1'b0}};
+          end else begin
+            drain_q <= drain_q - 1'b1;
+          end
+        end
+        ST_WALK: begin
+          if (row_q == LAST_ROW) state_q <= ST_ALIGN;
+          else row_q <= row_q + 1'b1;
+        end
+        // The strobes come in the cycle after a snapshot, when the tiles
+        // hold the result of a whole round and no accept of the next one
+        ST_ALIGN: begin
+          if (seq_snap) state_q <= ST_ACT;
         end
         default: begin
           state_q  <= ST_IDLE;
@@ -142,6 +168,11 @@ module sxb_seq_flush #(
   assign flush_act = act;
   assign flush_act_disable = disable_q;
   assign flush_act_port = port_q;
+
+  assign seq_walk_valid = (state_q == ST_WALK);
+  assign seq_walk_row = row_q;
+  assign walk_disable = disable_q;
+  assign walk_port = port_q;
 
   assign seq_reinit = act_onehot;
   assign seq_purge_valid = act;
