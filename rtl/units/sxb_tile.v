@@ -96,7 +96,11 @@ module sxb_tile #(
     output wire [8:0] tile_hold_len,
     output wire       tile_first_pend,
     output wire [1:0] tile_mc_res,
-    output wire [1:0] tile_mc_res_left
+    output wire [1:0] tile_mc_res_left,
+
+    // Fanout bits of both lanes, for flush reports
+    output wire [1:0] tile_mc_fan,
+    output wire [1:0] tile_mc_fan_next
 );
 
   localparam CNT_W = $clog2(ING_CELLS + 1);
@@ -503,5 +507,7 @@ module sxb_tile #(
   assign tile_first_pend = tile_uc_valid_q && tile_uc_first_q;
   assign tile_mc_res = tile_res_q;
   assign tile_mc_res_left = tile_res_q & ~tile_gnt_mc_q;
+  assign tile_mc_fan = tile_fan_q;
+  assign tile_mc_fan_next = tile_fan_next_q;
 
 endmodule

@@ -194,6 +194,11 @@ sxb_param_check #(
   wire seq_purge_valid;
   wire [PORT_W-1:0] seq_purge_src;
   wire [RADIX-1:0] seq_flush_done;
+  wire seq_walk_valid;
+  wire [PORT_W-1:0] seq_walk_row;
+  wire [RADIX*4-1:0] xpt_walk_owed;
+  wire [4*LEN_W-1:0] xpt_walk_len;
+  wire [RADIX*6-1:0] xpt_row_flush_adj;
 
   // Crossbar to egress
   wire [RADIX-1:0] xb_eg_valid;
@@ -325,6 +330,7 @@ sxb_param_check #(
           .seq_reinit(seq_reinit[port]),
           .seq_flush_valid(seq_flush_valid),
           .seq_flush_port(seq_flush_port),
+          .xpt_row_flush_adj(xpt_row_flush_adj[port*6+:6]),
           .voq_reinit_req(voq_reinit_req[port]),
           .voq_ecc_corr(voq_ecc_corr[port]),
           .voq_ecc_uncorr(voq_ecc_uncorr[port]),
@@ -427,7 +433,12 @@ sxb_param_check #(
       .xpt_row_acc_class(xpt_row_acc_class),
       .xpt_row_acc_out(xpt_row_acc_out),
       .xpt_row_acc_cnt(xpt_row_acc_cnt),
-      .xpt_row_adm_free(xpt_row_adm_free)
+      .xpt_row_adm_free(xpt_row_adm_free),
+      .seq_walk_valid(seq_walk_valid),
+      .seq_walk_row(seq_walk_row),
+      .xpt_walk_owed(xpt_walk_owed),
+      .xpt_walk_len(xpt_walk_len),
+      .xpt_row_flush_adj(xpt_row_flush_adj)
   );
 
   sxb_seq #(
@@ -505,7 +516,11 @@ sxb_param_check #(
       .seq_flush_port(seq_flush_port),
       .seq_purge_valid(seq_purge_valid),
       .seq_purge_src(seq_purge_src),
-      .seq_flush_done(seq_flush_done)
+      .seq_flush_done(seq_flush_done),
+      .seq_walk_valid(seq_walk_valid),
+      .seq_walk_row(seq_walk_row),
+      .xpt_walk_owed(xpt_walk_owed),
+      .xpt_walk_len(xpt_walk_len)
   );
 
   sxb_xbar #(

@@ -82,6 +82,7 @@ module sxb_voq #(
     input wire seq_reinit,
     input wire seq_flush_valid,
     input wire [$clog2(RADIX)-1:0] seq_flush_port,
+    input wire [5:0] xpt_row_flush_adj,
     output wire voq_reinit_req,
 
     // Errors and statistics
@@ -911,6 +912,14 @@ module sxb_voq #(
   // ------------------------------------------------------------------
 
   wire mc_commit = ing_commit && ing_pkt_mc;
+  wire mc_retire_count;
+
+  // Multicast record errors and flushed cells
+  wire mc_ecc_corr;
+  wire mc_ecc_uncorr;
+  wire [ING_CELL_W-1:0] mc_ecc_addr;
+  wire mc_flush_valid;
+  wire [ING_CNT_W-1:0] mc_flush_cells;
 
   assign ret_capture = mc_retire;
   assign retire_cells_wide = {{ING_CNT_W{1'b0}}, mc_retire_cells};
@@ -944,11 +953,14 @@ module sxb_voq #(
       .seq_adm_lane(seq_adm_lane),
       .seq_adm_cnt(seq_adm_cnt),
       .seq_adm_retire(seq_adm_retire),
+      .retire_ready(!ret_pend_q),
       .retire(mc_retire),
+      .retire_count(mc_retire_count),
       .retire_first(mc_retire_first),
       .retire_tail(mc_retire_tail),
       .retire_cells(mc_retire_cells),
       .retire_class(mc_retire_class),
+      .deq_slot(ready_q && (seq_phase == DEQ_PHASE)),
       .deq_take(mc_take),
       .deq_class(seq_deq_class),
       .deq_cnt(seq_deq_cnt),
@@ -959,10 +971,19 @@ module sxb_voq #(
       .deq_ok(mc_deq_ok),
       .hdr_valid(hdr_check),
       .hdr_last(hdr_fixed[HDR_LAST_BIT]),
-      .hdr_next(deq_next)
+      .hdr_next(deq_next),
+      .seq_reinit(seq_reinit),
+      .seq_flush_valid(seq_flush_valid),
+      .xpt_row_flush_adj(xpt_row_flush_adj),
+      .flush_valid(mc_flush_valid),
+      .flush_cells(mc_flush_cells),
+      .ecc_corr(mc_ecc_corr),
+      .ecc_uncorr(mc_ecc_uncorr),
+      .ecc_addr(mc_ecc_addr)
   );
 
-  assign voq_mc_retire   = mc_retire;
+  assign voq_mc_retire = mc_retire_count;
+  wire unused_mc_hooks = &{1'b0, mc_ecc_corr, mc_ecc_uncorr, mc_ecc_addr, mc_flush_valid, mc_flush_cells};
 
   // ------------------------------------------------------------------
   // Not implemented yet: flush and reinitialization

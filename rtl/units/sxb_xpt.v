@@ -72,7 +72,15 @@ module sxb_xpt #(
     output wire [RADIX * (3)-1:0] xpt_row_acc_class,
     output wire [RADIX * ($clog2(RADIX))-1:0] xpt_row_acc_out,
     output wire [RADIX * ($clog2(RADIX + 1))-1:0] xpt_row_acc_cnt,
-    output wire [2 * RADIX-1:0] xpt_row_adm_free
+    output wire [2 * RADIX-1:0] xpt_row_adm_free,
+
+    // Flush reports: the row walk for reservations owed, and per row the
+    // flushed column's multicast bits for the buffer
+    input wire seq_walk_valid,
+    input wire [$clog2(RADIX)-1:0] seq_walk_row,
+    output wire [RADIX * 4-1:0] xpt_walk_owed,
+    output wire [4 * (9)-1:0] xpt_walk_len,
+    output wire [RADIX * 6-1:0] xpt_row_flush_adj
 );
 
   // verilator lint_off UNUSEDPARAM
@@ -153,6 +161,8 @@ module sxb_xpt #(
   wire [TILES-1:0] xpt_first_pend;
   wire [TILES*2-1:0] xpt_mc_res;
   wire [TILES*2-1:0] xpt_mc_res_left;
+  wire [TILES*2-1:0] xpt_mc_fan;
+  wire [TILES*2-1:0] xpt_mc_fan_next;
 
   // Column state, indexed by output
   reg [RADIX*NC*CLASS_W-1:0] xpt_col_rank_q;
@@ -188,6 +198,7 @@ module sxb_xpt #(
   wire [RADIX*2-1:0] xpt_lane_adm;
   wire [RADIX*2-1:0] xpt_lane_promote;
   wire [RADIX*2-1:0] xpt_lane_reload;
+  wire [RADIX*2-1:0] xpt_lane_empty;
 
   wire xpt_adm_nonempty = |seq_adm_fanout;
 
@@ -313,7 +324,9 @@ module sxb_xpt #(
             .tile_hold_len(xpt_hold_len[RM*LEN_W+:LEN_W]),
             .tile_first_pend(xpt_first_pend[RM]),
             .tile_mc_res(xpt_mc_res[RM*2+:2]),
-            .tile_mc_res_left(xpt_mc_res_left[RM*2+:2])
+            .tile_mc_res_left(xpt_mc_res_left[RM*2+:2]),
+            .tile_mc_fan(xpt_mc_fan[RM*2+:2]),
+            .tile_mc_fan_next(xpt_mc_fan_next[RM*2+:2])
         );
       end
     end
@@ -541,9 +554,9 @@ module sxb_xpt #(
 
         // Cell done when the residue after this step's accept is empty
         wire lane_done = lane_valid && !(lane_acc ? lane_res_left : lane_res);
-        wire lane_end = !lane_valid || (lane_done && (lane_left <= 1));
+        wire lane_end = !lane_valid || xpt_lane_empty[LN] || (lane_done && (lane_left <= 1));
 
-        assign xpt_lane_reload[LN] = xpt_snap && lane_done && (lane_left > 1);
+        assign xpt_lane_reload[LN] = xpt_snap && lane_done && (lane_left > 1) && !xpt_lane_empty[LN];
         assign xpt_lane_promote[LN] = xpt_snap && lane_end && lane_next;
         assign xpt_lane_adm[LN] = lane_adm && xpt_adm_nonempty;
         assign xpt_row_adm_free[LN] = !lane_next && !lane_adm;
@@ -588,5 +601,121 @@ module sxb_xpt #(
       end
     end
   endgenerate
+
+  // Flush reports
+  //
+  // A flush can leave a lane's active packet with no output at all. The lane
+  // then ends it at the next snapshot instead of stepping through its cells.
+  // Output o never took a cell of the active packet while the lane is on its
+  // first cell and o is still in the residue, so we keep a first-cell flag.
+  reg  [RADIX*2-1:0] xpt_lane_first_q;
+  reg  [RADIX*4-1:0] xpt_walk_owed_q;
+  reg  [4*LEN_W-1:0] xpt_walk_len_q;
+  wire [RADIX*4-1:0] xpt_walk_gate;
+
+  generate
+    for (row = 0; row < RADIX; row = row + 1) begin : g_flush_row
+      localparam [PORT_W-1:0] ROW_ID = row;
+      reg [1:0] row_fan;
+      wire [5:0] row_adj;
+      integer o;
+
+      // Bits of the flushed column, empty unless a flush strobe is up
+      reg [1:0] col_res;
+      reg [1:0] col_fan;
+      reg [1:0] col_next;
+
+      always @* begin
+        row_fan  = 2'b00;
+        col_res  = 2'b00;
+        col_fan  = 2'b00;
+        col_next = 2'b00;
+        for (o = 0; o < RADIX; o = o + 1) begin
+          row_fan = row_fan | xpt_mc_fan[(row*RADIX+o)*2+:2];
+          if (seq_flush_valid && (seq_flush_port == o[PORT_W-1:0])) begin
+            col_res  = col_res | xpt_mc_res[(row*RADIX+o)*2+:2];
+            col_fan  = col_fan | xpt_mc_fan[(row*RADIX+o)*2+:2];
+            col_next = col_next | xpt_mc_fan_next[(row*RADIX+o)*2+:2];
+          end
+        end
+      end
+
+      // Per lane, {left, fanout, next packet} to take off the buffer's counts.
+      // With no active packet the admitted one is the buffer's active packet.
+      genvar lane;
+      for (lane = 0; lane < 2; lane = lane + 1) begin : g_adj
+        localparam integer LN = row * 2 + lane;
+        wire active = xpt_lane_valid_q[LN];
+        wire next = xpt_lane_next_valid_q[LN] && col_next[lane];
+        assign xpt_lane_empty[LN] = active && !row_fan[lane];
+        assign row_adj[lane*3+2] = active ? col_res[lane] : next;
+        assign row_adj[lane*3+1] = active ? col_fan[lane] : next;
+        assign row_adj[lane*3] = active && next;
+
+        always @(posedge clk or negedge rst_n) begin
+          if (!rst_n) xpt_lane_first_q[LN] <= 1'b0;
+          else if (seq_reinit[row]) xpt_lane_first_q[LN] <= 1'b0;
+          else if (xpt_lane_promote[LN]) xpt_lane_first_q[LN] <= 1'b1;
+          else if (xpt_lane_reload[LN]) xpt_lane_first_q[LN] <= 1'b0;
+        end
+      end
+
+      assign xpt_row_flush_adj[row*6+:6] = row_adj;
+
+      wire walk_sel = seq_walk_valid && (seq_walk_row == ROW_ID);
+      assign xpt_walk_gate[row*4] = walk_sel && xpt_lane_valid_q[row*2] && xpt_lane_first_q[row*2];
+      assign xpt_walk_gate[row*4+1] = walk_sel && xpt_lane_next_valid_q[row*2];
+      assign xpt_walk_gate[row*4+2] = walk_sel && xpt_lane_valid_q[row*2+1] &&
+          xpt_lane_first_q[row*2+1];
+      assign xpt_walk_gate[row*4+3] = walk_sel && xpt_lane_next_valid_q[row*2+1];
+    end
+
+    // Column bus of the selected row: the outputs that hold a reservation of
+    // a packet they never took a cell of
+    for (col = 0; col < RADIX; col = col + 1) begin : g_walk_col
+      reg [3:0] col_owed;
+      integer i;
+      always @* begin
+        col_owed = 4'b0000;
+        for (i = 0; i < RADIX; i = i + 1) begin
+          col_owed[0] = col_owed[0] || (xpt_walk_gate[i*4] && xpt_mc_res[(i*RADIX+col)*2]);
+          col_owed[1] = col_owed[1] || (xpt_walk_gate[i*4+1] && xpt_mc_fan_next[(i*RADIX+col)*2]);
+          col_owed[2] = col_owed[2] || (xpt_walk_gate[i*4+2] && xpt_mc_res[(i*RADIX+col)*2+1]);
+          col_owed[3] = col_owed[3] || (xpt_walk_gate[i*4+3] && xpt_mc_fan_next[(i*RADIX+col)*2+1]);
+        end
+      end
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) xpt_walk_owed_q[col*4+:4] <= 4'b0000;
+        else xpt_walk_owed_q[col*4+:4] <= col_owed;
+      end
+    end
+  endgenerate
+
+  // Lengths of the selected row
+  reg [4*LEN_W-1:0] walk_len_sel;
+  integer walk_index;
+
+  always @* begin
+    walk_len_sel = {4 * LEN_W{1'b0}};
+    for (walk_index = 0; walk_index < RADIX; walk_index = walk_index + 1) begin
+      if (seq_walk_row == walk_index[PORT_W-1:0]) begin
+        walk_len_sel = {
+          xpt_lane_next_len_q[(walk_index*2+1)*LEN_W+:LEN_W],
+          xpt_lane_left_q[(walk_index*2+1)*LEN_W+:LEN_W],
+          xpt_lane_next_len_q[(walk_index*2)*LEN_W+:LEN_W],
+          xpt_lane_left_q[(walk_index*2)*LEN_W+:LEN_W]
+        };
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) xpt_walk_len_q <= {4 * LEN_W{1'b0}};
+    else xpt_walk_len_q <= walk_len_sel;
+  end
+
+  assign xpt_walk_owed = xpt_walk_owed_q;
+  assign xpt_walk_len  = xpt_walk_len_q;
 
 endmodule
