@@ -209,7 +209,7 @@ module sxb_seq_chk #(
       cycle_q <= 0;
       act_count_q <= 0;
       for (int p = 0; p < RADIX; p++) begin
-        disable_open[p] <= 1'b0;
+        disable_open[p]   <= 1'b0;
         last_row_match[p] <= -1000;
         last_col_match[p] <= -1000;
       end
@@ -219,8 +219,8 @@ module sxb_seq_chk #(
       for (int p = 0; p < RADIX; p++) begin
         if (port_en_q[p] && !csr_port_en[p]) begin
           disable_open[p] <= 1'b1;
-          apply_cycle[p] <= cycle_q - 1;
-          apply_acts[p] <= act_count_q + (act_now ? 1 : 0);
+          apply_cycle[p]  <= cycle_q - 1;
+          apply_acts[p]   <= act_count_q + (act_now ? 1 : 0);
         end else if (seq_flush_done[p]) begin
           disable_open[p] <= 1'b0;
         end
@@ -253,22 +253,30 @@ module sxb_seq_chk #(
       if (act_now) begin
         a_flush_drained_row :
         assert (cycle_q - last_row_match[seq_purge_src] >= DEQ_LAT + XBAR_LAT - 1 + EGR_SETTLE)
-        else $error("input %0d flushed %0d cycles after its last matching", seq_purge_src,
-                    cycle_q - last_row_match[seq_purge_src]);
+        else
+          $error(
+              "input %0d flushed %0d cycles after its last matching",
+              seq_purge_src,
+              cycle_q - last_row_match[seq_purge_src]
+          );
         a_flush_drained_col :
         assert (!seq_flush_valid ||
                 cycle_q - last_col_match[seq_flush_port] >= DEQ_LAT + XBAR_LAT - 1 + EGR_SETTLE)
-        else $error("output %0d flushed %0d cycles after its last matching", seq_flush_port,
-                    cycle_q - last_col_match[seq_flush_port]);
+        else
+          $error(
+              "output %0d flushed %0d cycles after its last matching",
+              seq_flush_port,
+              cycle_q - last_col_match[seq_flush_port]
+          );
       end
     end
   end
 
   a_flush_strobes :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      seq_purge_valid |-> $onehot(seq_reinit) && seq_reinit == (1 << seq_purge_src) &&
-      (!seq_flush_valid || seq_flush_port == seq_purge_src) &&
-      seq_phase == (SNAP_PHASE + 1) % CELL_BEATS);
+  assert property (@(posedge clk) disable iff (!rst_n) seq_purge_valid |-> $onehot(
+      seq_reinit
+  ) && seq_reinit == (1 << seq_purge_src) && (!seq_flush_valid || seq_flush_port == seq_purge_src)
+      && seq_phase == (SNAP_PHASE + 1) % CELL_BEATS);
 
   a_walk_before_strobes :
   assert property (@(posedge clk) disable iff (!rst_n) seq_walk_valid |-> !seq_purge_valid);
