@@ -13,10 +13,11 @@ module sxb_aarb #(
     input wire [1:0] garb_mc_q,
     input wire       tile_uc_tier0,
 
-    // Row prefix tree and row decision
-    output wire [2:0] aarb_key,
-    input  wire [2:0] row_prefix_prev,
-    input  wire [2:0] row_total,
+    // Row reduction, prefix and row decision
+    output wire [3:0] aarb_vec,
+    input  wire [3:0] row_best,
+    output wire       aarb_match,
+    input  wire       row_prev,
     input  wire       row_take_uc,
     input  wire [1:0] row_take_mc,
 
@@ -36,15 +37,22 @@ module sxb_aarb #(
   localparam integer LAST_PORT_I = RADIX - 1;
   localparam [PORT_W-1:0] LAST_PORT = LAST_PORT_I[PORT_W-1:0];
 
-  reg  aarb_ptr0_q;
-  reg  aarb_ptrn_q;
+  reg aarb_ptr0_q;
+  reg aarb_ptrn_q;
 
-  // Key: tier 0 first, then the accept pointer of the tier
+  // Key as one bit of four: tier 0 first, then the accept pointer of the tier
   wire aarb_ptr = tile_uc_tier0 ? aarb_ptr0_q : aarb_ptrn_q;
-  assign aarb_key = garb_uc_q ? {tile_uc_tier0, aarb_ptr, 1'b1} : 3'b000;
+  wire [1:0] aarb_key = {tile_uc_tier0, aarb_ptr};
 
-  assign aarb_acc_uc = aarb_step && row_take_uc && garb_uc_q && (aarb_key == row_total) &&
-      (row_prefix_prev != row_total);
+  assign aarb_vec = {
+    garb_uc_q && (aarb_key == 2'd3),
+    garb_uc_q && (aarb_key == 2'd2),
+    garb_uc_q && (aarb_key == 2'd1),
+    garb_uc_q && (aarb_key == 2'd0)
+  };
+  assign aarb_match = |(aarb_vec & row_best);
+
+  assign aarb_acc_uc = aarb_step && row_take_uc && aarb_match && !row_prev;
   assign aarb_acc_mc = aarb_step ? (garb_mc_q & row_take_mc) : 2'b00;
 
   always @(posedge clk or negedge rst_n) begin

@@ -1,7 +1,7 @@
-// Brent-Kung prefix maximum of unsigned keys, element 0 first
+// Brent-Kung prefix OR of bit vectors, element 0 first
 module sxb_bk_prefix #(
     parameter COUNT = 64,
-    parameter KEY_W = 6
+    parameter KEY_W = 1
 ) (
     input  wire [COUNT*KEY_W-1:0] bk_key,
     output wire [COUNT*KEY_W-1:0] bk_prefix
@@ -23,9 +23,8 @@ module sxb_bk_prefix #(
     for (level = 0; level < LEVELS; level = level + 1) begin : g_up
       for (node = 0; node < COUNT; node = node + 1) begin : g_node
         if (((node + 1) % (2 << level)) == 0) begin : g_merge
-          wire [KEY_W-1:0] left_key = bk_up[level][(node-(1<<level))*KEY_W+:KEY_W];
-          wire [KEY_W-1:0] right_key = bk_up[level][node*KEY_W+:KEY_W];
-          assign bk_up[level+1][node*KEY_W+:KEY_W] = (left_key > right_key) ? left_key : right_key;
+          assign bk_up[level+1][node*KEY_W+:KEY_W] = bk_up[level][(node-(1<<level))*KEY_W+:KEY_W] |
+              bk_up[level][node*KEY_W+:KEY_W];
         end else begin : g_pass
           assign bk_up[level+1][node*KEY_W+:KEY_W] = bk_up[level][node*KEY_W+:KEY_W];
         end
@@ -41,9 +40,8 @@ module sxb_bk_prefix #(
       for (node = 0; node < COUNT; node = node + 1) begin : g_node
         if ((level < LEVELS - 1) && (node >= (2 << level)) &&
             (((node + 1) % (2 << level)) == (1 << level))) begin : g_merge
-          wire [KEY_W-1:0] left_key = bk_down[level+1][(node-(1<<level))*KEY_W+:KEY_W];
-          wire [KEY_W-1:0] right_key = bk_down[level+1][node*KEY_W+:KEY_W];
-          assign bk_down[level][node*KEY_W+:KEY_W] = (left_key > right_key) ? left_key : right_key;
+          assign bk_down[level][node*KEY_W+:KEY_W] = bk_down[level+1][(node-(1<<level))*KEY_W+:KEY_W] |
+              bk_down[level+1][node*KEY_W+:KEY_W];
         end else begin : g_pass
           assign bk_down[level][node*KEY_W+:KEY_W] = bk_down[level+1][node*KEY_W+:KEY_W];
         end

@@ -1,10 +1,10 @@
 // Grant arbiter slice of one output in one crosspoint tile
 //
-// We build the tile's key from its best unicast request and the two multicast
-// lanes, hand it to the column prefix tree and grant when this tile is the
-// first one whose key equals the column maximum. The key is the class position
-// (inverted so that larger is better), the cast turn bit, the pointer bit and
-// a valid bit. The pointer bits of every class live here as thermometer bits.
+// A request's key is its class position, its cast turn bit and its pointer
+// bit. We send each key to the column as one bit of a vector ordered by key,
+// so the column finds the best key with an OR reduction instead of comparing
+// keys. The tile then grants when it holds the best key and no earlier tile of
+// the column does. The pointer bits of every class live here as thermometer bits.
 module sxb_garb #(
     parameter RADIX = 64,
     parameter NUM_CLASSES = 4
@@ -33,11 +33,12 @@ module sxb_garb #(
     input wire [NUM_CLASSES*3-1:0] col_rank,
     input wire [  NUM_CLASSES-1:0] col_turn_uc,
 
-    // Column prefix tree
-    output wire [5:0] garb_key,
-    input  wire [5:0] col_prefix_prev,
-    input  wire [5:0] col_total,
-    input  wire       col_open,
+    // Column reduction and prefix
+    output wire [NUM_CLASSES*4-1:0] garb_vec,
+    input  wire [NUM_CLASSES*4-1:0] col_best,
+    output wire                     garb_match,
+    input  wire                     col_prev,
+    input  wire                     col_open,
 
     // Pointer update after an iteration 1 accept in this column
     input wire                     col_upd_valid,
@@ -52,34 +53,51 @@ module sxb_garb #(
 );
 
   localparam PORT_W = $clog2(RADIX);
-  localparam KEY_W = 6;
+  localparam NC = NUM_CLASSES;
+  localparam VEC_W = NC * 4;
   localparam integer LAST_PORT_I = RADIX - 1;
   localparam [PORT_W-1:0] LAST_PORT = LAST_PORT_I[PORT_W-1:0];
 
-  reg [NUM_CLASSES-1:0] garb_gptr_q;
-  reg [NUM_CLASSES-1:0] garb_mptr_q;
+  reg [NC-1:0] garb_gptr_q;
+  reg [NC-1:0] garb_mptr_q;
 
   // Bit of a per-class vector, zero for a class out of range
   function automatic class_bit;
-    input [NUM_CLASSES-1:0] vector;
+    input [NC-1:0] vector;
     input [2:0] class_id;
     integer idx;
     begin
       class_bit = 1'b0;
-      for (idx = 0; idx < NUM_CLASSES; idx = idx + 1) begin
+      for (idx = 0; idx < NC; idx = idx + 1) begin
         if (class_id == idx[2:0]) class_bit = vector[idx];
       end
     end
   endfunction
 
   function automatic [2:0] class_pos;
-    input [NUM_CLASSES*3-1:0] ranks;
+    input [NC*3-1:0] ranks;
     input [2:0] class_id;
     integer idx;
     begin
       class_pos = 3'd0;
-      for (idx = 0; idx < NUM_CLASSES; idx = idx + 1) begin
+      for (idx = 0; idx < NC; idx = idx + 1) begin
         if (class_id == idx[2:0]) class_pos = ranks[idx*3+:3];
+      end
+    end
+  endfunction
+
+  // Key as one bit of the ordered vector: position 0 ranks highest, then the
+  // turn bit, then the pointer bit
+  function automatic [VEC_W-1:0] key_bit;
+    input request;
+    input [2:0] pos;
+    input turn;
+    input ptr;
+    integer idx;
+    begin
+      key_bit = {VEC_W{1'b0}};
+      for (idx = 0; idx < NC; idx = idx + 1) begin
+        if (request && (pos == idx[2:0])) key_bit[(NC-1-idx)*4+{turn, ptr}] = 1'b1;
       end
     end
   endfunction
@@ -90,35 +108,41 @@ module sxb_garb #(
   wire [2:0] garb_uc_pos = garb_use_hc ? tile_hc_pos : tile_uc_pos;
   wire garb_uc_req = row_open_uc && (garb_use_hc || tile_uc_valid);
 
-  wire [KEY_W-1:0] garb_uc_key = garb_uc_req ? {~garb_uc_pos, class_bit(
-      col_turn_uc, garb_uc_class
-  ), class_bit(
-      garb_gptr_q, garb_uc_class
-  ), 1'b1} : {KEY_W{1'b0}};
+  wire [VEC_W-1:0] garb_uc_vec = key_bit(
+      garb_uc_req,
+      garb_uc_pos,
+      class_bit(
+          col_turn_uc, garb_uc_class
+      ),
+      class_bit(
+          garb_gptr_q, garb_uc_class)
+  );
 
   // Multicast candidates, lane 0 is class 0
-  wire garb_mc0_req = tile_mc_req[0] && row_open_mc[0];
-  wire garb_mc1_req = tile_mc_req[1] && row_open_mc[1];
-  wire [2:0] garb_mc1_pos = class_pos(col_rank, row_lane_class);
+  wire [VEC_W-1:0] garb_mc0_vec = key_bit(
+      tile_mc_req[0] && row_open_mc[0], col_rank[2:0], !col_turn_uc[0], garb_mptr_q[0]
+  );
+  wire [VEC_W-1:0] garb_mc1_vec = key_bit(
+      tile_mc_req[1] && row_open_mc[1],
+      class_pos(
+          col_rank, row_lane_class
+      ),
+      !class_bit(
+          col_turn_uc, row_lane_class
+      ),
+      class_bit(
+          garb_mptr_q, row_lane_class)
+  );
 
-  wire [KEY_W-1:0] garb_mc0_key = garb_mc0_req ?
-      {~col_rank[2:0], ~col_turn_uc[0], garb_mptr_q[0], 1'b1} : {KEY_W{1'b0}};
-  wire [KEY_W-1:0] garb_mc1_key = garb_mc1_req ? {~garb_mc1_pos, ~class_bit(
-      col_turn_uc, row_lane_class
-  ), class_bit(
-      garb_mptr_q, row_lane_class
-  ), 1'b1} : {KEY_W{1'b0}};
+  // Two candidates of one tile never share a key
+  assign garb_vec   = garb_uc_vec | garb_mc0_vec | garb_mc1_vec;
+  assign garb_match = |(garb_vec & col_best);
 
-  // Tile key; two candidates of one tile never tie
-  wire [KEY_W-1:0] garb_mc_key = (garb_mc0_key > garb_mc1_key) ? garb_mc0_key : garb_mc1_key;
-  assign garb_key = (garb_uc_key > garb_mc_key) ? garb_uc_key : garb_mc_key;
-
-  // First tile of the column with the maximum key
-  wire garb_win = col_open && garb_key[0] && (garb_key == col_total) &&
-      (col_prefix_prev != col_total);
-  wire garb_win_uc = garb_win && (garb_key == garb_uc_key);
-  wire garb_win_mc0 = garb_win && (garb_key == garb_mc0_key);
-  wire garb_win_mc1 = garb_win && (garb_key == garb_mc1_key);
+  // First tile of the column with the best key
+  wire garb_win = col_open && garb_match && !col_prev;
+  wire garb_win_uc = garb_win && (|(garb_uc_vec & col_best));
+  wire garb_win_mc0 = garb_win && (|(garb_mc0_vec & col_best));
+  wire garb_win_mc1 = garb_win && (|(garb_mc1_vec & col_best));
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -140,10 +164,10 @@ module sxb_garb #(
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      garb_gptr_q <= {NUM_CLASSES{1'b1}};
-      garb_mptr_q <= {NUM_CLASSES{1'b1}};
+      garb_gptr_q <= {NC{1'b1}};
+      garb_mptr_q <= {NC{1'b1}};
     end else if (col_upd_valid) begin
-      for (k = 0; k < NUM_CLASSES; k = k + 1) begin
+      for (k = 0; k < NC; k = k + 1) begin
         if (col_upd_class == k[2:0]) begin
           if (col_upd_mc) garb_mptr_q[k] <= garb_ptr_new;
           else garb_gptr_q[k] <= garb_ptr_new;

@@ -52,9 +52,10 @@ module sxb_tile #(
     input  wire                     row_mc_en,
     input  wire [NUM_CLASSES*3-1:0] col_rank_q,
     input  wire [  NUM_CLASSES-1:0] col_turn_uc,
-    output wire [              5:0] tile_gkey,
-    input  wire [              5:0] col_prefix_prev,
-    input  wire [              5:0] col_total,
+    output wire [NUM_CLASSES*4-1:0] tile_gvec,
+    input  wire [NUM_CLASSES*4-1:0] col_best,
+    output wire                     tile_gmatch,
+    input  wire                     col_prev,
     input  wire                     col_open,
     input  wire                     col_upd_valid,
     input  wire                     col_upd_mc,
@@ -62,9 +63,10 @@ module sxb_tile #(
     input  wire [$clog2(RADIX)-1:0] col_upd_in,
 
     // Accept step
-    output wire [              2:0] tile_akey,
-    input  wire [              2:0] row_prefix_prev,
-    input  wire [              2:0] row_total,
+    output wire [              3:0] tile_avec,
+    input  wire [              3:0] row_best,
+    output wire                     tile_amatch,
+    input  wire                     row_prev,
     input  wire                     row_take_uc,
     input  wire [              1:0] row_take_mc,
     input  wire                     row_upd_valid,
@@ -292,13 +294,20 @@ module sxb_tile #(
       snap_hc_acc[CLASS_W-1:0], 1'b1, snap_len, col_rank, tile_uc_class_q, snap_acc_len
   );
 
+  // Hold candidate ahead of the request, for both outcomes of the accept
+  wire snap_hc_best_base = snap_hc_base[CLASS_W] && (!snap_uc_base[CLASS_W] ||
+      (snap_hc_base_f[CLASS_W+LEN_W-1:LEN_W] < snap_uc_base_f[CLASS_W+LEN_W-1:LEN_W]));
+  wire snap_hc_best_acc = snap_hc_acc[CLASS_W] && (!snap_uc_acc[CLASS_W] ||
+      (snap_hc_acc_f[CLASS_W+LEN_W-1:LEN_W] < snap_uc_acc_f[CLASS_W+LEN_W-1:LEN_W]));
+
+  // The accept arrives late in the cycle, so it only picks between the two
   wire [CLASS_W:0] snap_uc_sel = tile_acc_uc ? snap_uc_acc : snap_uc_base;
   wire [CLASS_W:0] snap_hc_sel = tile_acc_uc ? snap_hc_acc : snap_hc_base;
   wire [CLASS_W+LEN_W-1:0] snap_uc_f = tile_acc_uc ? snap_uc_acc_f : snap_uc_base_f;
   wire [CLASS_W+LEN_W-1:0] snap_hc_f = tile_acc_uc ? snap_hc_acc_f : snap_hc_base_f;
-
-  wire [CLASS_W-1:0] snap_uc_pos = snap_uc_f[CLASS_W+LEN_W-1:LEN_W];
-  wire [CLASS_W-1:0] snap_hc_pos = snap_hc_f[CLASS_W+LEN_W-1:LEN_W];
+  wire snap_uc_first = tile_acc_uc ? (snap_uc_acc_f[LEN_W-1:0] != 0) :
+      (snap_uc_base_f[LEN_W-1:0] != 0);
+  wire snap_hc_best = tile_acc_uc ? snap_hc_best_acc : snap_hc_best_base;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -314,14 +323,13 @@ module sxb_tile #(
     end else if (tile_snap) begin
       tile_uc_valid_q <= snap_uc_sel[CLASS_W];
       tile_uc_class_q <= snap_uc_sel[CLASS_W-1:0];
-      tile_uc_pos_q <= snap_uc_pos;
-      tile_uc_first_q <= (snap_uc_f[LEN_W-1:0] != 0);
-      tile_uc_len_q <= snap_uc_f[LEN_W-1:0];
+      tile_uc_pos_q   <= snap_uc_f[CLASS_W+LEN_W-1:LEN_W];
+      tile_uc_first_q <= snap_uc_first;
+      tile_uc_len_q   <= snap_uc_f[LEN_W-1:0];
       tile_hc_class_q <= snap_hc_sel[CLASS_W-1:0];
-      tile_hc_pos_q <= snap_hc_pos;
-      tile_hc_len_q <= snap_hc_f[LEN_W-1:0];
-      tile_hc_best_q <= snap_hc_sel[CLASS_W] &&
-          (!snap_uc_sel[CLASS_W] || (snap_hc_pos < snap_uc_pos));
+      tile_hc_pos_q   <= snap_hc_f[CLASS_W+LEN_W-1:LEN_W];
+      tile_hc_len_q   <= snap_hc_f[LEN_W-1:0];
+      tile_hc_best_q  <= snap_hc_best;
     end
   end
 
@@ -336,37 +344,47 @@ module sxb_tile #(
 
   reg upd_acc;
   reg upd_evt;
+  reg upd_shift;
   reg [CNT_W-1:0] upd_pend;
+  reg [LEN_W-1:0] upd_left;
   reg [LEN_W-1:0] upd_slot0;
   reg [LEN_W-1:0] upd_slot1;
+  reg [LEN_W-1:0] upd_shift_slot0;
+  reg [LEN_W-1:0] upd_shift_slot1;
 
+  // Both outcomes of the accept are formed first and the accept selects
   always @* begin
     for (c = 0; c < NC; c = c + 1) begin
-      upd_acc  = tile_acc_uc && (tile_uc_class_q == c[CLASS_W-1:0]);
-      upd_evt  = tile_evt_hit && (row_evt_class == c[CLASS_W-1:0]);
+      upd_acc   = tile_acc_uc && (tile_uc_class_q == c[CLASS_W-1:0]);
+      upd_evt   = tile_evt_hit && (row_evt_class == c[CLASS_W-1:0]);
+      upd_left  = tile_left_q[c*LEN_W+:LEN_W];
+      upd_shift = (upd_left == 0);
 
-      upd_pend = tile_pend_q[c*CNT_W+:CNT_W];
+      upd_pend  = tile_pend_q[c*CNT_W+:CNT_W];
       if (upd_evt && row_evt_enq) upd_pend = upd_pend + row_evt_cells[CNT_W-1:0];
       tile_pend_d[c*CNT_W+:CNT_W] = upd_acc ? upd_pend - 1'b1 : upd_pend;
 
+      tile_left_d[c*LEN_W+:LEN_W] = !upd_acc ? upd_left :
+          (upd_shift ? tile_slot0_q[c*LEN_W+:LEN_W] - 1'b1 : upd_left - 1'b1);
+
+      // Slots without a first-cell accept
       upd_slot0 = tile_slot0_q[c*LEN_W+:LEN_W];
       upd_slot1 = tile_slot1_q[c*LEN_W+:LEN_W];
-      tile_left_d[c*LEN_W+:LEN_W] = tile_left_q[c*LEN_W+:LEN_W];
-      if (upd_acc) begin
-        if (tile_left_q[c*LEN_W+:LEN_W] == 0) begin
-          tile_left_d[c*LEN_W+:LEN_W] = upd_slot0 - 1'b1;
-          upd_slot0 = upd_slot1;
-          upd_slot1 = {LEN_W{1'b0}};
-        end else begin
-          tile_left_d[c*LEN_W+:LEN_W] = tile_left_q[c*LEN_W+:LEN_W] - 1'b1;
-        end
-      end
       if (upd_evt && row_evt_len) begin
         if (upd_slot0 == 0) upd_slot0 = row_evt_cells;
         else upd_slot1 = row_evt_cells;
       end
-      tile_slot0_d[c*LEN_W+:LEN_W] = upd_slot0;
-      tile_slot1_d[c*LEN_W+:LEN_W] = upd_slot1;
+
+      // Slots after a first-cell accept, moved up by one
+      upd_shift_slot0 = tile_slot1_q[c*LEN_W+:LEN_W];
+      upd_shift_slot1 = {LEN_W{1'b0}};
+      if (upd_evt && row_evt_len) begin
+        if (upd_shift_slot0 == 0) upd_shift_slot0 = row_evt_cells;
+        else upd_shift_slot1 = row_evt_cells;
+      end
+
+      tile_slot0_d[c*LEN_W+:LEN_W] = (upd_acc && upd_shift) ? upd_shift_slot0 : upd_slot0;
+      tile_slot1_d[c*LEN_W+:LEN_W] = (upd_acc && upd_shift) ? upd_shift_slot1 : upd_slot1;
     end
   end
 
@@ -448,9 +466,10 @@ module sxb_tile #(
       .row_open_mc(row_open_mc),
       .col_rank(col_rank_q),
       .col_turn_uc(col_turn_uc),
-      .garb_key(tile_gkey),
-      .col_prefix_prev(col_prefix_prev),
-      .col_total(col_total),
+      .garb_vec(tile_gvec),
+      .col_best(col_best),
+      .garb_match(tile_gmatch),
+      .col_prev(col_prev),
       .col_open(col_open),
       .col_upd_valid(col_upd_valid),
       .col_upd_mc(col_upd_mc),
@@ -471,9 +490,10 @@ module sxb_tile #(
       .garb_uc_q(tile_gnt_uc_q),
       .garb_mc_q(tile_gnt_mc_q),
       .tile_uc_tier0(tile_uc_class_q == 3'd0),
-      .aarb_key(tile_akey),
-      .row_prefix_prev(row_prefix_prev),
-      .row_total(row_total),
+      .aarb_vec(tile_avec),
+      .row_best(row_best),
+      .aarb_match(tile_amatch),
+      .row_prev(row_prev),
       .row_take_uc(row_take_uc),
       .row_take_mc(row_take_mc),
       .row_upd_valid(row_upd_valid),

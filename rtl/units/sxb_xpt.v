@@ -87,8 +87,8 @@ module sxb_xpt #(
   localparam [PHASE_W-1:0] PHASE_ACCEPT1 = 1;
   localparam [PHASE_W-1:0] PHASE_REPORT1 = 2;
   localparam [PHASE_W-1:0] PHASE_SNAP = SNAP_PHASE_I[PHASE_W-1:0];
-  localparam GKEY_W = 6;
-  localparam AKEY_W = 3;
+  localparam GVEC_W = NC * 4;
+  localparam AVEC_W = 4;
   localparam TILES = RADIX * RADIX;
   localparam integer ROOM_RESERVE_I = MAX_PKT_CELLS;
   localparam [CRED_W-1:0] ROOM_RESERVE = ROOM_RESERVE_I[CRED_W-1:0];
@@ -133,10 +133,14 @@ module sxb_xpt #(
 
   // Tile signals, column-major (o * RADIX + i) for column logic and
   // row-major (i * RADIX + o) for row logic
-  wire [TILES*GKEY_W-1:0] xpt_gkey_cm;
-  wire [TILES*GKEY_W-1:0] xpt_gprefix_cm;
-  wire [TILES*AKEY_W-1:0] xpt_akey_rm;
-  wire [TILES*AKEY_W-1:0] xpt_aprefix_rm;
+  wire [TILES*GVEC_W-1:0] xpt_gvec_cm;
+  wire [TILES-1:0] xpt_gmatch_cm;
+  wire [TILES-1:0] xpt_gprefix_cm;
+  wire [RADIX*GVEC_W-1:0] xpt_col_best;
+  wire [TILES*AVEC_W-1:0] xpt_avec_rm;
+  wire [TILES-1:0] xpt_amatch_rm;
+  wire [TILES-1:0] xpt_aprefix_rm;
+  wire [RADIX*AVEC_W-1:0] xpt_row_best;
 
   // Unicast grants are read only by the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
@@ -225,23 +229,18 @@ module sxb_xpt #(
         localparam [PORT_W-1:0] ROW_ID = row;
         localparam [PORT_W-1:0] COL_ID = col;
 
-        wire [GKEY_W-1:0] tile_gkey;
-        wire [AKEY_W-1:0] tile_akey;
-        wire [GKEY_W-1:0] tile_gprefix_prev;
-        wire [AKEY_W-1:0] tile_aprefix_prev;
-
-        assign xpt_gkey_cm[CM*GKEY_W+:GKEY_W] = tile_gkey;
-        assign xpt_akey_rm[RM*AKEY_W+:AKEY_W] = tile_akey;
+        wire tile_gprev;
+        wire tile_aprev;
 
         if (row == 0) begin : g_gfirst
-          assign tile_gprefix_prev = {GKEY_W{1'b0}};
+          assign tile_gprev = 1'b0;
         end else begin : g_gnext
-          assign tile_gprefix_prev = xpt_gprefix_cm[(CM-1)*GKEY_W+:GKEY_W];
+          assign tile_gprev = xpt_gprefix_cm[CM-1];
         end
         if (col == 0) begin : g_afirst
-          assign tile_aprefix_prev = {AKEY_W{1'b0}};
+          assign tile_aprev = 1'b0;
         end else begin : g_anext
-          assign tile_aprefix_prev = xpt_aprefix_rm[(RM-1)*AKEY_W+:AKEY_W];
+          assign tile_aprev = xpt_aprefix_rm[RM-1];
         end
 
         sxb_tile #(
@@ -280,17 +279,19 @@ module sxb_xpt #(
             .row_mc_en(xpt_row_en_q[row]),
             .col_rank_q(xpt_col_rank_q[col*NC*CLASS_W+:NC*CLASS_W]),
             .col_turn_uc(xpt_col_turn_uc_q[col*NC+:NC]),
-            .tile_gkey(tile_gkey),
-            .col_prefix_prev(tile_gprefix_prev),
-            .col_total(xpt_gprefix_cm[(col*RADIX+RADIX-1)*GKEY_W+:GKEY_W]),
+            .tile_gvec(xpt_gvec_cm[CM*GVEC_W+:GVEC_W]),
+            .col_best(xpt_col_best[col*GVEC_W+:GVEC_W]),
+            .tile_gmatch(xpt_gmatch_cm[CM]),
+            .col_prev(tile_gprev),
             .col_open(xpt_col_open[col]),
             .col_upd_valid(xpt_col_upd_valid[col]),
             .col_upd_mc(xpt_col_acc_mc[col]),
             .col_upd_class(xpt_col_acc_class[col*CLASS_W+:CLASS_W]),
             .col_upd_in(xpt_col_acc_in[col*PORT_W+:PORT_W]),
-            .tile_akey(tile_akey),
-            .row_prefix_prev(tile_aprefix_prev),
-            .row_total(xpt_aprefix_rm[(row*RADIX+RADIX-1)*AKEY_W+:AKEY_W]),
+            .tile_avec(xpt_avec_rm[RM*AVEC_W+:AVEC_W]),
+            .row_best(xpt_row_best[row*AVEC_W+:AVEC_W]),
+            .tile_amatch(xpt_amatch_rm[RM]),
+            .row_prev(tile_aprev),
             .row_take_uc(xpt_row_take_uc[row]),
             .row_take_mc(xpt_row_take_mc[row*2+:2]),
             .row_upd_valid(xpt_row_upd_valid[row]),
@@ -323,12 +324,36 @@ module sxb_xpt #(
   // Columns
   generate
     for (col = 0; col < RADIX; col = col + 1) begin : g_col
+      // Best key of the column, then the first tile that holds it
+      wire [RADIX*GVEC_W-1:0] col_key_prefix;
+      reg [GVEC_W-1:0] col_best;
+      integer b;
+
       sxb_bk_prefix #(
           .COUNT(RADIX),
-          .KEY_W(GKEY_W)
-      ) u_tree (
-          .bk_key(xpt_gkey_cm[col*RADIX*GKEY_W+:RADIX*GKEY_W]),
-          .bk_prefix(xpt_gprefix_cm[col*RADIX*GKEY_W+:RADIX*GKEY_W])
+          .KEY_W(GVEC_W)
+      ) u_keys (
+          .bk_key(xpt_gvec_cm[col*RADIX*GVEC_W+:RADIX*GVEC_W]),
+          .bk_prefix(col_key_prefix)
+      );
+
+      wire [GVEC_W-1:0] col_total = col_key_prefix[(RADIX-1)*GVEC_W+:GVEC_W];
+      reg  [GVEC_W-1:0] col_above;
+
+      always @* begin
+        for (b = 0; b < GVEC_W; b = b + 1) begin
+          col_above   = {GVEC_W{1'b1}} << (b + 1);
+          col_best[b] = col_total[b] && !(|(col_total & col_above));
+        end
+      end
+      assign xpt_col_best[col*GVEC_W+:GVEC_W] = col_best;
+
+      sxb_bk_prefix #(
+          .COUNT(RADIX),
+          .KEY_W(1)
+      ) u_first (
+          .bk_key(xpt_gmatch_cm[col*RADIX+:RADIX]),
+          .bk_prefix(xpt_gprefix_cm[col*RADIX+:RADIX])
       );
 
       // Column slices of the tile signals
@@ -430,13 +455,32 @@ module sxb_xpt #(
   // Rows
   generate
     for (row = 0; row < RADIX; row = row + 1) begin : g_row
+      // Best unicast key of the row, then the first tile that holds it
+      wire [RADIX*AVEC_W-1:0] row_key_prefix;
+
       sxb_bk_prefix #(
           .COUNT(RADIX),
-          .KEY_W(AKEY_W)
-      ) u_tree (
-          .bk_key(xpt_akey_rm[row*RADIX*AKEY_W+:RADIX*AKEY_W]),
-          .bk_prefix(xpt_aprefix_rm[row*RADIX*AKEY_W+:RADIX*AKEY_W])
+          .KEY_W(AVEC_W)
+      ) u_keys (
+          .bk_key(xpt_avec_rm[row*RADIX*AVEC_W+:RADIX*AVEC_W]),
+          .bk_prefix(row_key_prefix)
       );
+
+      sxb_bk_prefix #(
+          .COUNT(RADIX),
+          .KEY_W(1)
+      ) u_first (
+          .bk_key(xpt_amatch_rm[row*RADIX+:RADIX]),
+          .bk_prefix(xpt_aprefix_rm[row*RADIX+:RADIX])
+      );
+
+      wire [AVEC_W-1:0] row_total = row_key_prefix[(RADIX-1)*AVEC_W+:AVEC_W];
+      assign xpt_row_best[row*AVEC_W+:AVEC_W] = {
+        row_total[3],
+        row_total[2] && !row_total[3],
+        row_total[1] && !(|row_total[3:2]),
+        row_total[0] && !(|row_total[3:1])
+      };
 
       wire [RADIX-1:0] row_gnt_mc0;
       wire [RADIX-1:0] row_gnt_mc1;
@@ -470,8 +514,8 @@ module sxb_xpt #(
       end
 
       // Accept decision: tier, then cast by the tier's turn
-      wire row_total_valid = xpt_aprefix_rm[(row*RADIX+RADIX-1)*AKEY_W];
-      wire row_total_tier0 = xpt_aprefix_rm[(row*RADIX+RADIX-1)*AKEY_W+2];
+      wire row_total_valid = |row_total;
+      wire row_total_tier0 = |row_total[3:2];
       wire row_has_mc0 = |row_gnt_mc0;
       wire row_has_mc1 = |row_gnt_mc1;
       wire row_uc0 = row_total_valid && row_total_tier0;
