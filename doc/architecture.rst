@@ -105,8 +105,9 @@ cycle ``s`` (phase ``S``) sees exactly:
   (``egr_cred_*``) stamped before ``s``, the reservations and class updates
   of accepts made at least two cycles before ``s`` (all iterations but the
   last), admissions (``seq_adm_*``) stamped at or before ``s`` for their
-  reservations and before ``s`` for their fanout, and hold changes made
-  before ``s``;
+  reservations and before ``s`` for their fanout, hold changes made
+  before ``s``, and the hold won in grant step 1 of the round that is
+  finishing;
 * for an output that granted a unicast first cell in the last iteration
   (grant registered in cycle ``s-1``), both rooms reduced by
   ``MAX_PKT_CELLS``, because that accept is not yet in the credit;
@@ -120,9 +121,14 @@ Sequencer timing rules that follow from this:
   (``xpt_col_acc_*``, ``xpt_row_acc_*``). Its reservation, hold release and
   class update are applied at the end of cycle ``a+1``.
 * A hold is won in grant step 1 (phase 0), reported in phase 1
-  (``xpt_col_hold_*``) and recorded at the end of phase 1. With ``K = 1``
-  the snapshot in phase 1 therefore does not see a hold won in the same
-  cycle time.
+  (``xpt_col_hold_*``) and recorded at the end of phase 1. The snapshot
+  that ends the same round sees it for every ``K``. With ``K >= 2`` the
+  record comes first. With ``K = 1`` the snapshot is in phase 1 itself, so
+  ``sxb_xpt`` applies the reported hold in its column as the sequencer is
+  about to record it: the hold is valid and not reserved, the owner's class
+  is not eligible, no tile of the column becomes a hold candidate, and the
+  rooms are reduced by the hold's length (``seq_col_room0`` only for a
+  class 0 hold).
 * A credit return stamped in cycle ``r`` is added at the end of ``r``.
 * Hold reservations and admissions are decided in every phase except ``S``
   and ``S+1`` (modulo ``CELL_BEATS``). In those two phases the last accept of
@@ -136,7 +142,7 @@ Sequencer timing rules that follow from this:
   accept at ``o`` in that round has been applied.
 * A hold won in grant step 1 is dropped when the output already has a hold
   by the time it is recorded, for example one set by an admission after the
-  snapshot.
+  snapshot. With ``K = 1`` the snapshot ignores a dropped win as well.
 * A tile requests for a class only while it holds the length of the head
   packet, that is while cells of the packet are left or its first length
   slot is filled.

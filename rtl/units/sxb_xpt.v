@@ -169,6 +169,10 @@ module sxb_xpt #(
   wire [RADIX-1:0] xpt_col_open;
   wire [RADIX*CRED_W-1:0] xpt_col_room0_adj;
   wire [RADIX*CRED_W-1:0] xpt_col_roomn_adj;
+  wire [RADIX-1:0] xpt_col_hold_valid_snap;
+  wire [RADIX-1:0] xpt_col_hold_mc_snap;
+  wire [RADIX*PORT_W-1:0] xpt_col_hold_in_snap;
+  wire [RADIX*CLASS_W-1:0] xpt_col_hold_class_snap;
   wire [RADIX-1:0] xpt_col_flush;
   wire [RADIX-1:0] xpt_col_upd_valid;
 
@@ -267,11 +271,11 @@ module sxb_xpt #(
             .col_en(seq_col_en[col]),
             .col_room0(xpt_col_room0_adj[col*CRED_W+:CRED_W]),
             .col_roomn(xpt_col_roomn_adj[col*CRED_W+:CRED_W]),
-            .col_hold_valid(seq_col_hold_valid[col]),
+            .col_hold_valid(xpt_col_hold_valid_snap[col]),
             .col_hold_rsv(seq_col_hold_rsv[col]),
-            .col_hold_mc(seq_col_hold_mc[col]),
-            .col_hold_in(seq_col_hold_in[col*PORT_W+:PORT_W]),
-            .col_hold_class(seq_col_hold_class[col*CLASS_W+:CLASS_W]),
+            .col_hold_mc(xpt_col_hold_mc_snap[col]),
+            .col_hold_in(xpt_col_hold_in_snap[col*PORT_W+:PORT_W]),
+            .col_hold_class(xpt_col_hold_class_snap[col*CLASS_W+:CLASS_W]),
             .col_rank(seq_col_rank[col*NC*CLASS_W+:NC*CLASS_W]),
             .row_lane_class(xpt_lane_class_q[row*CLASS_W+:CLASS_W]),
             .row_open_uc(xpt_row_open_uc[row]),
@@ -413,10 +417,43 @@ module sxb_xpt #(
       wire col_last_first = |col_gnt_first;
       wire [CRED_W-1:0] col_room0 = seq_col_room0[col*CRED_W+:CRED_W];
       wire [CRED_W-1:0] col_roomn = seq_col_roomn[col*CRED_W+:CRED_W];
-      assign xpt_col_room0_adj[col*CRED_W+:CRED_W] = !col_last_first ? col_room0 :
+      wire [CRED_W-1:0] col_room0_left = !col_last_first ? col_room0 :
           ((col_room0 > ROOM_RESERVE) ? col_room0 - ROOM_RESERVE : {CRED_W{1'b0}});
-      assign xpt_col_roomn_adj[col*CRED_W+:CRED_W] = !col_last_first ? col_roomn :
+      wire [CRED_W-1:0] col_roomn_left = !col_last_first ? col_roomn :
           ((col_roomn > ROOM_RESERVE) ? col_roomn - ROOM_RESERVE : {CRED_W{1'b0}});
+
+      // With one iteration the hold won in grant step 1 is reported in the
+      // snapshot cycle and recorded by the sequencer only at its end. We apply
+      // it here as the sequencer will, so the snapshot of the same round sees it.
+      if (ITERATIONS == 1) begin : g_hold_now
+        localparam SUB_W = (CRED_W > LEN_W) ? CRED_W + 1 : LEN_W + 1;
+        wire col_hold_new = xpt_col_hold_set[col] && !seq_col_hold_valid[col];
+        wire [SUB_W-1:0] col_held_all = col_hold_new ? {{(SUB_W - LEN_W) {1'b0}}, col_hold_len} :
+            {SUB_W{1'b0}};
+        wire [SUB_W-1:0] col_held_top = (col_hold_class == {CLASS_W{1'b0}}) ? col_held_all :
+            {SUB_W{1'b0}};
+        wire [SUB_W-1:0] col_room0_calc = {{(SUB_W - CRED_W) {1'b0}}, col_room0_left} - col_held_top;
+        wire [SUB_W-1:0] col_roomn_calc = {{(SUB_W - CRED_W) {1'b0}}, col_roomn_left} - col_held_all;
+
+        assign xpt_col_room0_adj[col*CRED_W+:CRED_W] =
+            col_room0_calc[SUB_W-1] ? {CRED_W{1'b0}} : col_room0_calc[CRED_W-1:0];
+        assign xpt_col_roomn_adj[col*CRED_W+:CRED_W] =
+            col_roomn_calc[SUB_W-1] ? {CRED_W{1'b0}} : col_roomn_calc[CRED_W-1:0];
+        assign xpt_col_hold_valid_snap[col] = seq_col_hold_valid[col] || col_hold_new;
+        assign xpt_col_hold_mc_snap[col] = seq_col_hold_mc[col] && !col_hold_new;
+        assign xpt_col_hold_in_snap[col*PORT_W+:PORT_W] = col_hold_new ?
+            xpt_col_hold_in[col*PORT_W+:PORT_W] : seq_col_hold_in[col*PORT_W+:PORT_W];
+        assign xpt_col_hold_class_snap[col*CLASS_W+:CLASS_W] = col_hold_new ?
+            col_hold_class : seq_col_hold_class[col*CLASS_W+:CLASS_W];
+      end else begin : g_hold_before
+        assign xpt_col_room0_adj[col*CRED_W+:CRED_W] = col_room0_left;
+        assign xpt_col_roomn_adj[col*CRED_W+:CRED_W] = col_roomn_left;
+        assign xpt_col_hold_valid_snap[col] = seq_col_hold_valid[col];
+        assign xpt_col_hold_mc_snap[col] = seq_col_hold_mc[col];
+        assign xpt_col_hold_in_snap[col*PORT_W+:PORT_W] = seq_col_hold_in[col*PORT_W+:PORT_W];
+        assign xpt_col_hold_class_snap[col*CLASS_W+:CLASS_W] =
+            seq_col_hold_class[col*CLASS_W+:CLASS_W];
+      end
 
       assign xpt_col_flush[col] = seq_flush_valid && (seq_flush_port == col);
       assign xpt_col_upd_valid[col] = xpt_first_report && col_acc_valid;
