@@ -187,13 +187,30 @@ Arbiters
 
 Each arbiter is a programmable-priority parallel-prefix priority encoder on a
 Brent-Kung network, with its pointer held as a thermometer mask, one bit per
-slice. In the grant step a tile's key is its inverted rank position, then
-the cast-turn bit of its request, then its pointer bit and a valid bit, and
-the output grants the first tile in port order with the largest key. That is a prefix maximum with leftmost tie-break, computed by one
-Brent-Kung tree along the column (``2 log2 RADIX - 1`` levels) and a compare
-in each tile. The accept arbiter does the same along the row with the tier,
-the cast and the accept pointer bit as key. Multicast accepts need only a row
-OR of the grants of the chosen lane.
+slice. In the grant step a request ranks by its class position (0 best),
+then by the cast-turn bit, then by its pointer bit, and the output grants
+the first tile in port order that holds the best key.
+
+No key is ever compared. A request sets one bit of a key vector of
+``4 * NUM_CLASSES`` bits, bit ``4 * (NUM_CLASSES - 1 - position) + 2 * turn
++ pointer``, so a better key is a higher bit. With four classes, a unicast
+request of position 1 whose turn bit is set and whose pointer bit is clear
+sets bit 10. A tile sends the OR of its requests (at most three, and they
+never share a key). One Brent-Kung prefix OR of these vectors runs along the
+column, ``2 log2 RADIX - 1`` levels of OR gates. Its last element holds
+every key of the column, and its highest set bit is the best key, which is
+broadcast back to the column. Element ``i-1`` holds the keys of the tiles
+above tile ``i``, so the tile grants when it holds the best key and that bit
+is clear in element ``i-1``. The reduction and the prefix run side by side,
+and a tile adds only an AND-OR of the vector.
+
+The accept arbiter does the same along the row with a vector of four bits
+(tier 0 first, then the accept pointer bit) over the unicast grants of the
+row. Multicast accepts need only a row OR of the grants of the chosen lane.
+
+A tile's own unicast accept is known late in the accept step, so the tile
+forms its request-state update and its snapshot for both outcomes first and
+the accept only selects between them.
 
 Column and row signals
 ~~~~~~~~~~~~~~~~~~~~~~

@@ -2,9 +2,10 @@
 //
 // A request's key is its class position, its cast turn bit and its pointer
 // bit. We send each key to the column as one bit of a vector ordered by key,
-// so the column finds the best key with an OR reduction instead of comparing
-// keys. The tile then grants when it holds the best key and no earlier tile of
-// the column does. The pointer bits of every class live here as thermometer bits.
+// so the column finds the best key with an OR reduction and the keys held
+// above this tile with a prefix OR, and no key is ever compared. The tile
+// grants when it holds the best key and no earlier tile of the column does.
+// The pointer bits of every class live here as thermometer bits.
 module sxb_garb #(
     parameter RADIX = 64,
     parameter NUM_CLASSES = 4
@@ -36,8 +37,7 @@ module sxb_garb #(
     // Column reduction and prefix
     output wire [NUM_CLASSES*4-1:0] garb_vec,
     input  wire [NUM_CLASSES*4-1:0] col_best,
-    output wire                     garb_match,
-    input  wire                     col_prev,
+    input  wire [NUM_CLASSES*4-1:0] col_prev,
     input  wire                     col_open,
 
     // Pointer update after an iteration 1 accept in this column
@@ -102,47 +102,39 @@ module sxb_garb #(
     end
   endfunction
 
-  // Unicast candidate: the hold candidate takes part in iteration 1 only
+  // Unicast candidates. The hold candidate takes part in iteration 1 only,
+  // and both keys are formed first because the step flag arrives late.
   wire garb_use_hc = garb_first_step && tile_hc_best;
-  wire [2:0] garb_uc_class = garb_use_hc ? tile_hc_class : tile_uc_class;
-  wire [2:0] garb_uc_pos = garb_use_hc ? tile_hc_pos : tile_uc_pos;
-  wire garb_uc_req = row_open_uc && (garb_use_hc || tile_uc_valid);
+  wire garb_el_turn = class_bit(col_turn_uc, tile_uc_class);
+  wire garb_el_ptr = class_bit(garb_gptr_q, tile_uc_class);
+  wire garb_hc_turn = class_bit(col_turn_uc, tile_hc_class);
+  wire garb_hc_ptr = class_bit(garb_gptr_q, tile_hc_class);
 
-  wire [VEC_W-1:0] garb_uc_vec = key_bit(
-      garb_uc_req,
-      garb_uc_pos,
-      class_bit(
-          col_turn_uc, garb_uc_class
-      ),
-      class_bit(
-          garb_gptr_q, garb_uc_class)
-  );
+  wire [VEC_W-1:0] garb_el_vec = key_bit(tile_uc_valid, tile_uc_pos, garb_el_turn, garb_el_ptr);
+  wire [VEC_W-1:0] garb_hc_vec = key_bit(1'b1, tile_hc_pos, garb_hc_turn, garb_hc_ptr);
+  wire [VEC_W-1:0] garb_uc_vec = !row_open_uc ? {VEC_W{1'b0}} :
+      (garb_use_hc ? garb_hc_vec : garb_el_vec);
 
   // Multicast candidates, lane 0 is class 0
+  wire garb_mc0_req = tile_mc_req[0] && row_open_mc[0];
+  wire garb_mc1_req = tile_mc_req[1] && row_open_mc[1];
+  wire [2:0] garb_mc1_pos = class_pos(col_rank, row_lane_class);
+  wire garb_mc1_turn = !class_bit(col_turn_uc, row_lane_class);
+  wire garb_mc1_ptr = class_bit(garb_mptr_q, row_lane_class);
+
   wire [VEC_W-1:0] garb_mc0_vec = key_bit(
-      tile_mc_req[0] && row_open_mc[0], col_rank[2:0], !col_turn_uc[0], garb_mptr_q[0]
+      garb_mc0_req, col_rank[2:0], !col_turn_uc[0], garb_mptr_q[0]
   );
-  wire [VEC_W-1:0] garb_mc1_vec = key_bit(
-      tile_mc_req[1] && row_open_mc[1],
-      class_pos(
-          col_rank, row_lane_class
-      ),
-      !class_bit(
-          col_turn_uc, row_lane_class
-      ),
-      class_bit(
-          garb_mptr_q, row_lane_class)
-  );
+  wire [VEC_W-1:0] garb_mc1_vec = key_bit(garb_mc1_req, garb_mc1_pos, garb_mc1_turn, garb_mc1_ptr);
 
   // Two candidates of one tile never share a key
-  assign garb_vec   = garb_uc_vec | garb_mc0_vec | garb_mc1_vec;
-  assign garb_match = |(garb_vec & col_best);
+  assign garb_vec = garb_uc_vec | garb_mc0_vec | garb_mc1_vec;
 
   // First tile of the column with the best key
-  wire garb_win = col_open && garb_match && !col_prev;
-  wire garb_win_uc = garb_win && (|(garb_uc_vec & col_best));
-  wire garb_win_mc0 = garb_win && (|(garb_mc0_vec & col_best));
-  wire garb_win_mc1 = garb_win && (|(garb_mc1_vec & col_best));
+  wire [VEC_W-1:0] garb_first = col_best & ~col_prev;
+  wire garb_win_uc = col_open && (|(garb_uc_vec & garb_first));
+  wire garb_win_mc0 = col_open && (|(garb_mc0_vec & garb_first));
+  wire garb_win_mc1 = col_open && (|(garb_mc1_vec & garb_first));
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

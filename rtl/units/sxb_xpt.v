@@ -134,12 +134,10 @@ module sxb_xpt #(
   // Tile signals, column-major (o * RADIX + i) for column logic and
   // row-major (i * RADIX + o) for row logic
   wire [TILES*GVEC_W-1:0] xpt_gvec_cm;
-  wire [TILES-1:0] xpt_gmatch_cm;
-  wire [TILES-1:0] xpt_gprefix_cm;
+  wire [TILES*GVEC_W-1:0] xpt_gprefix_cm;
   wire [RADIX*GVEC_W-1:0] xpt_col_best;
   wire [TILES*AVEC_W-1:0] xpt_avec_rm;
-  wire [TILES-1:0] xpt_amatch_rm;
-  wire [TILES-1:0] xpt_aprefix_rm;
+  wire [TILES*AVEC_W-1:0] xpt_aprefix_rm;
   wire [RADIX*AVEC_W-1:0] xpt_row_best;
 
   // Unicast grants are read only by the bound checker
@@ -233,18 +231,18 @@ module sxb_xpt #(
         localparam [PORT_W-1:0] ROW_ID = row;
         localparam [PORT_W-1:0] COL_ID = col;
 
-        wire tile_gprev;
-        wire tile_aprev;
+        wire [GVEC_W-1:0] tile_gprev;
+        wire [AVEC_W-1:0] tile_aprev;
 
         if (row == 0) begin : g_gfirst
-          assign tile_gprev = 1'b0;
+          assign tile_gprev = {GVEC_W{1'b0}};
         end else begin : g_gnext
-          assign tile_gprev = xpt_gprefix_cm[CM-1];
+          assign tile_gprev = xpt_gprefix_cm[(CM-1)*GVEC_W+:GVEC_W];
         end
         if (col == 0) begin : g_afirst
-          assign tile_aprev = 1'b0;
+          assign tile_aprev = {AVEC_W{1'b0}};
         end else begin : g_anext
-          assign tile_aprev = xpt_aprefix_rm[RM-1];
+          assign tile_aprev = xpt_aprefix_rm[(RM-1)*AVEC_W+:AVEC_W];
         end
 
         sxb_tile #(
@@ -285,7 +283,6 @@ module sxb_xpt #(
             .col_turn_uc(xpt_col_turn_uc_q[col*NC+:NC]),
             .tile_gvec(xpt_gvec_cm[CM*GVEC_W+:GVEC_W]),
             .col_best(xpt_col_best[col*GVEC_W+:GVEC_W]),
-            .tile_gmatch(xpt_gmatch_cm[CM]),
             .col_prev(tile_gprev),
             .col_open(xpt_col_open[col]),
             .col_upd_valid(xpt_col_upd_valid[col]),
@@ -294,7 +291,6 @@ module sxb_xpt #(
             .col_upd_in(xpt_col_acc_in[col*PORT_W+:PORT_W]),
             .tile_avec(xpt_avec_rm[RM*AVEC_W+:AVEC_W]),
             .row_best(xpt_row_best[row*AVEC_W+:AVEC_W]),
-            .tile_amatch(xpt_amatch_rm[RM]),
             .row_prev(tile_aprev),
             .row_take_uc(xpt_row_take_uc[row]),
             .row_take_mc(xpt_row_take_mc[row*2+:2]),
@@ -328,8 +324,7 @@ module sxb_xpt #(
   // Columns
   generate
     for (col = 0; col < RADIX; col = col + 1) begin : g_col
-      // Best key of the column, then the first tile that holds it
-      wire [RADIX*GVEC_W-1:0] col_key_prefix;
+      // Keys held at or above each tile; the last element is the column's
       reg [GVEC_W-1:0] col_best;
       integer b;
 
@@ -338,10 +333,11 @@ module sxb_xpt #(
           .KEY_W(GVEC_W)
       ) u_keys (
           .bk_key(xpt_gvec_cm[col*RADIX*GVEC_W+:RADIX*GVEC_W]),
-          .bk_prefix(col_key_prefix)
+          .bk_prefix(xpt_gprefix_cm[col*RADIX*GVEC_W+:RADIX*GVEC_W])
       );
 
-      wire [GVEC_W-1:0] col_total = col_key_prefix[(RADIX-1)*GVEC_W+:GVEC_W];
+      // Best key of the column
+      wire [GVEC_W-1:0] col_total = xpt_gprefix_cm[(col*RADIX+RADIX-1)*GVEC_W+:GVEC_W];
       reg  [GVEC_W-1:0] col_above;
 
       always @* begin
@@ -351,14 +347,6 @@ module sxb_xpt #(
         end
       end
       assign xpt_col_best[col*GVEC_W+:GVEC_W] = col_best;
-
-      sxb_bk_prefix #(
-          .COUNT(RADIX),
-          .KEY_W(1)
-      ) u_first (
-          .bk_key(xpt_gmatch_cm[col*RADIX+:RADIX]),
-          .bk_prefix(xpt_gprefix_cm[col*RADIX+:RADIX])
-      );
 
       // Column slices of the tile signals
       reg [RADIX-1:0] col_acc_any;
@@ -492,26 +480,17 @@ module sxb_xpt #(
   // Rows
   generate
     for (row = 0; row < RADIX; row = row + 1) begin : g_row
-      // Best unicast key of the row, then the first tile that holds it
-      wire [RADIX*AVEC_W-1:0] row_key_prefix;
-
+      // Unicast keys held left of each tile; the last element is the row's
       sxb_bk_prefix #(
           .COUNT(RADIX),
           .KEY_W(AVEC_W)
       ) u_keys (
           .bk_key(xpt_avec_rm[row*RADIX*AVEC_W+:RADIX*AVEC_W]),
-          .bk_prefix(row_key_prefix)
+          .bk_prefix(xpt_aprefix_rm[row*RADIX*AVEC_W+:RADIX*AVEC_W])
       );
 
-      sxb_bk_prefix #(
-          .COUNT(RADIX),
-          .KEY_W(1)
-      ) u_first (
-          .bk_key(xpt_amatch_rm[row*RADIX+:RADIX]),
-          .bk_prefix(xpt_aprefix_rm[row*RADIX+:RADIX])
-      );
-
-      wire [AVEC_W-1:0] row_total = row_key_prefix[(RADIX-1)*AVEC_W+:AVEC_W];
+      // Best unicast key of the row
+      wire [AVEC_W-1:0] row_total = xpt_aprefix_rm[(row*RADIX+RADIX-1)*AVEC_W+:AVEC_W];
       assign xpt_row_best[row*AVEC_W+:AVEC_W] = {
         row_total[3],
         row_total[2] && !row_total[3],
