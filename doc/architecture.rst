@@ -105,8 +105,9 @@ cycle ``s`` (phase ``S``) sees exactly:
   (``egr_cred_*``) stamped before ``s``, the reservations and class updates
   of accepts made at least two cycles before ``s`` (all iterations but the
   last), admissions (``seq_adm_*``) stamped at or before ``s`` for their
-  reservations and before ``s`` for their fanout, and hold changes made
-  before ``s``;
+  reservations and before ``s`` for their fanout, hold changes made
+  before ``s``, and the hold won in grant step 1 of the round that is
+  finishing;
 * for an output that granted a unicast first cell in the last iteration
   (grant registered in cycle ``s-1``), both rooms reduced by
   ``MAX_PKT_CELLS``, because that accept is not yet in the credit;
@@ -120,9 +121,14 @@ Sequencer timing rules that follow from this:
   (``xpt_col_acc_*``, ``xpt_row_acc_*``). Its reservation, hold release and
   class update are applied at the end of cycle ``a+1``.
 * A hold is won in grant step 1 (phase 0), reported in phase 1
-  (``xpt_col_hold_*``) and recorded at the end of phase 1. With ``K = 1``
-  the snapshot in phase 1 therefore does not see a hold won in the same
-  cycle time.
+  (``xpt_col_hold_*``) and recorded at the end of phase 1. The snapshot
+  that ends the same round sees it for every ``K``. With ``K >= 2`` the
+  record comes first. With ``K = 1`` the snapshot is in phase 1 itself, so
+  ``sxb_xpt`` applies the reported hold in its column as the sequencer is
+  about to record it: the hold is valid and not reserved, the owner's class
+  is not eligible, no tile of the column becomes a hold candidate, and the
+  rooms are reduced by the hold's length (``seq_col_room0`` only for a
+  class 0 hold).
 * A credit return stamped in cycle ``r`` is added at the end of ``r``.
 * Hold reservations and admissions are decided in every phase except ``S``
   and ``S+1`` (modulo ``CELL_BEATS``). In those two phases the last accept of
@@ -136,7 +142,7 @@ Sequencer timing rules that follow from this:
   accept at ``o`` in that round has been applied.
 * A hold won in grant step 1 is dropped when the output already has a hold
   by the time it is recorded, for example one set by an admission after the
-  snapshot.
+  snapshot. With ``K = 1`` the snapshot ignores a dropped win as well.
 * A tile requests for a class only while it holds the length of the head
   packet, that is while cells of the packet are left or its first length
   slot is filled.
@@ -181,13 +187,30 @@ Arbiters
 
 Each arbiter is a programmable-priority parallel-prefix priority encoder on a
 Brent-Kung network, with its pointer held as a thermometer mask, one bit per
-slice. In the grant step a tile's key is its inverted rank position, then
-the cast-turn bit of its request, then its pointer bit and a valid bit, and
-the output grants the first tile in port order with the largest key. That is a prefix maximum with leftmost tie-break, computed by one
-Brent-Kung tree along the column (``2 log2 RADIX - 1`` levels) and a compare
-in each tile. The accept arbiter does the same along the row with the tier,
-the cast and the accept pointer bit as key. Multicast accepts need only a row
-OR of the grants of the chosen lane.
+slice. In the grant step a request ranks by its class position (0 best),
+then by the cast-turn bit, then by its pointer bit, and the output grants
+the first tile in port order that holds the best key.
+
+No key is ever compared. A request sets one bit of a key vector of
+``4 * NUM_CLASSES`` bits, bit ``4 * (NUM_CLASSES - 1 - position) + 2 * turn
++ pointer``, so a better key is a higher bit. With four classes, a unicast
+request of position 1 whose turn bit is set and whose pointer bit is clear
+sets bit 10. A tile sends the OR of its requests (at most three, and they
+never share a key). One Brent-Kung prefix OR of these vectors runs along the
+column, ``2 log2 RADIX - 1`` levels of OR gates. Its last element holds
+every key of the column, and its highest set bit is the best key, which is
+broadcast back to the column. Element ``i-1`` holds the keys of the tiles
+above tile ``i``, so the tile grants when it holds the best key and that bit
+is clear in element ``i-1``. The reduction and the prefix run side by side,
+and a tile adds only an AND-OR of the vector.
+
+The accept arbiter does the same along the row with a vector of four bits
+(tier 0 first, then the accept pointer bit) over the unicast grants of the
+row. Multicast accepts need only a row OR of the grants of the chosen lane.
+
+A tile's own unicast accept is known late in the accept step, so the tile
+forms its request-state update and its snapshot for both outcomes first and
+the accept only selects between them.
 
 Column and row signals
 ~~~~~~~~~~~~~~~~~~~~~~

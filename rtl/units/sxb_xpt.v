@@ -95,8 +95,8 @@ module sxb_xpt #(
   localparam [PHASE_W-1:0] PHASE_ACCEPT1 = 1;
   localparam [PHASE_W-1:0] PHASE_REPORT1 = 2;
   localparam [PHASE_W-1:0] PHASE_SNAP = SNAP_PHASE_I[PHASE_W-1:0];
-  localparam GKEY_W = 6;
-  localparam AKEY_W = 3;
+  localparam GVEC_W = NC * 4;
+  localparam AVEC_W = 4;
   localparam TILES = RADIX * RADIX;
   localparam integer ROOM_RESERVE_I = MAX_PKT_CELLS;
   localparam [CRED_W-1:0] ROOM_RESERVE = ROOM_RESERVE_I[CRED_W-1:0];
@@ -141,10 +141,12 @@ module sxb_xpt #(
 
   // Tile signals, column-major (o * RADIX + i) for column logic and
   // row-major (i * RADIX + o) for row logic
-  wire [TILES*GKEY_W-1:0] xpt_gkey_cm;
-  wire [TILES*GKEY_W-1:0] xpt_gprefix_cm;
-  wire [TILES*AKEY_W-1:0] xpt_akey_rm;
-  wire [TILES*AKEY_W-1:0] xpt_aprefix_rm;
+  wire [TILES*GVEC_W-1:0] xpt_gvec_cm;
+  wire [TILES*GVEC_W-1:0] xpt_gprefix_cm;
+  wire [RADIX*GVEC_W-1:0] xpt_col_best;
+  wire [TILES*AVEC_W-1:0] xpt_avec_rm;
+  wire [TILES*AVEC_W-1:0] xpt_aprefix_rm;
+  wire [RADIX*AVEC_W-1:0] xpt_row_best;
 
   // Unicast grants are read only by the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
@@ -175,6 +177,10 @@ module sxb_xpt #(
   wire [RADIX-1:0] xpt_col_open;
   wire [RADIX*CRED_W-1:0] xpt_col_room0_adj;
   wire [RADIX*CRED_W-1:0] xpt_col_roomn_adj;
+  wire [RADIX-1:0] xpt_col_hold_valid_snap;
+  wire [RADIX-1:0] xpt_col_hold_mc_snap;
+  wire [RADIX*PORT_W-1:0] xpt_col_hold_in_snap;
+  wire [RADIX*CLASS_W-1:0] xpt_col_hold_class_snap;
   wire [RADIX-1:0] xpt_col_flush;
   wire [RADIX-1:0] xpt_col_upd_valid;
 
@@ -236,23 +242,18 @@ module sxb_xpt #(
         localparam [PORT_W-1:0] ROW_ID = row;
         localparam [PORT_W-1:0] COL_ID = col;
 
-        wire [GKEY_W-1:0] tile_gkey;
-        wire [AKEY_W-1:0] tile_akey;
-        wire [GKEY_W-1:0] tile_gprefix_prev;
-        wire [AKEY_W-1:0] tile_aprefix_prev;
-
-        assign xpt_gkey_cm[CM*GKEY_W+:GKEY_W] = tile_gkey;
-        assign xpt_akey_rm[RM*AKEY_W+:AKEY_W] = tile_akey;
+        wire [GVEC_W-1:0] tile_gprev;
+        wire [AVEC_W-1:0] tile_aprev;
 
         if (row == 0) begin : g_gfirst
-          assign tile_gprefix_prev = {GKEY_W{1'b0}};
+          assign tile_gprev = {GVEC_W{1'b0}};
         end else begin : g_gnext
-          assign tile_gprefix_prev = xpt_gprefix_cm[(CM-1)*GKEY_W+:GKEY_W];
+          assign tile_gprev = xpt_gprefix_cm[(CM-1)*GVEC_W+:GVEC_W];
         end
         if (col == 0) begin : g_afirst
-          assign tile_aprefix_prev = {AKEY_W{1'b0}};
+          assign tile_aprev = {AVEC_W{1'b0}};
         end else begin : g_anext
-          assign tile_aprefix_prev = xpt_aprefix_rm[(RM-1)*AKEY_W+:AKEY_W];
+          assign tile_aprev = xpt_aprefix_rm[(RM-1)*AVEC_W+:AVEC_W];
         end
 
         sxb_tile #(
@@ -279,11 +280,11 @@ module sxb_xpt #(
             .col_en(seq_col_en[col]),
             .col_room0(xpt_col_room0_adj[col*CRED_W+:CRED_W]),
             .col_roomn(xpt_col_roomn_adj[col*CRED_W+:CRED_W]),
-            .col_hold_valid(seq_col_hold_valid[col]),
+            .col_hold_valid(xpt_col_hold_valid_snap[col]),
             .col_hold_rsv(seq_col_hold_rsv[col]),
-            .col_hold_mc(seq_col_hold_mc[col]),
-            .col_hold_in(seq_col_hold_in[col*PORT_W+:PORT_W]),
-            .col_hold_class(seq_col_hold_class[col*CLASS_W+:CLASS_W]),
+            .col_hold_mc(xpt_col_hold_mc_snap[col]),
+            .col_hold_in(xpt_col_hold_in_snap[col*PORT_W+:PORT_W]),
+            .col_hold_class(xpt_col_hold_class_snap[col*CLASS_W+:CLASS_W]),
             .col_rank(seq_col_rank[col*NC*CLASS_W+:NC*CLASS_W]),
             .row_lane_class(xpt_lane_class_q[row*CLASS_W+:CLASS_W]),
             .row_open_uc(xpt_row_open_uc[row]),
@@ -291,17 +292,17 @@ module sxb_xpt #(
             .row_mc_en(xpt_row_en_q[row]),
             .col_rank_q(xpt_col_rank_q[col*NC*CLASS_W+:NC*CLASS_W]),
             .col_turn_uc(xpt_col_turn_uc_q[col*NC+:NC]),
-            .tile_gkey(tile_gkey),
-            .col_prefix_prev(tile_gprefix_prev),
-            .col_total(xpt_gprefix_cm[(col*RADIX+RADIX-1)*GKEY_W+:GKEY_W]),
+            .tile_gvec(xpt_gvec_cm[CM*GVEC_W+:GVEC_W]),
+            .col_best(xpt_col_best[col*GVEC_W+:GVEC_W]),
+            .col_prev(tile_gprev),
             .col_open(xpt_col_open[col]),
             .col_upd_valid(xpt_col_upd_valid[col]),
             .col_upd_mc(xpt_col_acc_mc[col]),
             .col_upd_class(xpt_col_acc_class[col*CLASS_W+:CLASS_W]),
             .col_upd_in(xpt_col_acc_in[col*PORT_W+:PORT_W]),
-            .tile_akey(tile_akey),
-            .row_prefix_prev(tile_aprefix_prev),
-            .row_total(xpt_aprefix_rm[(row*RADIX+RADIX-1)*AKEY_W+:AKEY_W]),
+            .tile_avec(xpt_avec_rm[RM*AVEC_W+:AVEC_W]),
+            .row_best(xpt_row_best[row*AVEC_W+:AVEC_W]),
+            .row_prev(tile_aprev),
             .row_take_uc(xpt_row_take_uc[row]),
             .row_take_mc(xpt_row_take_mc[row*2+:2]),
             .row_upd_valid(xpt_row_upd_valid[row]),
@@ -336,13 +337,29 @@ module sxb_xpt #(
   // Columns
   generate
     for (col = 0; col < RADIX; col = col + 1) begin : g_col
+      // Keys held at or above each tile; the last element is the column's
+      reg [GVEC_W-1:0] col_best;
+      integer b;
+
       sxb_bk_prefix #(
           .COUNT(RADIX),
-          .KEY_W(GKEY_W)
-      ) u_tree (
-          .bk_key(xpt_gkey_cm[col*RADIX*GKEY_W+:RADIX*GKEY_W]),
-          .bk_prefix(xpt_gprefix_cm[col*RADIX*GKEY_W+:RADIX*GKEY_W])
+          .KEY_W(GVEC_W)
+      ) u_keys (
+          .bk_key(xpt_gvec_cm[col*RADIX*GVEC_W+:RADIX*GVEC_W]),
+          .bk_prefix(xpt_gprefix_cm[col*RADIX*GVEC_W+:RADIX*GVEC_W])
       );
+
+      // Best key of the column
+      wire [GVEC_W-1:0] col_total = xpt_gprefix_cm[(col*RADIX+RADIX-1)*GVEC_W+:GVEC_W];
+      reg  [GVEC_W-1:0] col_above;
+
+      always @* begin
+        for (b = 0; b < GVEC_W; b = b + 1) begin
+          col_above   = {GVEC_W{1'b1}} << (b + 1);
+          col_best[b] = col_total[b] && !(|(col_total & col_above));
+        end
+      end
+      assign xpt_col_best[col*GVEC_W+:GVEC_W] = col_best;
 
       // Column slices of the tile signals
       reg [RADIX-1:0] col_acc_any;
@@ -401,10 +418,43 @@ module sxb_xpt #(
       wire col_last_first = |col_gnt_first;
       wire [CRED_W-1:0] col_room0 = seq_col_room0[col*CRED_W+:CRED_W];
       wire [CRED_W-1:0] col_roomn = seq_col_roomn[col*CRED_W+:CRED_W];
-      assign xpt_col_room0_adj[col*CRED_W+:CRED_W] = !col_last_first ? col_room0 :
+      wire [CRED_W-1:0] col_room0_left = !col_last_first ? col_room0 :
           ((col_room0 > ROOM_RESERVE) ? col_room0 - ROOM_RESERVE : {CRED_W{1'b0}});
-      assign xpt_col_roomn_adj[col*CRED_W+:CRED_W] = !col_last_first ? col_roomn :
+      wire [CRED_W-1:0] col_roomn_left = !col_last_first ? col_roomn :
           ((col_roomn > ROOM_RESERVE) ? col_roomn - ROOM_RESERVE : {CRED_W{1'b0}});
+
+      // With one iteration the hold won in grant step 1 is reported in the
+      // snapshot cycle and recorded by the sequencer only at its end. We apply
+      // it here as the sequencer will, so the snapshot of the same round sees it.
+      if (ITERATIONS == 1) begin : g_hold_now
+        localparam SUB_W = (CRED_W > LEN_W) ? CRED_W + 1 : LEN_W + 1;
+        wire col_hold_new = xpt_col_hold_set[col] && !seq_col_hold_valid[col];
+        wire [SUB_W-1:0] col_held_all = col_hold_new ? {{(SUB_W - LEN_W) {1'b0}}, col_hold_len} :
+            {SUB_W{1'b0}};
+        wire [SUB_W-1:0] col_held_top = (col_hold_class == {CLASS_W{1'b0}}) ? col_held_all :
+            {SUB_W{1'b0}};
+        wire [SUB_W-1:0] col_room0_calc = {{(SUB_W - CRED_W) {1'b0}}, col_room0_left} - col_held_top;
+        wire [SUB_W-1:0] col_roomn_calc = {{(SUB_W - CRED_W) {1'b0}}, col_roomn_left} - col_held_all;
+
+        assign xpt_col_room0_adj[col*CRED_W+:CRED_W] =
+            col_room0_calc[SUB_W-1] ? {CRED_W{1'b0}} : col_room0_calc[CRED_W-1:0];
+        assign xpt_col_roomn_adj[col*CRED_W+:CRED_W] =
+            col_roomn_calc[SUB_W-1] ? {CRED_W{1'b0}} : col_roomn_calc[CRED_W-1:0];
+        assign xpt_col_hold_valid_snap[col] = seq_col_hold_valid[col] || col_hold_new;
+        assign xpt_col_hold_mc_snap[col] = seq_col_hold_mc[col] && !col_hold_new;
+        assign xpt_col_hold_in_snap[col*PORT_W+:PORT_W] = col_hold_new ?
+            xpt_col_hold_in[col*PORT_W+:PORT_W] : seq_col_hold_in[col*PORT_W+:PORT_W];
+        assign xpt_col_hold_class_snap[col*CLASS_W+:CLASS_W] = col_hold_new ?
+            col_hold_class : seq_col_hold_class[col*CLASS_W+:CLASS_W];
+      end else begin : g_hold_before
+        assign xpt_col_room0_adj[col*CRED_W+:CRED_W] = col_room0_left;
+        assign xpt_col_roomn_adj[col*CRED_W+:CRED_W] = col_roomn_left;
+        assign xpt_col_hold_valid_snap[col] = seq_col_hold_valid[col];
+        assign xpt_col_hold_mc_snap[col] = seq_col_hold_mc[col];
+        assign xpt_col_hold_in_snap[col*PORT_W+:PORT_W] = seq_col_hold_in[col*PORT_W+:PORT_W];
+        assign xpt_col_hold_class_snap[col*CLASS_W+:CLASS_W] =
+            seq_col_hold_class[col*CLASS_W+:CLASS_W];
+      end
 
       assign xpt_col_flush[col] = seq_flush_valid && (seq_flush_port == col);
       assign xpt_col_upd_valid[col] = xpt_first_report && col_acc_valid;
@@ -443,13 +493,23 @@ module sxb_xpt #(
   // Rows
   generate
     for (row = 0; row < RADIX; row = row + 1) begin : g_row
+      // Unicast keys held left of each tile; the last element is the row's
       sxb_bk_prefix #(
           .COUNT(RADIX),
-          .KEY_W(AKEY_W)
-      ) u_tree (
-          .bk_key(xpt_akey_rm[row*RADIX*AKEY_W+:RADIX*AKEY_W]),
-          .bk_prefix(xpt_aprefix_rm[row*RADIX*AKEY_W+:RADIX*AKEY_W])
+          .KEY_W(AVEC_W)
+      ) u_keys (
+          .bk_key(xpt_avec_rm[row*RADIX*AVEC_W+:RADIX*AVEC_W]),
+          .bk_prefix(xpt_aprefix_rm[row*RADIX*AVEC_W+:RADIX*AVEC_W])
       );
+
+      // Best unicast key of the row
+      wire [AVEC_W-1:0] row_total = xpt_aprefix_rm[(row*RADIX+RADIX-1)*AVEC_W+:AVEC_W];
+      assign xpt_row_best[row*AVEC_W+:AVEC_W] = {
+        row_total[3],
+        row_total[2] && !row_total[3],
+        row_total[1] && !(|row_total[3:2]),
+        row_total[0] && !(|row_total[3:1])
+      };
 
       wire [RADIX-1:0] row_gnt_mc0;
       wire [RADIX-1:0] row_gnt_mc1;
@@ -483,8 +543,8 @@ module sxb_xpt #(
       end
 
       // Accept decision: tier, then cast by the tier's turn
-      wire row_total_valid = xpt_aprefix_rm[(row*RADIX+RADIX-1)*AKEY_W];
-      wire row_total_tier0 = xpt_aprefix_rm[(row*RADIX+RADIX-1)*AKEY_W+2];
+      wire row_total_valid = |row_total;
+      wire row_total_tier0 = |row_total[3:2];
       wire row_has_mc0 = |row_gnt_mc0;
       wire row_has_mc1 = |row_gnt_mc1;
       wire row_uc0 = row_total_valid && row_total_tier0;
