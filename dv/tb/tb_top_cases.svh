@@ -1,7 +1,533 @@
 // Top-level cases beyond those of tb_top.sv, included inside module tb_top
 
+// Group table as the cases wrote it. A rewrite is pending from the cycle its
+// write was requested until a few cycles after BUSY was seen clear, and an
+// admission in that window may use either member set, but never the old one
+// after the new one.
+logic [RADIX-1:0] group_now[256];
+logic [RADIX-1:0] group_next[256];
+bit group_pending[256];
+bit group_new_seen[256];
+longint group_request[256];
+longint group_done[256];
+longint last_apply = -1;
+
+// Multicast packets per input and class, in arrival order
+bit adm_check = 0;
+int adm_scan = 0;
+int mc_order[RADIX][8][$];
+int adm_per_class[8];
+int adm_old_late = 0;
+int adm_new_early = 0;
+int adm_new_seen = 0;
+int adm_moved = 0;
+
+// Holds set by admissions and multicast holds reserved
+int adm_hold_events = 0;
+int mc_rsv_holds = 0;
+logic [RADIX-1:0] mc_rsv_last = '0;
+
+initial begin
+  for (int g = 0; g < 256; g++) begin
+    group_now[g] = '0;
+    group_pending[g] = 0;
+    group_new_seen[g] = 0;
+  end
+  for (int c = 0; c < 8; c++) adm_per_class[c] = 0;
+end
+
+always @(posedge clk) begin
+  if (rst_n) begin
+    logic [RADIX-1:0] mc_rsv;
+    if (u_dut.seq_cfg_apply === 1'b1) last_apply <= cycle;
+    if (u_dut.seq_adm_hold === 1'b1) adm_hold_events++;
+    mc_rsv = u_dut.seq_col_hold_valid & u_dut.seq_col_hold_mc & u_dut.seq_col_hold_rsv;
+    for (int o = 0; o < RADIX; o++) if (mc_rsv[o] && !mc_rsv_last[o]) mc_rsv_holds++;
+    mc_rsv_last <= mc_rsv;
+  end
+end
+
+task automatic set_group_table(input int group, input logic [RADIX-1:0] members);
+  write_group(group, members);
+  group_now[group] = members;
+endtask
+
+// Rewrite an entry under traffic. The scoreboard gets the new set at once and
+// the admission check corrects the packets that were admitted with the old one.
+int worst_group_write = 0;
+
+task automatic rewrite_group(input int group, input logic [RADIX-1:0] members);
+  logic [127:0] words;
+  logic [31:0] ctrl;
+  words = '0;
+  words[RADIX-1:0] = members;
+  reg_write(REG_GRP_INDEX, group);
+  for (int k = 0; k < 4; k++) reg_write(REG_GRP_DATA0 + 4 * k, words[k*32+:32]);
+  group_next[group] = members;
+  group_new_seen[group] = 0;
+  group_done[group] = -1;
+  group_request[group] = cycle;
+  group_pending[group] = 1;
+  u_sb.set_group(group, members);
+  reg_write(REG_GRP_CTRL, 32'h1);
+  do reg_read(REG_GRP_CTRL, ctrl); while (ctrl[31] && cycle - group_request[group] < 100000);
+  group_done[group] = cycle;
+  if (ctrl[31]) fail($sformatf("group %0d write still pending after %0d cycles", group,
+                               cycle - group_request[group]));
+  if (cycle - group_request[group] > worst_group_write)
+    worst_group_write = cycle - group_request[group];
+endtask
+
+// Move a packet's expected copies to another member set
+task automatic move_copies(input int n, input logic [RADIX-1:0] members);
+  int src;
+  int cls;
+  src = u_sb.pk_src[n];
+  cls = u_sb.pk_class[n];
+  for (int o = 0; o < RADIX; o++) begin
+    int key;
+    key = u_sb.key_of(src, o, cls, 1);
+    if (u_sb.pk_fanout[n][o] && !members[o]) begin
+      foreach (u_sb.expect_q[key][k]) begin
+        if (u_sb.expect_q[key][k] == n) begin
+          u_sb.expect_q[key].delete(k);
+          break;
+        end
+      end
+      u_sb.pk_copies[n]--;
+    end else if (!u_sb.pk_fanout[n][o] && members[o]) begin
+      int at;
+      at = u_sb.expect_q[key].size();
+      for (int k = 0; k < u_sb.expect_q[key].size(); k++) begin
+        if (u_sb.expect_q[key][k] > n) begin
+          at = k;
+          break;
+        end
+      end
+      u_sb.expect_q[key].insert(at, n);
+      u_sb.pk_copies[n]++;
+    end
+  end
+  u_sb.pk_fanout[n] = members;
+endtask
+
+task automatic check_admission();
+  int in;
+  int cls;
+  int n;
+  int group;
+  logic [RADIX-1:0] fanout;
+  logic [RADIX-1:0] old_set;
+  logic [RADIX-1:0] new_set;
+  logic [RADIX-1:0] used;
+  in = int'(u_dut.seq_adm_in);
+  cls = int'(u_dut.seq_adm_class);
+  fanout = u_dut.seq_adm_retire === 1'b1 ? '0 : u_dut.seq_adm_fanout;
+  if (cls >= NUM_CLASSES) begin
+    fail($sformatf("admission of input %0d in class %0d", in, cls));
+    return;
+  end
+  adm_per_class[cls]++;
+  if ((u_dut.seq_adm_lane === 1'b0) != (cls == 0)) begin
+    fail($sformatf("input %0d class %0d admitted on lane %0d", in, cls, u_dut.seq_adm_lane));
+  end
+  while (mc_order[in][cls].size() != 0 && u_sb.pk_state[mc_order[in][cls][0]] == 3) begin
+    void'(mc_order[in][cls].pop_front());
+  end
+  if (mc_order[in][cls].size() == 0) begin
+    fail($sformatf("admission at input %0d class %0d with no multicast packet waiting", in, cls));
+    return;
+  end
+  n = mc_order[in][cls].pop_front();
+  if (u_sb.pk_state[n] != 2) fail($sformatf("packet %0d admitted before it was accepted", n));
+  if (int'(u_dut.seq_adm_len) != u_sb.pk_cells[n]) begin
+    fail($sformatf("packet %0d admitted with length %0d, it has %0d cells", n, u_dut.seq_adm_len,
+                   u_sb.pk_cells[n]));
+  end
+
+  // Member set by the table as written
+  group = u_sb.pk_dest[n];
+  if (group_pending[group] && group_done[group] >= 0 && cycle >= group_done[group] + 4) begin
+    group_now[group] = group_next[group];
+    group_pending[group] = 0;
+    group_new_seen[group] = 0;
+  end
+  old_set = group_now[group] & active_en;
+  new_set = group_pending[group] ? group_next[group] & active_en : old_set;
+  used = old_set;
+  if (fanout == new_set && new_set != old_set) begin
+    used = new_set;
+    adm_new_seen++;
+    group_new_seen[group] = 1;
+    if (last_apply < group_request[group]) begin
+      adm_new_early++;
+      fail($sformatf("packet %0d took group %0d's new members before a round boundary", n, group));
+    end
+  end else if (fanout == old_set && group_new_seen[group]) begin
+    adm_old_late++;
+    fail($sformatf("packet %0d took group %0d's old members after the new ones were used", n,
+                   group));
+  end else if (fanout != old_set) begin
+    fail($sformatf("packet %0d to group %0d admitted to %h, the table holds %h", n, group, fanout,
+                   old_set));
+  end
+  if (used != u_sb.pk_fanout[n]) begin
+    adm_moved++;
+    move_copies(n, used);
+  end
+endtask
+
+always @(negedge clk) begin
+  if (rst_n && adm_check) begin
+    while (adm_scan < u_sb.next_packet) begin
+      if (u_sb.pk_mc[adm_scan] && u_sb.pk_class[adm_scan] < NUM_CLASSES) begin
+        mc_order[u_sb.pk_src[adm_scan]][u_sb.pk_class[adm_scan]].push_back(adm_scan);
+      end
+      adm_scan++;
+    end
+    if (u_dut.seq_adm_valid === 1'b1) check_admission();
+  end
+end
+
+// A packet dropped for occupancy after its last beat keeps its expected
+// copies in the scoreboard until a later packet of the same flow passes them,
+// and a flow that ends there would never drain. Take them out while draining.
+task automatic forget_dropped();
+  for (int k = 0; k < RADIX * RADIX * NUM_CLASSES * 2; k++) begin
+    for (int j = u_sb.expect_q[k].size() - 1; j >= 0; j--) begin
+      if (u_sb.pk_state[u_sb.expect_q[k][j]] == 3) u_sb.expect_q[k].delete(j);
+    end
+  end
+endtask
+
+task automatic drain_all(input int limit);
+  int waited;
+  waited = 0;
+  forget_dropped();
+  while ((!sources_idle() || u_sb.outstanding() != 0) && waited < limit) begin
+    repeat (16 * CELL_BEATS) @(posedge clk);
+    waited += 16 * CELL_BEATS;
+    forget_dropped();
+  end
+  if (waited >= limit) begin
+    fail($sformatf("traffic did not drain in %0d cycles, %0d packets outstanding", limit,
+                   u_sb.outstanding()));
+    show_waiting();
+  end
+  repeat (8 * CELL_BEATS) @(posedge clk);
+endtask
+
+// Expected copies still waiting, for diagnosis
+task automatic show_waiting();
+  for (int k = 0; k < RADIX * RADIX * NUM_CLASSES * 2; k++) begin
+    foreach (u_sb.expect_q[k][j]) begin
+      int n;
+      n = u_sb.expect_q[k][j];
+      $display("tb: waiting: packet %0d from %0d to %0d class %0d mc %0d, state %0d, %0d copies",
+               n, u_sb.pk_src[n], (k / 2 / NUM_CLASSES) % RADIX, u_sb.pk_class[n], k % 2,
+               u_sb.pk_state[n], u_sb.pk_copies[n]);
+    end
+  end
+endtask
+
+// Groups of two or more members, the first one every port
+task automatic random_groups(input int count);
+  set_group_table(1, '1);
+  for (int g = 2; g <= count; g++) begin
+    logic [RADIX-1:0] members;
+    do begin
+      for (int o = 0; o < RADIX; o++) members[o] = ($urandom % 100) < 35;
+    end while ($countones(members) < 2);
+    set_group_table(g, members);
+  end
+  mc_groups = count;
+endtask
+
+// Mixed unicast and multicast near saturation, every class
+task automatic test_mc_load();
+  int packets;
+  int low_ready;
+  int need_holds;
+  if (!$value$plusargs("pkts=%d", packets)) packets = 40;
+  if (!$value$plusargs("mc=%d", mc_pct)) mc_pct = 40;
+  if (!$value$plusargs("ready=%d", low_ready)) low_ready = 50;
+  if (!$value$plusargs("need_holds=%d", need_holds)) need_holds = 1;
+  if (!$value$plusargs("min_gap=%d", min_gap)) min_gap = 8;
+  if (!$value$plusargs("max_gap=%d", max_gap)) max_gap = 12;
+  max_cycles = packets * (MAX_PKT_BYTES / BEAT_BYTES) * 4 + 200000;
+  bad_pct = 0;
+  adm_check = 1;
+  random_groups(8);
+  for (int p = 0; p < RADIX; p++) sink_ready[p] = urand_range(low_ready, 100);
+  start_random(packets);
+  wait_generators();
+  drain_all(max_cycles / 2);
+  for (int p = 0; p < RADIX; p++) sink_ready[p] = 100;
+  $display("tb: admissions per class: %0d %0d %0d %0d, %0d hold events, %0d multicast holds reserved",
+           adm_per_class[0], adm_per_class[1], adm_per_class[2], adm_per_class[3],
+           adm_hold_events, mc_rsv_holds);
+  for (int c = 0; c < NUM_CLASSES; c++) begin
+    if (adm_per_class[c] == 0) fail($sformatf("no multicast admission in class %0d", c));
+  end
+  if (need_holds != 0 && (adm_hold_events == 0 || mc_rsv_holds == 0)) begin
+    fail("the load never made an admission set and reserve holds");
+  end
+  finish_test();
+endtask
+
+// Single-cell packets from each listed input to its output, kept a few cells ahead
+int stream_out[RADIX];
+int stream_cls[RADIX];
+bit streaming = 0;
+
+task automatic run_streams(input int outstanding);
+  while (streaming) begin
+    for (int p = 0; p < RADIX; p++) begin
+      if (stream_out[p] >= 0 && u_sb.occ[p] < outstanding && src_backlog[p] + feed_q[p].size() < 2)
+        send(p, CELL_BYTES, stream_out[p], stream_cls[p], -1, 0);
+    end
+    @(posedge clk);
+  end
+endtask
+
+task automatic clear_streams();
+  for (int p = 0; p < RADIX; p++) stream_out[p] = -1;
+endtask
+
+// Matching register, sampled once per cell time
+longint cell_time = 0;
+int uc_last_grant[RADIX];
+int uc_worst_gap[RADIX];
+bit gap_watch = 0;
+logic [RADIX-1:0] mc_residue = '0;
+logic [RADIX-1:0] mc_cell_q[$];
+int mc_cell_span = 0;
+int mc_cells_done = 0;
+int mc_cells_split = 0;
+int mc_worst_span = 0;
+bit split_watch = 0;
+
+bit trace_xb = 0;
+initial trace_xb = $test$plusargs("trace_xb");
+
+always @(negedge clk) begin
+  if (rst_n && u_dut.seq_phase == 1) begin
+    cell_time++;
+    if (trace_xb) begin
+      string text;
+      text = "";
+      for (int o = 0; o < RADIX; o++) begin
+        text = {text, u_dut.seq_xb_valid[o] === 1'b1 ?
+                    $sformatf(" %0d", u_dut.seq_xb_src[o*$clog2(RADIX)+:$clog2(RADIX)]) : " -"};
+      end
+      $display("tb: cell time %0d cycle %0d outputs:%s", cell_time, cycle, text);
+    end
+    if (gap_watch) begin
+      for (int o = 0; o < RADIX; o++) begin
+        if (stream_out[o] == o && u_dut.seq_xb_valid[o] === 1'b1
+            && int'(u_dut.seq_xb_src[o*$clog2(RADIX)+:$clog2(RADIX)]) == o) begin
+          if (uc_last_grant[o] >= 0 && cell_time - uc_last_grant[o] > uc_worst_gap[o])
+            uc_worst_gap[o] = cell_time - uc_last_grant[o];
+          uc_last_grant[o] = cell_time;
+        end
+      end
+    end
+    if (split_watch && u_dut.seq_deq_valid[0] === 1'b1 && u_dut.seq_deq_mc[0] === 1'b1) begin
+      logic [RADIX-1:0] sent;
+      sent = '0;
+      for (int o = 0; o < RADIX; o++) begin
+        if (u_dut.seq_xb_valid[o] === 1'b1
+            && u_dut.seq_xb_src[o*$clog2(RADIX)+:$clog2(RADIX)] == 0)
+          sent[o] = 1'b1;
+      end
+      if (mc_residue == '0) begin
+        if (mc_cell_q.size() == 0) fail("input 0 sent a multicast cell that was not expected");
+        else mc_residue = mc_cell_q.pop_front();
+        mc_cell_span = 0;
+      end
+      if ((sent & ~mc_residue) != '0) begin
+        fail($sformatf("input 0 sent a copy to %h outside the residue %h", sent, mc_residue));
+      end
+      mc_residue = mc_residue & ~sent;
+      mc_cell_span++;
+      if (mc_residue == '0) begin
+        mc_cells_done++;
+        if (mc_cell_span > 1) mc_cells_split++;
+        if (mc_cell_span > mc_worst_span) mc_worst_span = mc_cell_span;
+      end
+    end
+  end
+end
+
+// A multicast stream whose cells split over two cell times against unicast
+// VOQs of the same class at every member
+task automatic test_mc_split();
+  int cls;
+  int outputs;
+  int packets;
+  logic [RADIX-1:0] pair;
+  logic [RADIX-1:0] members;
+  max_cycles = 400000;
+  cls = 1 % NUM_CLASSES;
+  outputs = 4;
+  if (!$value$plusargs("pkts=%d", packets)) packets = 60;
+  pair = '0;
+  members = '0;
+  for (int o = 1; o <= outputs; o++) begin
+    members[o] = 1'b1;
+    if (o <= outputs / 2) pair[o] = 1'b1;
+  end
+  set_group_table(20, pair);
+  set_group_table(21, members);
+  adm_check = 1;
+  clear_streams();
+  for (int o = 1; o <= outputs; o++) begin
+    stream_out[o] = o;
+    stream_cls[o] = cls;
+    uc_last_grant[o] = -1;
+    uc_worst_gap[o] = 0;
+  end
+  streaming = 1;
+  fork
+    run_streams(10);
+  join_none
+  repeat (40 * CELL_BEATS) @(posedge clk);
+  gap_watch = 1;
+
+  // A packet to half of the members leaves their cast turned towards
+  // unicast. The stream behind it must follow without a break, because a
+  // round in which only unicast requests turns the cast back, so the packet
+  // is long enough for the next one to be admitted meanwhile.
+  split_watch = 1;
+  send(0, 4 * CELL_BYTES, 256 + 20, cls, -1, 0);
+  repeat (4) mc_cell_q.push_back(pair);
+  for (int k = 0; k < packets; k++) begin
+    int cells;
+    while (src_backlog[0] + feed_q[0].size() >= 2 || u_sb.occ[0] >= 24) @(posedge clk);
+    cells = urand_range(1, 3);
+    send(0, cells * CELL_BYTES, 256 + 21, cls, -1, 0);
+    repeat (cells) mc_cell_q.push_back(members);
+  end
+  while (src_backlog[0] + feed_q[0].size() != 0) @(posedge clk);
+  repeat (40 * CELL_BEATS) @(posedge clk);
+  streaming = 0;
+  gap_watch = 0;
+  drain_all(100000);
+  split_watch = 0;
+
+  $display("tb: %0d multicast cells, %0d split, longest %0d cell times", mc_cells_done,
+           mc_cells_split, mc_worst_span);
+  if (mc_cells_split == 0) fail("no multicast cell split its fanout");
+  if (mc_worst_span > 2) fail($sformatf("a residue waited %0d cell times", mc_worst_span - 1));
+  for (int o = 1; o <= outputs; o++) begin
+    $display("tb: unicast VOQ %0d to %0d: longest gap %0d cell times", o, o, uc_worst_gap[o]);
+    if (uc_worst_gap[o] > 2) fail($sformatf("unicast VOQ %0d waited %0d cell times", o,
+                                            uc_worst_gap[o]));
+  end
+  finish_test();
+endtask
+
+// Class 0 multicast behind a class 1 packet whose residue is blocked by class
+// 0 unicast at its member
+task automatic test_mc_preempt();
+  int low;
+  int blocked_out;
+  int free_out;
+  int urgent;
+  logic [RADIX-1:0] low_members;
+  logic [RADIX-1:0] urgent_members;
+  longint sent_at;
+  max_cycles = 200000;
+  if (NUM_CLASSES < 2) begin
+    $display("tb: one class only, nothing to preempt");
+    finish_test();
+  end
+  blocked_out = 1;
+  free_out = RADIX - 1;
+  low_members = '0;
+  low_members[blocked_out] = 1'b1;
+  low_members[free_out] = 1'b1;
+  urgent_members = '0;
+  urgent_members[free_out] = 1'b1;
+  urgent_members[RADIX-2] = 1'b1;
+  set_group_table(30, low_members);
+  set_group_table(31, urgent_members);
+  adm_check = 1;
+  clear_streams();
+  stream_out[1] = blocked_out;
+  stream_out[2] = blocked_out;
+  stream_cls[1] = 0;
+  stream_cls[2] = 0;
+  streaming = 1;
+  fork
+    run_streams(10);
+  join_none
+  repeat (40 * CELL_BEATS) @(posedge clk);
+
+  // The class 1 packet reaches its free member and then waits for output 1
+  send(0, CELL_BYTES, 256 + 30, 1, -1, 0);
+  low = packet_id - 1;
+  repeat (60 * CELL_BEATS) @(posedge clk);
+  if (!u_sb.pk_copies.exists(low) || u_sb.pk_copies[low] != 1) begin
+    fail("the class 1 packet was not left waiting for its blocked member");
+  end
+
+  send(0, 2 * CELL_BYTES, 256 + 31, 0, -1, 0);
+  urgent = packet_id - 1;
+  while (src_backlog[0] + feed_q[0].size() != 0) @(posedge clk);
+  sent_at = cycle;
+  while ((!u_sb.pk_copies.exists(urgent) || u_sb.pk_copies[urgent] != 0)
+         && cycle - sent_at < 40 * CELL_BEATS)
+    @(posedge clk);
+  $display("tb: class 0 multicast left %0d cycles after its last beat, class 1 copies left %0d",
+           cycle - sent_at, u_sb.pk_copies[low]);
+  if (u_sb.pk_copies[urgent] != 0) fail("class 0 multicast stuck behind the class 1 lane");
+  if (u_sb.pk_copies[low] == 0) fail("the class 1 residue was not blocked when class 0 left");
+  streaming = 0;
+  drain_all(100000);
+  finish_test();
+endtask
+
+// Group entries rewritten while packets to them wait for admission
+task automatic test_group_rewrite();
+  int packets;
+  int rewrites;
+  int moved_before;
+  if (!$value$plusargs("pkts=%d", packets)) packets = 40;
+  if (!$value$plusargs("rewrites=%d", rewrites)) rewrites = 12;
+  max_cycles = packets * (MAX_PKT_BYTES / BEAT_BYTES) * 4 + 200000;
+  bad_pct = 0;
+  mc_pct = 70;
+  min_gap = 8;
+  max_gap = 16;
+  adm_check = 1;
+  random_groups(3);
+  for (int p = 0; p < RADIX; p++) sink_ready[p] = urand_range(40, 100);
+  start_random(packets);
+  for (int k = 0; k < rewrites && generators_running != 0; k++) begin
+    logic [RADIX-1:0] members;
+    repeat (urand_range(20, 60) * CELL_BEATS) @(posedge clk);
+    do begin
+      for (int o = 0; o < RADIX; o++) members[o] = ($urandom % 100) < 40;
+    end while ($countones(members) < 1);
+    rewrite_group(1 + k % 3, members);
+  end
+  wait_generators();
+  drain_all(max_cycles / 2);
+  for (int p = 0; p < RADIX; p++) sink_ready[p] = 100;
+  $display("tb: %0d admissions took new members while the write was in doubt, %0d packets moved to another set",
+           adm_new_seen, adm_moved);
+  $display("tb: longest group write, request to BUSY clear: %0d cycles", worst_group_write);
+  if (adm_moved == 0) fail("no packet waited across a rewrite of its group");
+  finish_test();
+endtask
+
 task automatic run_case();
   case (test_name)
+    "mc_load": test_mc_load();
+    "mc_split": test_mc_split();
+    "mc_preempt": test_mc_preempt();
+    "group_rewrite": test_group_rewrite();
     default: begin
       fail($sformatf("no test named %s", test_name));
       finish_test(0);
