@@ -280,10 +280,13 @@ int stream_out[RADIX];
 int stream_cls[RADIX];
 bit streaming = 0;
 
+int stream_limit;
+
 task automatic run_streams(input int outstanding);
+  stream_limit = outstanding;
   while (streaming) begin
     for (int p = 0; p < RADIX; p++) begin
-      if (stream_out[p] >= 0 && u_sb.occ[p] < outstanding && src_backlog[p] + feed_q[p].size() < 2)
+      if (stream_out[p] >= 0 && u_sb.occ[p] < stream_limit && src_backlog[p] + feed_q[p].size() < 2)
         send(p, CELL_BYTES, stream_out[p], stream_cls[p], -1, 0);
     end
     @(posedge clk);
@@ -522,12 +525,238 @@ task automatic test_group_rewrite();
   finish_test();
 endtask
 
+// Header lane fields the cases read at the egress side of the crossbar
+localparam int HEADER_FIRST_BIT = 12;
+localparam int HEADER_LEN_LSB = 24;
+localparam int HEADER_LEN_W = 9;
+
+// Send one packet and check the ingress outcome, 0 for accepted
+task automatic send_expect(input int port, input int cells, input int dest, input int cls,
+                           input int reason);
+  int got;
+  longint start;
+  send(port, cells * CELL_BYTES, dest, cls, -1, 16);
+  start = cycle;
+  got = -1;
+  while (got < 0 && cycle - start < 4 * cells * CELL_BEATS + 2000) begin
+    @(posedge clk);
+    if (u_dut.ing_rx_pkt[port] === 1'b1) got = 0;
+    else if (u_dut.ing_drop[port] === 1'b1) got = int'(u_dut.ing_drop_rsn[port*4+:4]);
+  end
+  if (got != reason) begin
+    fail($sformatf("input %0d, %0d cells of class %0d: outcome %0d, expected %0d", port, cells, cls,
+                   got, reason));
+  end
+endtask
+
+// Class 0 packets from one input that reserve exactly this many cells at out
+task automatic fill_output(input int in, input int out, input int cells);
+  int left;
+  left = cells;
+  while (left > 0) begin
+    int size;
+    size = left < MAX_PKT_CELLS ? left : MAX_PKT_CELLS;
+    send(in, size * CELL_BYTES, out, 0, -1, 16);
+    left -= size;
+  end
+  while (src_backlog[in] + feed_q[in].size() != 0) @(posedge clk);
+  repeat ((cells + 40) * CELL_BEATS) @(posedge clk);
+endtask
+
+// Threshold and buffer exhaustion with every cell of the input held behind
+// an output whose credit is used up
+task automatic test_occupancy_edges();
+  int in;
+  int out;
+  int thresh;
+  int c1;
+  int c2;
+  max_cycles = 400000;
+  in = 1;
+  out = 2;
+  thresh = 10;
+  c1 = 1 % NUM_CLASSES;
+  c2 = 2 % NUM_CLASSES;
+  sink_ready[out] = 0;
+  fill_output(3, out, EGR_CELLS);
+  if (u_matcher.credit_of(out) != 0) fail($sformatf("output %0d kept %0d credits after the fill",
+                                                      out, u_matcher.credit_of(out)));
+
+  // DROP_THRESH: 4 + 6 cells reach the threshold, one more cell is too many
+  if (NUM_CLASSES > 1) begin
+    set_thresholds(c1, thresh);
+    send_expect(in, 4, out, c1, 0);
+    send_expect(in, thresh - 4, out, c1, 0);
+    send_expect(in, 1, out, c1, RSN_THRESH);
+    send_expect(in, 2, out, c1, RSN_THRESH);
+    send_expect(in, 1, out, 0, 0);
+    set_thresholds(c1, ING_CELLS);
+  end
+
+  // DROP_NOBUF: the buffer filled to exactly ING_CELLS, then one cell more
+  begin
+    int held;
+    int size;
+    held = NUM_CLASSES > 1 ? thresh + 1 : 0;
+    while (held < ING_CELLS) begin
+      size = ING_CELLS - held < MAX_PKT_CELLS ? ING_CELLS - held : MAX_PKT_CELLS;
+      send_expect(in, size, out, held % 2 == 0 ? c1 : c2, 0);
+      held += size;
+    end
+    send_expect(in, 1, out, c2, RSN_NOBUF);
+    send_expect(in, 1, out, 0, RSN_NOBUF);
+  end
+  sink_ready[out] = 100;
+  drain_all(200000);
+  finish_test();
+endtask
+
+// Egress of one output: cells stored and cells committed (stored plus the
+// reservation of packets still arriving), from the crossbar side and the
+// credit returns
+int watch_out = -1;
+int watch_src = -1;
+int watch_src_cells = 0;
+int out_stored = 0;
+int out_committed = 0;
+int out_worst_committed = 0;
+
+always @(posedge clk) begin
+  if (rst_n && watch_out >= 0) begin
+    int o;
+    o = watch_out;
+    if (u_dut.xb_eg_valid[o] === 1'b1 && u_dut.xb_eg_sop[o] === 1'b1) begin
+      logic [HDR_W-1:0] header;
+      header = u_dut.xb_eg_hdr[o*HDR_W+:HDR_W];
+      out_stored++;
+      if (header[HEADER_FIRST_BIT]) out_committed += header[HEADER_LEN_LSB+:HEADER_LEN_W];
+      if (header[HDR_SRC_W-1:0] == watch_src) watch_src_cells++;
+    end
+    if (u_dut.egr_cred_valid[o] === 1'b1) begin
+      out_stored -= u_dut.egr_cred_cnt[o*CRED_W+:CRED_W];
+      out_committed -= u_dut.egr_cred_cnt[o*CRED_W+:CRED_W];
+    end
+    if (out_committed > out_worst_committed) out_worst_committed = out_committed;
+    if (out_stored > EGR_CELLS || out_committed > EGR_CELLS) begin
+      fail($sformatf("output %0d holds %0d cells and has committed %0d", o, out_stored,
+                     out_committed));
+    end
+  end
+end
+
+// A first cell that needs exactly the room left is taken, one needing one
+// cell more waits, for class 0 and another class
+task automatic test_room_edge();
+  int in;
+  int out;
+  int need;
+  max_cycles = 600000;
+  in = 1;
+  out = 2;
+  need = 20;
+  for (int cls = 0; cls < (NUM_CLASSES > 1 ? 2 : 1); cls++) begin
+    for (int extra = 0; extra < 2; extra++) begin
+      int room;
+      int crossed;
+      longint start;
+      room = need + (cls == 0 ? 0 : MAX_PKT_CELLS);
+      sink_ready[out] = 0;
+      fill_output(3, out, EGR_CELLS - room);
+      if (u_matcher.credit_of(out) != room) begin
+        fail($sformatf("output %0d has %0d credits after the fill, expected %0d", out,
+                       u_matcher.credit_of(out), room));
+      end
+      send(in, (need + extra) * CELL_BYTES, out, cls, -1, 0);
+      while (src_backlog[in] + feed_q[in].size() != 0) @(posedge clk);
+      start = cycle;
+      crossed = 0;
+      while (cycle - start < 60 * CELL_BEATS) begin
+        @(posedge clk);
+        if (u_dut.seq_xb_valid[out] === 1'b1
+            && u_dut.seq_xb_src[out*$clog2(RADIX)+:$clog2(RADIX)] == in)
+          crossed = 1;
+      end
+      $display("tb: class %0d, %0d cells against room for %0d: %s", cls, need + extra, need,
+               crossed ? "sent" : "waits");
+      if (crossed == extra) begin
+        fail($sformatf("class %0d packet of %0d cells %s with room for %0d", cls, need + extra,
+                       crossed ? "was sent" : "waited", need));
+      end
+      sink_ready[out] = 100;
+      drain_all(100000);
+    end
+  end
+  finish_test();
+endtask
+
+// A jumbo whose sink stalls after its first cell arrived, while single cells
+// from other inputs use up the rest of the output's credit. Class 0 would
+// starve the jumbo, so the single cells are of its class until the stall.
+task automatic test_jumbo_stall();
+  int out;
+  int jumbo_in;
+  int min_room;
+  longint start;
+  max_cycles = 400000;
+  out = 0;
+  jumbo_in = 1;
+  watch_out = out;
+  watch_src = jumbo_in;
+  clear_streams();
+  for (int p = 2; p < RADIX && p < 6; p++) begin
+    stream_out[p] = out;
+    stream_cls[p] = 1 % NUM_CLASSES;
+  end
+  streaming = 1;
+  fork
+    run_streams(6);
+  join_none
+  repeat (40 * CELL_BEATS) @(posedge clk);
+  send(jumbo_in, MAX_PKT_BYTES, out, 1 % NUM_CLASSES, -1, 0);
+  start = cycle;
+  while (watch_src_cells == 0 && cycle - start < 400 * CELL_BEATS) @(posedge clk);
+  if (watch_src_cells == 0) fail("the jumbo never started");
+  sink_ready[out] = 0;
+
+  // Class 0 single cells may take the credit down to 0, which the reserve
+  // of MAX_PKT_CELLS keeps the other classes from doing
+  stream_cls[2] = 0;
+  stream_cls[4] = 0;
+  stream_limit = ING_CELLS - 16;
+
+  // Its reserved cells must keep coming while the others run out of room.
+  // Class 0 ranks first while it has room, so the jumbo may wait for it.
+  start = cycle;
+  min_room = EGR_CELLS;
+  while (cycle - start < (EGR_CELLS + 2 * MAX_PKT_CELLS + 100) * CELL_BEATS) begin
+    int room;
+    @(posedge clk);
+    room = u_matcher.credit_of(out);
+    if (room < min_room) min_room = room;
+  end
+  $display("tb: %0d of %0d jumbo cells arrived during the stall, least credit %0d, most committed %0d",
+           watch_src_cells, MAX_PKT_CELLS, min_room, out_worst_committed);
+  if (watch_src_cells != MAX_PKT_CELLS) fail("the jumbo's reserved cells stopped arriving");
+  if (min_room != 0) fail("the credit never ran out during the stall");
+  sink_ready[out] = 100;
+  streaming = 0;
+  drain_all(100000);
+  if (out_stored != 0 || out_committed != 0) begin
+    fail($sformatf("output %0d idle with %0d cells stored and %0d committed", out, out_stored,
+                   out_committed));
+  end
+  finish_test();
+endtask
+
 task automatic run_case();
   case (test_name)
     "mc_load": test_mc_load();
     "mc_split": test_mc_split();
     "mc_preempt": test_mc_preempt();
     "group_rewrite": test_group_rewrite();
+    "occupancy_edges": test_occupancy_edges();
+    "room_edge": test_room_edge();
+    "jumbo_stall": test_jumbo_stall();
     default: begin
       fail($sformatf("no test named %s", test_name));
       finish_test(0);
