@@ -221,6 +221,13 @@ test:
 	  --run-cmd='$(SIM_RUN_$(SIM_NAME))' \
 	  --param-format='$(SIM_PARAM_$(SIM_NAME))'
 
+# Long runs, not part of CI
+LONG_SUITES := dv/tests/long_*.txt
+
+.PHONY: test-long
+test-long:
+	@$(MAKE) --no-print-directory test SUITES='$(LONG_SUITES)'
+
 # Synthesis, not part of CI
 
 SYNTH_DIR := $(BUILD)/synth
