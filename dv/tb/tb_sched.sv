@@ -87,6 +87,7 @@ module tb_sched #(
   wire [RADIX*PORT_W-1:0] xpt_row_acc_out;
   wire [RADIX*PORT_CNT_W-1:0] xpt_row_acc_cnt;
   wire [2*RADIX-1:0] xpt_row_adm_free;
+  wire [RADIX-1:0] xpt_row_acc_first;
 
   wire [RADIX-1:0] seq_deq_valid;
   wire [RADIX-1:0] seq_deq_mc;
@@ -237,7 +238,8 @@ module tb_sched #(
       .xpt_row_acc_class(xpt_row_acc_class),
       .xpt_row_acc_out(xpt_row_acc_out),
       .xpt_row_acc_cnt(xpt_row_acc_cnt),
-      .xpt_row_adm_free(xpt_row_adm_free)
+      .xpt_row_adm_free(xpt_row_adm_free),
+      .xpt_row_acc_first(xpt_row_acc_first)
   );
 
   // Reference
@@ -327,7 +329,10 @@ module tb_sched #(
   int uq_len[NVOQ][$];
   int uq_sent[NVOQ];
   int uq_given[NVOQ];
+  int uq_used[NVOQ];
+  int uq_accepted[NVOQ];
   bit uq_wants_len[NVOQ];
+  int release_q[$];
   int len_work[RADIX][$];
   int commit_fifo[RADIX][$];
   int held_cells[RADIX];
@@ -435,11 +440,63 @@ module tb_sched #(
     mc_packets_in++;
   endtask
 
+  // Lengths the tile still holds: those given, less the slots its first-cell
+  // accepts have used
   function automatic bit wants_len(int v);
     int in_tile;
-    in_tile = uq_given[v] - ((uq_sent[v] > 0) ? 1 : 0);
+    in_tile = uq_given[v] - uq_used[v];
     return (in_tile < 2) && (uq_given[v] < uq_len[v].size());
   endfunction
+
+  task automatic want_len(int i, int v);
+    if (wants_len(v) && !uq_wants_len[v]) begin
+      uq_wants_len[v] = 1;
+      len_work[i].push_back(v);
+    end
+  endtask
+
+  // Row accept reports. A unicast first cell frees a length slot, which the
+  // buffer acts on one cycle after the report, as a registered unit would.
+  task automatic watch_row_accepts();
+    foreach (release_q[k]) want_len(release_q[k] / (RADIX * NC), release_q[k]);
+    release_q.delete();
+    for (int i = 0; i < RADIX; i++) begin
+      int o;
+      int c;
+      int v;
+      bit first;
+      if (xpt_row_acc_valid[i] !== 1'b1) continue;
+      if (xpt_row_acc_mc[i] === 1'b1) begin
+        check(xpt_row_acc_first[i] !== 1'b1, $sformatf("input %0d: multicast accept marked first", i
+              ));
+        continue;
+      end
+      o = int'(xpt_row_acc_out[i*PORT_W+:PORT_W]);
+      c = int'(xpt_row_acc_class[i*CLASS_W+:CLASS_W]);
+      v = voq_index(i, o, c);
+      if (c >= NC || uq_used[v] + (uq_accepted[v] == 0 ? 1 : 0) > uq_len[v].size()) begin
+        check(0, $sformatf("accept from VOQ %0d/%0d/%0d with no packet left", i, o, c));
+        continue;
+      end
+      first = (uq_accepted[v] == 0);
+      check(xpt_row_acc_first[i] === first, $sformatf(
+            "VOQ %0d/%0d/%0d: accept reported with first %b, the model expects %b",
+            i,
+            o,
+            c,
+            xpt_row_acc_first[i],
+            first
+            ));
+      if (first) begin
+        check(uq_used[v] < uq_given[v], $sformatf(
+              "first cell of VOQ %0d/%0d/%0d accepted before its length", i, o, c));
+        uq_used[v]++;
+        release_q.push_back(v);
+      end
+      uq_accepted[v]++;
+      if (uq_accepted[v] == uq_len[v][uq_used[v]-1]) uq_accepted[v] = 0;
+    end
+  endtask
 
   // Row events: one per row and cycle, a commit first, else a length
   task automatic drive_row_events();
@@ -620,14 +677,11 @@ module tb_sched #(
           void'(uq_len[v].pop_front());
           uq_sent[v] = 0;
           uq_given[v]--;
+          uq_used[v]--;
           held_cells[i]--;
           uc_packets_out++;
         end else begin
           held_cells[i]--;
-        end
-        if (wants_len(v) && !uq_wants_len[v]) begin
-          uq_wants_len[v] = 1;
-          len_work[i].push_back(v);
         end
       end else begin
         int l;
@@ -764,12 +818,31 @@ module tb_sched #(
     end
   end
 
+  // A hold won in grant step 1 must be in the snapshot of its own round, so
+  // with unicast alone no later round can win a hold at an output that has one
+  int hold_collisions;
+
+  always @(negedge clk) begin
+    if (!rst_n) begin
+      hold_collisions = 0;
+    end else begin
+      for (int o = 0; o < RADIX; o++) begin
+        if (xpt_col_hold_set[o] === 1'b1 && seq_col_hold_valid[o] === 1'b1) begin
+          hold_collisions++;
+          if (hold_collisions <= 3)
+            $display("tb_sched: cycle %0d: output %0d won a hold while it held one", cycle, o);
+        end
+      end
+    end
+  end
+
   // Main work, at the falling edge so that every driven signal is stable at the
   // rising edge that samples it
   always @(negedge clk) begin
     if (rst_n) begin
       cycle++;
       if (seq_phase == 1) watch_dequeues();
+      watch_row_accepts();
       watch_admissions();
       if (generating) generate_traffic();
       drive_row_events();
@@ -1000,6 +1073,24 @@ module tb_sched #(
     drain();
   endtask
 
+  // Long packets from two inputs among single cells at a slow output, so
+  // that holds are won round after round
+  task automatic test_hold_round();
+    quiet_all();
+    drain_period[0] = 3 * CELL_BEATS;
+    for (int i = 0; i < RADIX; i++) begin
+      if (i < 2) source(i, 0, 0, 1 % NC, 1 % NC, MAX_PKT_CELLS / 2, MAX_PKT_CELLS, 150);
+      else source(i, 0, 0, 1 % NC, 1 % NC, 1, 1, 1000);
+    end
+    run_for(run_cycles);
+    $display("tb_sched: %0d holds won, %0d won at an output that held one", u_ref.holds_won,
+             hold_collisions);
+    check(u_ref.holds_won > 1, "fewer than two holds were won");
+    check(hold_collisions == 0, $sformatf(
+          "%0d holds were won at an output that already held one", hold_collisions));
+    drain();
+  endtask
+
   // Inputs 0 and 1 in class 1, input 2 in class 2 and input 3 in class 3, all
   // saturating output 0. Each class gets its weight's share, split evenly
   // between the inputs of class 1.
@@ -1171,6 +1262,8 @@ module tb_sched #(
     for (int n = 0; n < NVOQ; n++) begin
       uq_sent[n] = 0;
       uq_given[n] = 0;
+      uq_used[n] = 0;
+      uq_accepted[n] = 0;
       uq_wants_len[n] = 0;
     end
     for (int p = 0; p < RADIX; p++) begin
@@ -1213,6 +1306,7 @@ module tb_sched #(
       "pointers": test_pointers();
       "overcommit": test_overcommit();
       "jumbo_hold": test_jumbo_hold();
+      "hold_round": test_hold_round();
       "class_weights": test_class_weights();
       "class0_reserve": test_class0_reserve();
       "mc_pend": test_mc_pend();

@@ -748,6 +748,57 @@ task automatic test_jumbo_stall();
   finish_test();
 endtask
 
+// A hold won in grant step 1 must be in the snapshot of its own round, so
+// with unicast alone no later round can win a hold at an output that has one
+int hold_collisions = 0;
+
+always @(negedge clk) begin
+  if (rst_n) begin
+    for (int o = 0; o < RADIX; o++) begin
+      if (u_dut.xpt_col_hold_set[o] === 1'b1 && u_dut.seq_col_hold_valid[o] === 1'b1) begin
+        hold_collisions++;
+        if (hold_collisions <= 3)
+          $display("tb: cycle %0d: output %0d won a hold while it held one", cycle, o);
+      end
+    end
+  end
+end
+
+// Long packets from two inputs among single cells at a half-rate sink
+task automatic test_hold_round();
+  int out;
+  int packets;
+  max_cycles = 600000;
+  out = 0;
+  if (!$value$plusargs("pkts=%d", packets)) packets = 8;
+  sink_ready[out] = 50;
+  clear_streams();
+  for (int p = 2; p < RADIX; p++) begin
+    stream_out[p] = out;
+    stream_cls[p] = 1 % NUM_CLASSES;
+  end
+  streaming = 1;
+  fork
+    run_streams(6);
+  join_none
+  for (int k = 0; k < packets; k++) begin
+    for (int p = 0; p < 2; p++) begin
+      while (src_backlog[p] + feed_q[p].size() != 0) @(posedge clk);
+      send(p, urand_range(MAX_PKT_BYTES / 2, MAX_PKT_BYTES), out, 1 % NUM_CLASSES, -1, 0);
+    end
+  end
+  for (int p = 0; p < 2; p++) while (src_backlog[p] + feed_q[p].size() != 0) @(posedge clk);
+  streaming = 0;
+  sink_ready[out] = 100;
+  drain_all(200000);
+  $display("tb: %0d holds won, %0d won at an output that held one", u_matcher.holds_won,
+           hold_collisions);
+  if (u_matcher.holds_won < 2) fail("fewer than two holds were won");
+  if (hold_collisions != 0) fail($sformatf("%0d holds were won at an output that already held one",
+                                           hold_collisions));
+  finish_test();
+endtask
+
 task automatic run_case();
   case (test_name)
     "mc_load": test_mc_load();
@@ -757,6 +808,7 @@ task automatic run_case();
     "occupancy_edges": test_occupancy_edges();
     "room_edge": test_room_edge();
     "jumbo_stall": test_jumbo_stall();
+    "hold_round": test_hold_round();
     default: begin
       fail($sformatf("no test named %s", test_name));
       finish_test(0);
