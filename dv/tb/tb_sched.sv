@@ -105,7 +105,7 @@ module tb_sched #(
   wire [RADIX-1:0] seq_flush_done;
 
   // Design under test
-  sxb_seq #(
+  tb_sched_core #(
       .RADIX(RADIX),
       .DATA_W(DATA_W),
       .CELL_BEATS(CELL_BEATS),
@@ -114,7 +114,7 @@ module tb_sched #(
       .ING_CELLS(ING_CELLS),
       .EGR_CELLS(EGR_CELLS),
       .MAX_PKT_BYTES(MAX_PKT_BYTES)
-  ) u_seq (
+  ) u_sched (
       .clk(clk),
       .rst_n(rst_n),
       .seq_phase(seq_phase),
@@ -141,24 +141,6 @@ module tb_sched #(
       .seq_col_hold_in(seq_col_hold_in),
       .seq_col_hold_class(seq_col_hold_class),
       .seq_col_rank(seq_col_rank),
-      .xpt_col_acc_valid(xpt_col_acc_valid),
-      .xpt_col_acc_in(xpt_col_acc_in),
-      .xpt_col_acc_class(xpt_col_acc_class),
-      .xpt_col_acc_mc(xpt_col_acc_mc),
-      .xpt_col_acc_first(xpt_col_acc_first),
-      .xpt_col_acc_len(xpt_col_acc_len),
-      .xpt_col_hold_set(xpt_col_hold_set),
-      .xpt_col_hold_in(xpt_col_hold_in),
-      .xpt_col_hold_class(xpt_col_hold_class),
-      .xpt_col_hold_len(xpt_col_hold_len),
-      .xpt_col_first_pend(xpt_col_first_pend),
-      .xpt_row_acc_valid(xpt_row_acc_valid),
-      .xpt_row_acc_mc(xpt_row_acc_mc),
-      .xpt_row_acc_lane(xpt_row_acc_lane),
-      .xpt_row_acc_class(xpt_row_acc_class),
-      .xpt_row_acc_out(xpt_row_acc_out),
-      .xpt_row_acc_cnt(xpt_row_acc_cnt),
-      .xpt_row_adm_free(xpt_row_adm_free),
       .seq_adm_valid(seq_adm_valid),
       .seq_adm_in(seq_adm_in),
       .seq_adm_lane(seq_adm_lane),
@@ -180,47 +162,13 @@ module tb_sched #(
       .seq_flush_port(seq_flush_port),
       .seq_purge_valid(seq_purge_valid),
       .seq_purge_src(seq_purge_src),
-      .seq_flush_done(seq_flush_done)
-  );
-
-  sxb_xpt #(
-      .RADIX(RADIX),
-      .DATA_W(DATA_W),
-      .CELL_BEATS(CELL_BEATS),
-      .NUM_CLASSES(NUM_CLASSES),
-      .ITERATIONS(ITERATIONS),
-      .ING_CELLS(ING_CELLS),
-      .EGR_CELLS(EGR_CELLS),
-      .MAX_PKT_BYTES(MAX_PKT_BYTES)
-  ) u_xpt (
-      .clk(clk),
-      .rst_n(rst_n),
-      .seq_phase(seq_phase),
+      .seq_flush_done(seq_flush_done),
       .voq_evt_valid(voq_evt_valid),
       .voq_evt_enq(voq_evt_enq),
       .voq_evt_len(voq_evt_len),
       .voq_evt_out(voq_evt_out),
       .voq_evt_class(voq_evt_class),
       .voq_evt_cells(voq_evt_cells),
-      .seq_row_en(seq_row_en),
-      .seq_col_en(seq_col_en),
-      .seq_col_room0(seq_col_room0),
-      .seq_col_roomn(seq_col_roomn),
-      .seq_col_hold_valid(seq_col_hold_valid),
-      .seq_col_hold_rsv(seq_col_hold_rsv),
-      .seq_col_hold_mc(seq_col_hold_mc),
-      .seq_col_hold_in(seq_col_hold_in),
-      .seq_col_hold_class(seq_col_hold_class),
-      .seq_col_rank(seq_col_rank),
-      .seq_adm_valid(seq_adm_valid),
-      .seq_adm_in(seq_adm_in),
-      .seq_adm_lane(seq_adm_lane),
-      .seq_adm_class(seq_adm_class),
-      .seq_adm_len(seq_adm_len),
-      .seq_adm_fanout(seq_adm_fanout),
-      .seq_flush_valid(seq_flush_valid),
-      .seq_flush_port(seq_flush_port),
-      .seq_reinit(seq_reinit),
       .xpt_col_acc_valid(xpt_col_acc_valid),
       .xpt_col_acc_in(xpt_col_acc_in),
       .xpt_col_acc_class(xpt_col_acc_class),
