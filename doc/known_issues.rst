@@ -91,6 +91,16 @@ Weaknesses
 * A continuation cell that reaches an egress after its context was purged
   would corrupt that egress's free list. Purges come only after the drain,
   and a checker asserts it.
+* The scoreboard keeps the expected copies of a packet that is dropped for
+  occupancy after its last beat until a later packet of the same flow passes
+  them, so its count of outstanding packets stays above 0 when no such
+  packet follows. ``drain`` then times out. The cases in tb_top_cases.svh
+  take such copies out while they drain.
+* The specification gives no bound on how long a group table write can be
+  deferred while the table's read port is busy. Under multicast load a write
+  took up to 500 cycles at RADIX 16 and 1,516 at RADIX 8
+  (``top_group_rewrite_*``), longer than the 64 polls of ``BUSY`` that
+  ``write_group`` in tb_top.sv waits.
 * The scoreboard attributes an occupancy drop (``DROP_THRESH``,
   ``DROP_NOBUF``) to the newest started packet that could have it, which is
   exact only with idle cycles between packets.

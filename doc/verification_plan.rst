@@ -127,6 +127,85 @@ top_ecc_double_r8       data memory while 64 cells wait behind a stalled
                         to the packets lost, plus the log and the interrupt
 ======================= ========================================================
 
+Further top-level cases are in dv/tests/suite_top_cases.txt, with their
+code in dv/tb/tb_top_cases.svh. They use the same testbench, scoreboard and
+matcher, and end with the same checks.
+
+========================= ====================================================
+Test                      What it checks
+========================= ====================================================
+top_mc_load_r8, _r16      40% multicast to eight random groups (one of them
+                          every port) mixed with unicast, every class, sources
+                          always backlogged, TREADY between 50% and 100%; at
+                          least one admission per class and at least one hold
+                          set by an admission and reserved
+top_mc_split_r8           a multicast stream to outputs 1 to 4 against one
+                          unicast VOQ of the same class at each of them, with
+                          the cast turns of outputs 1 and 2 offset, so that
+                          every cell splits over two cell times
+top_mc_preempt_r8         a class 1 multicast cell whose residue is blocked by
+                          class 0 unicast, then a class 0 multicast packet
+                          from the same input, which must leave within 40 cell
+                          times while the class 1 copy still waits
+top_group_rewrite_r8,     group entries rewritten every 20 to 60 cell times
+top_group_rewrite_r16     under 70% multicast traffic
+top_occupancy_edges_r8    DROP_THRESH and DROP_NOBUF at exactly their limits
+top_room_edge_r8          a unicast first cell that needs exactly the room
+                          left, and one that needs one cell more, in class 0
+                          and class 1
+top_jumbo_stall_r8        a jumbo whose sink stalls after its first cell
+                          arrived, while single cells use up the credit
+top_b2b_flow_*            the single flow of ``top_b2b_flow_r8`` at CELL_BEATS
+                          4, 8 and 16 with ITERATIONS 1, 2 and CELL_BEATS/2
+top_hold_round_r8,        long packets from two inputs among single cells at a
+top_hold_round_it1        half-rate sink, with four iterations and with one
+========================= ====================================================
+
+Every multicast admission in these cases is checked against the group table
+as the test wrote it (``seq_adm_*``): the packet is the oldest accepted
+multicast packet of its input and class, the length is its cell count, the
+lane follows the class, and the fanout is the group's members masked with
+the port enables. While a group write is pending, that is from the
+``GRP_CTRL`` write until four cycles after ``BUSY`` is read clear, an
+admission may use the old or the new members. The new members must not be
+used before the first round boundary (``seq_cfg_apply``) after the write,
+and the old ones must not be used after the new ones were. The
+specification does not say in which cycle of a deferred write the entry
+changes, so the window is what we check. When an admission uses another
+member set than the scoreboard assumed at the packet's last beat, the
+expected copies move to the set used.
+
+The split case checks two bounds. With one unicast VOQ and one multicast
+lane of the same class at an output, both eligible and neither input
+holding other requests, the output grants by its cast turn in iteration 1,
+the grant is accepted, and the accept turns the cast. The two casts
+therefore alternate, so a residue missed in one cell time is served in the
+next (a cell is done in at most two cell times), and the unicast VOQ is
+granted at least every second cell time. The specification gives no bound
+for more competitors or other classes.
+
+In the edge cases the input's cells are held in its buffer by an output
+whose credit is used up by class 0 packets from another input behind a
+stalled sink. The threshold of class 1 is set to 10: 4 and then 6 cells are
+accepted, and 1 and 2 cells are dropped as ``DROP_THRESH``. The buffer is
+then filled to exactly ``ING_CELLS`` with accepted packets, and a packet of
+one cell of another class is dropped as ``DROP_NOBUF``. Each outcome is read
+from the ingress outcome wires one packet at a time. For the room case the
+output's credit is first reduced to 20 cells (class 0) or to 20 plus
+``MAX_PKT_CELLS`` (class 1). A 20-cell packet must cross within 60 cell
+times and a 21-cell packet must not. In the jumbo case the test counts the
+cells stored and committed at the output from the crossbar headers and the
+credit returns, and checks both never exceed ``EGR_CELLS``, that all 72
+jumbo cells arrive during the stall, that the matcher's credit reaches 0 and
+that both counts are 0 at idle. Class 0 ranks first, so the single cells of
+class 0 may delay the jumbo's continuations until the credit is gone, and
+the stall lasts ``EGR_CELLS + 2 MAX_PKT_CELLS + 100`` cell times.
+
+The hold cases count holds won in grant step 1 at an output that already
+has a hold. A hold won in grant step 1 must be seen by the snapshot of its
+own round, so with unicast traffic alone this never happens. With admission
+holds it can, because an admission may set a hold after the snapshot.
+
 The identity and configuration words (ID, CONFIG0 to CONFIG2) are read at
 the end of every test, so they are checked at every parameter set the suite
 runs, the defaults included.
@@ -163,6 +242,23 @@ the sources stay ahead of the offered load, because a packet of one cell
 takes exactly one cell time on its port, so the offered count is the load
 itself. In the fairness test each input keeps at most 6 cells outstanding (3 at
 RADIX 64), which keeps its queue busy without a drop.
+
+Scheduler testbench
+-------------------
+
+``tb_sched`` drives the sequencer and the tile array, wired together by
+``tb_sched_core`` as in ``sxb_top``, with a model of the buffers and the
+egress and the reference matcher (dv/tests/suite_sched.txt). The buffer
+model keeps per VOQ the packet lengths, the lengths given to the tile and
+the length slots used. It learns that a slot was used from the row accept
+report of a unicast first cell (``xpt_row_acc_first``) and sends the next
+length event from the cycle after that report. It also checks the first
+flag of every row report against its own count of accepted cells.
+
+``sched_back_to_back*`` commits 40 single-cell packets to one VOQ and
+requires them to take exactly 40 cell times, at CELL_BEATS 4, 8 and 16 with
+ITERATIONS 1, 2 and CELL_BEATS/2. ``sched_hold_round`` and
+``sched_hold_round_it1`` are the hold cases above at RADIX 4.
 
 Invariants
 ----------
@@ -215,3 +311,8 @@ Running
 ``top_rand_init_r8`` needs a simulator option, so its file list
 (tools/top_rand_init.f) lives with the tool settings. Verilator takes
 ``+verilator+rand+reset+2`` from the test line instead.
+
+``make test-long`` runs the suites in dv/tests/long_*.txt, which CI does not
+run. ``top_mc_load_r64`` is there: the mixed multicast load of the default
+build with 12 packets per input took 768 s on a shared machine, more than a
+ten-minute CI allows beside the other tests.
