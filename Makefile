@@ -40,7 +40,10 @@ LINT_CONFIGS := \
   RADIX=8,CELL_BEATS=4,ITERATIONS=1,ING_CELLS=256,EGR_CELLS=512 \
   RADIX=8,CELL_BEATS=4,ITERATIONS=2,ING_CELLS=256,EGR_CELLS=512 \
   RADIX=8,CELL_BEATS=16,ITERATIONS=1 \
+  RADIX=8,CELL_BEATS=16,ITERATIONS=2 \
   RADIX=8,CELL_BEATS=16,ITERATIONS=8 \
+  RADIX=8,ITERATIONS=1 \
+  RADIX=8,ITERATIONS=2 \
   RADIX=8,NUM_CLASSES=1 \
   RADIX=8,NUM_CLASSES=8 \
   RADIX=8,ING_CELLS=64,EGR_CELLS=128,MAX_PKT_BYTES=8192
@@ -221,6 +224,13 @@ test:
 	  --build-cmd='$(SIM_BUILD_$(SIM_NAME))' \
 	  --run-cmd='$(SIM_RUN_$(SIM_NAME))' \
 	  --param-format='$(SIM_PARAM_$(SIM_NAME))'
+
+# Long runs, not part of CI
+LONG_SUITES := dv/tests/long_*.txt
+
+.PHONY: test-long
+test-long:
+	@$(MAKE) --no-print-directory test SUITES='$(LONG_SUITES)'
 
 # Synthesis, not part of CI
 
