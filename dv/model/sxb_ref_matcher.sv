@@ -150,6 +150,7 @@ module sxb_ref_matcher #(
   } fx_t;
 
   fx_t effects[$];
+  bit seen_hold[RADIX];
 
   // Admissions waiting to reach their lane
   typedef struct {
@@ -471,6 +472,26 @@ module sxb_ref_matcher #(
     int hold_cycle;
     fx_t fx;
 
+    // With one iteration the snapshot is in the cycle that records the hold
+    // won in grant step 1 of the finishing round, and it sees that hold as if
+    // recorded. A win that finds the output held is dropped and not seen.
+    for (int o = 0; o < RADIX; o++) begin
+      seen_hold[o] = 0;
+      if (K != 1 || hold_valid[o]) continue;
+      foreach (effects[e]) begin
+        if (effects[e].kind == FX_HOLD_SET && effects[e].when == t && effects[e].out == o) begin
+          seen_hold[o]  = 1;
+          hold_valid[o] = 1;
+          hold_rsv[o]   = 0;
+          hold_used[o]  = 0;
+          hold_mc[o]    = 0;
+          hold_in[o]    = effects[e].in;
+          hold_class[o] = effects[e].cls;
+          hold_len[o]   = effects[e].len;
+        end
+      end
+    end
+
     // Snapshot
     for (int p = 0; p < RADIX; p++) begin
       row_en[p] = prev_port_en[p];
@@ -600,6 +621,9 @@ module sxb_ref_matcher #(
           );
       end
     end
+
+    // The hold is recorded by its own effect at the end of this cycle
+    for (int o = 0; o < RADIX; o++) if (seen_hold[o]) end_hold(o);
 
     // Last-iteration grants of this round reduce the rooms of the next one
     for (int o = 0; o < RADIX; o++) last_first_grant[o] = 0;
