@@ -1451,9 +1451,12 @@ module tb_voq #(
   task automatic step_two_errors();
     int bad_cell;
     reset_all();
-    send_packet(0, (PORT_ID + 1) % RADIX, 0, CELL_BYTES);
+    // The last cell of the buffer, so the logged address takes every bit
+    for (int i = 0; i < ING_CELLS; i++)
+      send_packet(0, (PORT_ID + 1 + i % 2) % RADIX, i % NUM_CLASSES, CELL_BYTES);
     wait_cycles(8);
-    bad_cell = alloc_log[0];
+    bad_cell = alloc_log[ING_CELLS-1];
+    if (bad_cell != ING_CELLS - 1) fail($sformatf("two errors: last cell is %0d", bad_cell));
     u_voq.u_read.u_data_ram.u_inject.inject(bad_cell * CELL_WORDS, 5, 0, 1'b0);
     u_voq.u_read.u_hdr_ram.u_inject.inject(bad_cell, 3, 0, 1'b0);
     ecc_allowed = 1'b1;
