@@ -242,7 +242,97 @@ reference counts start from ``seq_adm_cnt``. A retirement comes with
 ``seq_adm_retire`` and an empty fanout, which the tiles ignore. The next
 packet of a lane can be admitted as soon as the last cell of the active one
 is accepted, before the buffer has read that cell, so ``sxb_voq`` keeps up
-to two admitted packets per lane behind the active one.
+to two admitted packets per lane behind the active one. A cell is freed when
+the outputs counted by its reads add up to the fanout count.
+
+Flush and reinitialization
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``sxb_seq_flush`` runs one pass at a time for a port that was disabled at an
+apply or whose buffer raised ``voq_reinit_req``, picking waiting ports
+round-robin. A pass goes through these states:
+
+========= ================ ================================================
+State     Cycles           What happens
+========= ================ ================================================
+SNAP      up to CELL_BEATS wait for the next snapshot, which no longer sees
+                           the port (a reinit request masks the row at once)
+DRAIN     2 CELL_BEATS+13  the cells of the last round with the port reach
+                           their egress and update its contexts
+WALK      RADIX            one tile row per cycle answers the reservation
+                           walk (below)
+ALIGN     up to CELL_BEATS wait for the next snapshot
+ACT       1                ``seq_reinit``, ``seq_purge_*``, ``seq_flush_*``,
+                           hold release, in the cycle after the snapshot
+========= ================ ================================================
+
+``seq_flush_done`` follows ACT by one cycle for a disable. The drain assumes
+the worst shape, ``ITERATIONS`` 1, where the last cell of the round before
+the masked snapshot leaves the crossbar ``2 CELL_BEATS + DEQ_LAT + XBAR_LAT -
+2`` cycles after that snapshot and needs three more cycles at the egress.
+The checker recomputes this for every legal ``CELL_BEATS`` and
+``ITERATIONS``.
+
+We raise ACT right after a snapshot because then the tiles hold the result
+of a whole round and nothing of the next one has been accepted yet. Every
+matching up to that round reaches the buffers in the following cell time,
+so a buffer that applies the flush after that cell time's dequeue sees the
+same lane position as the tiles did at ACT.
+
+**Reservation walk.** An admitted multicast packet has reserved its length
+at every member. An output that has received a cell of it holds a context at
+its egress, and the egress purge returns the whole reservation. The tiles
+know the rest: output ``o`` has never taken a cell of the lane's active
+packet exactly when the lane is still on the packet's first cell and ``o``
+is in the residue, and it has taken nothing of the admitted next packet
+when ``o`` is in its fanout. ``sxb_xpt`` keeps a first-cell flag per lane
+for this. During WALK, ``seq_walk_row`` selects one row, each column ORs
+that row's four bits (active and next of both lanes) onto ``xpt_walk_owed``,
+and ``xpt_walk_len`` carries the row's cells left and next lengths. A column
+adds the lengths of its set bits back to its credit when it is the disabled
+output or when the row is the reinitialized input. The state read is
+stable: the flushed column takes no accept, the reinitialized row takes
+none, and a promotion during the walk only moves a debt from the next packet
+to the active one. For example, with input 3's lane 1 on the first cell of
+a 5-cell packet whose residue holds outputs 2 and 6, and a 4-cell packet
+admitted behind it to output 6, a disable of output 6 returns 9 credits to
+output 6 at row 3 of the walk.
+
+**Multicast lanes at a flush.** At ACT the tiles of column ``P`` clear their
+fanout and residue bits. A lane whose current residue becomes empty reloads
+or promotes at the next snapshot as usual, and a lane whose active packet
+has no fanout bit left ends it at the next snapshot instead of stepping
+through its cells. At the same cycle ``sxb_xpt`` gives each buffer three
+bits per lane on ``xpt_row_flush_adj``: one less for the current cell's
+count, one less for the fanout of the active packet, and one less for the
+packet admitted behind it. With no active packet in the tiles, the bits name
+the admitted packet, which the buffer already holds as active.
+
+``sxb_voq_mc`` keeps its reference counts and applies the bits at the second
+dequeue slot (phase 1) after ACT, so after the dequeue of the round that ACT
+followed and before the next one, when its lane agrees with the tiles. The
+count of the current cell and the fanout drop by one where the bits say so.
+If the current cell's count reaches zero, the other outputs have all read
+it, and the buffer frees that one cell and moves to the link it kept from the
+last header. If the fanout reaches zero, the rest of the packet, from the
+current cell to its tail, goes back to the free list as one chain and is
+counted in ``MC_RETIRED``, and the lane takes its next admitted packet, which
+is retired the same way in the next cycle if it lost its last output too.
+These chains wait in a two-entry queue per lane for the retirement port of
+``sxb_voq``, behind any retirement of an admission.
+
+``seq_reinit`` clears the input's multicast queues, candidates, lanes and
+queued chains, and ``sxb_voq_mc`` reports the cells it held on
+``mc_flush_*``. The buffer owns the free list, so it restarts that itself.
+
+**Multicast records.** The record written at the first cell of a multicast
+packet (group, length and tail) and the packet link to the next packet of
+its class each carry SECDED. The records of both lane candidates are
+decoded every cycle for the admission request, and the packet link when the
+packet is admitted and another packet waits behind it. A corrected error is
+reported when the packet is admitted. An uncorrectable one is reported once
+on ``mc_ecc_uncorr`` with the first cell as address, stops further
+admission requests of the input and leads to its reinitialization.
 
 Input side
 ----------
@@ -321,6 +411,7 @@ input data                   input     512 x (256 + 32)              macros
 cell links                   input     128 x (7 + SECDED)            flops
 cell headers                 input     128 x about 38 + SECDED       wrapper
 packet links                 input     128 x about 20 + SECDED       flops
+multicast records, links     input     128 x (24 + 6), 128 x (7 + 5) flops
 queue state, three sides     input     256 entries each              wrapper
 reassembly data              output    1024 x 256                    macros
 egress links, contexts       output    256 x 8, 2 x RADIX x classes  flops, wrapper

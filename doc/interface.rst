@@ -416,13 +416,39 @@ then starts, and after the last cell the lane's admitted next packet becomes
 active. Each copy uses one cell at its output and returns one credit when
 sent.
 
+When an output ``P`` is flushed (see Port disable and enable), ``P`` leaves
+the fanout of every admitted packet at every input, active or next, and the
+residue of every current cell. A cell whose residue becomes empty is done,
+and the lane moves on in the next round. A packet whose fanout becomes
+empty is retired:
+the cells it still holds are freed, it is counted once in ``MC_RETIRED`` of
+its input, and none of its cells are counted in ``FLUSH_CELLS``. The other
+outputs of a packet keep serving it during and after the flush.
+
+The reservation ``A`` of an admitted packet at an output is returned when
+that output can no longer use it:
+
+* at a flush of output ``P``, at ``P`` for every packet of which ``P`` has
+  received no cell;
+* at a reinitialization of input ``i``, at every output that has received no
+  cell of a packet of ``i``;
+* an output that has received some but not all cells of such a packet
+  returns the whole ``A`` when it purges the packet's source, or discards
+  the packet at its own disable.
+
+For example, a 10-cell packet admitted to outputs 2, 3 and 5 has sent 4
+cells to output 2 and none to 3 and 5 when output 3 is disabled. Output 3
+gets its 10 credits back at the flush, and outputs 2 and 5 keep serving the
+packet. If its input is reinitialized instead, output 5 gets 10 credits back
+from the reinitialization, and output 2 returns 10 when it purges the input.
+
 Errors
 ------
 
 The input data memory is protected by SECDED per 64 data bits, and the cell
-link, cell header and packet link memories per entry. Errors are counted per
-memory word read: a two-beat data word with corrected errors in several
-lanes counts once, and only one event per input is counted in a cycle.
+link, cell header, packet link and multicast record memories per entry.
+Errors are counted per memory word read: a two-beat data word with
+corrected errors in several lanes counts once.
 
 ================================== ============================================
 Event                              Action
@@ -434,32 +460,67 @@ double-bit error, data             cell sent with ERR set, its packet dropped
                                    output), ECC_UNCORR of the input counted,
                                    ECC_UNCORR_LOG written, IRQ_ECC_UNCORR,
                                    IRQ_EGR_ERR at the drop
-double-bit error, link, header or  the input is reinitialized (below), its
-packet link                        lost cells counted in FLUSH_CELLS,
+double-bit error, link, header,    the input is reinitialized (below), its
+packet link or multicast record    lost cells counted in FLUSH_CELLS,
                                    ECC_UNCORR counted and logged, IRQ_REINIT
 ================================== ============================================
 
-Reinitialization of an input masks it from the next round, lets the cell
-times in flight drain, drops a packet still arriving up to its ``tlast``
-(``DROP_DISABLED`` is not counted, the loss is in ``FLUSH_CELLS``), and then
-empties the input's queues, multicast state and holds and purges the input's
-partial packets at every output. Every reservation of the input is returned.
-The input takes traffic again afterwards.
+A multicast record is checked when its packet is offered for admission and
+when the packet is admitted. An input with an uncorrectable record offers no
+further admission until it is reinitialized.
+
+Reinitialization of an input masks it from the next round and lets the cell
+times in flight drain. Then, in one cycle, the input's unicast queues,
+multicast queues and lanes and every packet it still holds are discarded,
+its holds at every output are released, its partial packets are purged at
+every output, and the reservations of its admitted multicast packets are
+returned as given under Multicast. ``FLUSH_CELLS`` of the input counts every
+cell in use at that moment: all queued cells, unicast and multicast, and the
+cells already allocated to a packet being received. After an error, with
+the port still enabled, a packet still arriving is consumed up to its
+``tlast`` without allocating cells. It is not counted as a drop, and its
+cells are not returned a second time. No cell is ever handed out twice. The
+input takes traffic again afterwards.
 
 Port disable and enable
 -----------------------
 
-A port is disabled by clearing its ``PORT_EN`` bit and applying. From the
-next round the port takes part neither as input nor as output. Its ingress
-drops the packet in progress and every later packet (``DROP_DISABLED``)
-without lowering ``tready``. Packets to the port from other inputs are
-dropped as ``DROP_DEST``. After the cell times in flight drain, the port's
-input is reinitialized, every input discards its queued cells for the port
-(``FLUSH_CELLS`` of that input), the port leaves every multicast fanout and
-residue, and the port's egress discards every stored packet except one whose
-first beat has already been sent (``EGR_DISCARD``), which it finishes. Then
-the port's ``FLUSH_DONE`` bit and ``IRQ_FLUSH_DONE`` are set. Setting
+A port is disabled by clearing its ``PORT_EN`` bit and applying. The disable
+takes effect at the apply, and from the next round the port takes part
+neither as input nor as output. Its ingress drops the packet in progress
+(``DROP_DISABLED``, an ordinary abort whose cells are returned at once) and
+every later packet, without lowering ``tready``. Packets to the port from
+other inputs are dropped as ``DROP_DEST``.
+
+After the cell times in flight have drained, the port is flushed in one
+pass. In one cycle:
+
+* the port's input is reinitialized as described under Errors;
+* every input discards the cells of its unicast queues to the port, in every
+  class and including the unsent cells of a partly sent head packet, and
+  counts them in its ``FLUSH_CELLS``;
+* the port leaves every multicast fanout and residue (see Multicast);
+* every output purges the port as a source;
+* holds owned by the port as input, and any hold at the port as output, are
+  released, and reserved credit is returned with them;
+* the port's egress discards every stored packet except one whose first
+  beat has already been sent, which it finishes, and counts them in
+  ``EGR_DISCARD``.
+
+Then ``FLUSH_DONE`` of the port and ``IRQ_FLUSH_DONE`` are set. Setting
 ``PORT_EN`` again and applying brings the port back from the next round.
+Software must wait for ``FLUSH_DONE`` before it enables the port again.
+
+The block runs one pass at a time, for a disable or a reinitialization,
+taking waiting ports in round-robin order of their number. A pass takes at
+most ``PASS = 4 * CELL_BEATS + RADIX + 15`` cycles (111 at the defaults)
+from the cycle it starts, and the next waiting pass starts in the cycle
+after it ends. ``FLUSH_DONE`` of a port is therefore set at most
+``3 + k * PASS`` cycles after the apply that disabled it, where ``k`` counts
+the passes that end after that apply, its own included. With two ports
+disabled one round apart on an otherwise quiet block at the defaults, the
+first is done within 114 cycles of its apply and the second within 225
+cycles of its own.
 
 Registers
 ---------
@@ -567,9 +628,10 @@ Logs
 event of their kind and set ``VALID``. When several ports report in one
 cycle, the lowest port is logged. A new event overwrites the log even when
 ``VALID`` is set, and an event in the cycle software clears ``VALID`` wins.
-``MEM`` is 0 for data, 1 for cell links, 2 for cell headers and 3 for packet
-links. ``ADDR`` is the word or entry address in that memory. ``REASON`` is
-the counter index of the drop, 2 to 9.
+``MEM`` is 0 for data, 1 for cell links, 2 for cell headers, 3 for packet
+links and 4 for multicast records. ``ADDR`` is the word or entry address in
+that memory, the first cell of the packet for a multicast record. ``REASON``
+is the counter index of the drop, 2 to 9.
 
 Statistics
 ~~~~~~~~~~
