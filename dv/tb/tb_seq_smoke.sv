@@ -873,6 +873,28 @@ module tb_seq_smoke;
     check(seq_row_en[first] && seq_col_en[second], "two disables: both back");
   endtask
 
+  // A request that arrives while its own port is served gets a pass of its own
+  task automatic test_reinit_again();
+    int in = 2;
+    int waited = 0;
+    clear_lanes();
+    reinit_seen = 0;
+    voq_reinit_req[in] = 1'b1;
+    next_cycle();
+    voq_reinit_req[in] = 1'b0;
+    repeat (2 * CELL_BEATS) next_cycle();
+    voq_reinit_req[in] = 1'b1;
+    next_cycle();
+    voq_reinit_req[in] = 1'b0;
+    while (reinit_seen < 2 && waited < 3 * PASS_LIMIT) begin
+      next_cycle();
+      waited++;
+    end
+    check(reinit_seen == 2 && strobe_port == in, $sformatf(
+          "second request during a pass: %0d passes", reinit_seen));
+    check(seq_row_en[in], "input back after both passes");
+  endtask
+
   task automatic test_idle();
     for (int o = 0; o < RADIX; o++) if (credit[o] < EGR_CELLS) give_back(o, EGR_CELLS - credit[o]);
     repeat (CELL_BEATS) next_cycle();
@@ -929,6 +951,7 @@ module tb_seq_smoke;
     test_reinit_walk();
     test_disable_walk();
     test_two_disables();
+    test_reinit_again();
     test_idle();
 
     repeat (2 * CELL_BEATS) next_cycle();
