@@ -161,6 +161,37 @@ module sxb_tile #(
     end
   endfunction
 
+  // Whether the best position of both flag vectors belongs to a hold
+  // candidate, found from the positions alone to keep it short
+  function automatic hold_ahead;
+    input [NC-1:0] uc_flags;
+    input [NC-1:0] hc_flags;
+    input [NC*CLASS_W-1:0] ranks;
+    integer cls;
+    integer pos;
+    reg [NC-1:0] uc_hit;
+    reg [NC-1:0] hc_hit;
+    reg above;
+    begin
+      uc_hit = {NC{1'b0}};
+      hc_hit = {NC{1'b0}};
+      for (pos = 0; pos < NC; pos = pos + 1) begin
+        for (cls = 0; cls < NC; cls = cls + 1) begin
+          if (ranks[cls*CLASS_W+:CLASS_W] == pos[CLASS_W-1:0]) begin
+            uc_hit[pos] = uc_hit[pos] | uc_flags[cls];
+            hc_hit[pos] = hc_hit[pos] | hc_flags[cls];
+          end
+        end
+      end
+      hold_ahead = 1'b0;
+      above = 1'b0;
+      for (pos = 0; pos < NC; pos = pos + 1) begin
+        if (hc_hit[pos] && !uc_hit[pos] && !above) hold_ahead = 1'b1;
+        above = above | uc_hit[pos] | hc_hit[pos];
+      end
+    end
+  endfunction
+
   // Snapshot candidates, base and as if the unicast grant were accepted
   reg [NC-1:0] snap_elig;
   reg [NC-1:0] snap_hc;
@@ -293,18 +324,41 @@ module sxb_tile #(
   );
 
   // Hold candidate ahead of the request, for both outcomes of the accept
-  wire snap_hc_best_base = snap_hc_base[CLASS_W] && (!snap_uc_base[CLASS_W] ||
-      (snap_hc_base_f[CLASS_W+LEN_W-1:LEN_W] < snap_uc_base_f[CLASS_W+LEN_W-1:LEN_W]));
-  wire snap_hc_best_acc = snap_hc_acc[CLASS_W] && (!snap_uc_acc[CLASS_W] ||
-      (snap_hc_acc_f[CLASS_W+LEN_W-1:LEN_W] < snap_uc_acc_f[CLASS_W+LEN_W-1:LEN_W]));
+  wire snap_hc_best_base = hold_ahead(snap_elig, snap_hc, col_rank);
+  wire snap_hc_best_acc = hold_ahead(snap_acc_elig_all, snap_acc_hc_all, col_rank);
+
+  // First-cell flag of every class, ahead of the class choice
+  reg [NC-1:0] snap_first;
+  reg [NC-1:0] snap_acc_first;
+  always @* begin
+    for (c = 0; c < NC; c = c + 1) begin
+      snap_first[c] = (snap_len[c*LEN_W+:LEN_W] != 0);
+      snap_acc_first[c] = (tile_uc_class_q == c[CLASS_W-1:0]) ? (snap_acc_len != 0) : snap_first[c];
+    end
+  end
+
+  function automatic class_flag;
+    input [NC-1:0] flags;
+    input [CLASS_W-1:0] class_id;
+    integer k;
+    begin
+      class_flag = 1'b0;
+      for (k = 0; k < NC; k = k + 1) begin
+        if (class_id == k[CLASS_W-1:0]) class_flag = flags[k];
+      end
+    end
+  endfunction
 
   // The accept arrives late in the cycle, so it only picks between the two
   wire [CLASS_W:0] snap_uc_sel = tile_acc_uc ? snap_uc_acc : snap_uc_base;
   wire [CLASS_W:0] snap_hc_sel = tile_acc_uc ? snap_hc_acc : snap_hc_base;
   wire [CLASS_W+LEN_W-1:0] snap_uc_f = tile_acc_uc ? snap_uc_acc_f : snap_uc_base_f;
   wire [CLASS_W+LEN_W-1:0] snap_hc_f = tile_acc_uc ? snap_hc_acc_f : snap_hc_base_f;
-  wire snap_uc_first = tile_acc_uc ? (snap_uc_acc_f[LEN_W-1:0] != 0) :
-      (snap_uc_base_f[LEN_W-1:0] != 0);
+  wire snap_uc_first = tile_acc_uc ? class_flag(
+      snap_acc_first, snap_uc_acc[CLASS_W-1:0]
+  ) : class_flag(
+      snap_first, snap_uc_base[CLASS_W-1:0]
+  );
   wire snap_hc_best = tile_acc_uc ? snap_hc_best_acc : snap_hc_best_base;
 
   always @(posedge clk or negedge rst_n) begin
