@@ -208,6 +208,16 @@ The accept arbiter does the same along the row with a vector of four bits
 (tier 0 first, then the accept pointer bit) over the unicast grants of the
 row. Multicast accepts need only a row OR of the grants of the chosen lane.
 
+Every part of a key is held in flops when a grant step starts. Beside the
+snapshot, the grant slice keeps the turn and pointer bits of the eligible
+request and of the hold candidate, the position, turn and pointer bits of
+the lane 1 request, and whether the hold candidate is offered in grant
+step 1. They are loaded with the snapshot and follow an iteration 1 accept
+reported after it, which happens with ``K = 1``. The grant step then holds
+only the row and column open gating, the column reduction and prefix, and
+the tile's test. The accept slice keeps the tier of its request the same
+way.
+
 A tile's own unicast accept is known late in the accept step, so the tile
 forms its request-state update and its snapshot for both outcomes first and
 the accept only selects between them.

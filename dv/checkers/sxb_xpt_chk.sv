@@ -230,8 +230,46 @@ module sxb_xpt_garb_chk #(
     input wire rst_n,
     input wire col_upd_valid,
     input wire [NUM_CLASSES-1:0] garb_gptr_q,
-    input wire [NUM_CLASSES-1:0] garb_mptr_q
+    input wire [NUM_CLASSES-1:0] garb_mptr_q,
+    input wire garb_step,
+    input wire col_open,
+    input wire tile_uc_valid,
+    input wire [2:0] tile_uc_class,
+    input wire [2:0] tile_hc_class,
+    input wire [1:0] tile_mc_req,
+    input wire [2:0] row_lane_class,
+    input wire [NUM_CLASSES*3-1:0] col_rank,
+    input wire [NUM_CLASSES-1:0] col_turn_uc,
+    input wire garb_use_hc_q,
+    input wire garb_el_turn_q,
+    input wire garb_el_ptr_q,
+    input wire garb_hc_turn_q,
+    input wire garb_hc_ptr_q,
+    input wire [2:0] garb_mc1_pos_q,
+    input wire garb_mc1_turn_q,
+    input wire garb_mc1_ptr_q
 );
+
+  // The turn, pointer and position copies of an open grant step agree with
+  // the column's own registers
+  a_el_copy :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (garb_step && col_open && tile_uc_valid && !garb_use_hc_q) |->
+      (garb_el_turn_q == col_turn_uc[tile_uc_class]) &&
+      (garb_el_ptr_q == garb_gptr_q[tile_uc_class]));
+
+  a_hc_copy :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (garb_step && col_open && garb_use_hc_q) |->
+      (garb_hc_turn_q == col_turn_uc[tile_hc_class]) &&
+      (garb_hc_ptr_q == garb_gptr_q[tile_hc_class]));
+
+  a_mc1_copy :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (garb_step && col_open && tile_mc_req[1]) |->
+      (garb_mc1_turn_q == !col_turn_uc[row_lane_class]) &&
+      (garb_mc1_ptr_q == garb_mptr_q[row_lane_class]) &&
+      (garb_mc1_pos_q == col_rank[row_lane_class*3+:3]));
 
   a_pointer_after_accept :
   assert property (@(posedge clk) disable iff (!rst_n) ($changed(
@@ -312,7 +350,24 @@ bind sxb_garb sxb_xpt_garb_chk #(
     .rst_n(rst_n),
     .col_upd_valid(col_upd_valid),
     .garb_gptr_q(garb_gptr_q),
-    .garb_mptr_q(garb_mptr_q)
+    .garb_mptr_q(garb_mptr_q),
+    .garb_step(garb_step),
+    .col_open(col_open),
+    .tile_uc_valid(tile_uc_valid),
+    .tile_uc_class(tile_uc_class),
+    .tile_hc_class(tile_hc_class),
+    .tile_mc_req(tile_mc_req),
+    .row_lane_class(row_lane_class),
+    .col_rank(col_rank),
+    .col_turn_uc(col_turn_uc),
+    .garb_use_hc_q(garb_use_hc_q),
+    .garb_el_turn_q(garb_el_turn_q),
+    .garb_el_ptr_q(garb_el_ptr_q),
+    .garb_hc_turn_q(garb_hc_turn_q),
+    .garb_hc_ptr_q(garb_hc_ptr_q),
+    .garb_mc1_pos_q(garb_mc1_pos_q),
+    .garb_mc1_turn_q(garb_mc1_turn_q),
+    .garb_mc1_ptr_q(garb_mc1_ptr_q)
 );
 
 bind sxb_aarb sxb_xpt_aarb_chk u_aarb_chk (

@@ -5,7 +5,9 @@
 // so the column finds the best key with an OR reduction and the keys held
 // above this tile with a prefix OR, and no key is ever compared. The tile
 // grants when it holds the best key and no earlier tile of the column does.
-// The pointer bits of every class live here as thermometer bits.
+// The pointer bits of every class live here as thermometer bits, and the turn
+// and pointer bits of each request are kept beside the snapshot, so a grant
+// step starts from flops.
 module sxb_garb #(
     parameter RADIX = 64,
     parameter NUM_CLASSES = 4
@@ -17,6 +19,19 @@ module sxb_garb #(
     // Step control
     input wire garb_step,
     input wire garb_first_step,
+    input wire garb_snap,
+
+    // Snapshot being taken: the classes chosen with and without the tile's
+    // accept, and the lane 1 class after it
+    input wire                     snap_acc,
+    input wire [              2:0] snap_el_class_base,
+    input wire [              2:0] snap_el_class_acc,
+    input wire [              2:0] snap_hc_class_base,
+    input wire [              2:0] snap_hc_class_acc,
+    input wire                     snap_hc_best,
+    input wire [NUM_CLASSES*3-1:0] snap_rank,
+    input wire [              2:0] row_lane_next_class,
+    input wire                     row_lane_promote,
 
     // Snapshot of the tile
     input wire       tile_uc_valid,
@@ -24,7 +39,6 @@ module sxb_garb #(
     input wire [2:0] tile_uc_pos,
     input wire [2:0] tile_hc_class,
     input wire [2:0] tile_hc_pos,
-    input wire       tile_hc_best,
     input wire [1:0] tile_mc_req,
 
     // Row and column state
@@ -102,30 +116,33 @@ module sxb_garb #(
     end
   endfunction
 
-  // Unicast candidates. The hold candidate takes part in iteration 1 only,
-  // and both keys are formed first because the step flag arrives late.
-  wire garb_use_hc = garb_first_step && tile_hc_best;
-  wire garb_el_turn = class_bit(col_turn_uc, tile_uc_class);
-  wire garb_el_ptr = class_bit(garb_gptr_q, tile_uc_class);
-  wire garb_hc_turn = class_bit(col_turn_uc, tile_hc_class);
-  wire garb_hc_ptr = class_bit(garb_gptr_q, tile_hc_class);
+  // Turn and pointer bits of the requests, and whether the hold candidate
+  // is offered in the next grant step 1
+  reg garb_el_turn_q;
+  reg garb_el_ptr_q;
+  reg garb_hc_turn_q;
+  reg garb_hc_ptr_q;
+  reg [2:0] garb_mc1_pos_q;
+  reg garb_mc1_turn_q;
+  reg garb_mc1_ptr_q;
+  reg garb_use_hc_q;
 
-  wire [VEC_W-1:0] garb_el_vec = key_bit(tile_uc_valid, tile_uc_pos, garb_el_turn, garb_el_ptr);
-  wire [VEC_W-1:0] garb_hc_vec = key_bit(1'b1, tile_hc_pos, garb_hc_turn, garb_hc_ptr);
+  // Unicast candidates: the hold candidate takes part in iteration 1 only
+  wire [VEC_W-1:0] garb_el_vec = key_bit(tile_uc_valid, tile_uc_pos, garb_el_turn_q, garb_el_ptr_q);
+  wire [VEC_W-1:0] garb_hc_vec = key_bit(1'b1, tile_hc_pos, garb_hc_turn_q, garb_hc_ptr_q);
   wire [VEC_W-1:0] garb_uc_vec = !row_open_uc ? {VEC_W{1'b0}} :
-      (garb_use_hc ? garb_hc_vec : garb_el_vec);
+      (garb_use_hc_q ? garb_hc_vec : garb_el_vec);
 
   // Multicast candidates, lane 0 is class 0
   wire garb_mc0_req = tile_mc_req[0] && row_open_mc[0];
   wire garb_mc1_req = tile_mc_req[1] && row_open_mc[1];
-  wire [2:0] garb_mc1_pos = class_pos(col_rank, row_lane_class);
-  wire garb_mc1_turn = !class_bit(col_turn_uc, row_lane_class);
-  wire garb_mc1_ptr = class_bit(garb_mptr_q, row_lane_class);
 
   wire [VEC_W-1:0] garb_mc0_vec = key_bit(
       garb_mc0_req, col_rank[2:0], !col_turn_uc[0], garb_mptr_q[0]
   );
-  wire [VEC_W-1:0] garb_mc1_vec = key_bit(garb_mc1_req, garb_mc1_pos, garb_mc1_turn, garb_mc1_ptr);
+  wire [VEC_W-1:0] garb_mc1_vec = key_bit(
+      garb_mc1_req, garb_mc1_pos_q, garb_mc1_turn_q, garb_mc1_ptr_q
+  );
 
   // Two candidates of one tile never share a key
   assign garb_vec = garb_uc_vec | garb_mc0_vec | garb_mc1_vec;
@@ -142,9 +159,9 @@ module sxb_garb #(
       garb_mc_q   <= 2'b00;
       garb_hold_q <= 1'b0;
     end else begin
-      garb_uc_q   <= garb_step && garb_win_uc && !garb_use_hc;
+      garb_uc_q   <= garb_step && garb_win_uc && !garb_use_hc_q;
       garb_mc_q   <= garb_step ? {garb_win_mc1, garb_win_mc0} : 2'b00;
-      garb_hold_q <= garb_step && garb_win_uc && garb_use_hc;
+      garb_hold_q <= garb_step && garb_win_uc && garb_use_hc_q;
     end
   end
 
@@ -165,6 +182,66 @@ module sxb_garb #(
           else garb_gptr_q[k] <= garb_ptr_new;
         end
       end
+    end
+  end
+
+  // Request bits at the snapshot. The lookups are made for both outcomes of
+  // the accept, which then selects, to keep them off the accept path.
+  wire snap_el_turn = snap_acc ? class_bit(
+      col_turn_uc, snap_el_class_acc
+  ) : class_bit(
+      col_turn_uc, snap_el_class_base
+  );
+  wire snap_el_ptr = snap_acc ? class_bit(
+      garb_gptr_q, snap_el_class_acc
+  ) : class_bit(
+      garb_gptr_q, snap_el_class_base
+  );
+  wire snap_hc_turn = snap_acc ? class_bit(
+      col_turn_uc, snap_hc_class_acc
+  ) : class_bit(
+      col_turn_uc, snap_hc_class_base
+  );
+  wire snap_hc_ptr = snap_acc ? class_bit(
+      garb_gptr_q, snap_hc_class_acc
+  ) : class_bit(
+      garb_gptr_q, snap_hc_class_base
+  );
+  wire [2:0] snap_mc1_class = row_lane_promote ? row_lane_next_class : row_lane_class;
+
+  // An iteration 1 accept after the snapshot (one iteration) moves a turn or
+  // pointer that the next round already holds, so the copies follow it
+  wire upd_el = col_upd_valid && (col_upd_class == tile_uc_class);
+  wire upd_hc = col_upd_valid && (col_upd_class == tile_hc_class);
+  wire upd_mc1 = col_upd_valid && (col_upd_class == row_lane_class);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      garb_el_turn_q  <= 1'b0;
+      garb_el_ptr_q   <= 1'b1;
+      garb_hc_turn_q  <= 1'b0;
+      garb_hc_ptr_q   <= 1'b1;
+      garb_mc1_pos_q  <= 3'd0;
+      garb_mc1_turn_q <= 1'b1;
+      garb_mc1_ptr_q  <= 1'b1;
+      garb_use_hc_q   <= 1'b0;
+    end else if (garb_snap) begin
+      garb_el_turn_q  <= snap_el_turn;
+      garb_el_ptr_q   <= snap_el_ptr;
+      garb_hc_turn_q  <= snap_hc_turn;
+      garb_hc_ptr_q   <= snap_hc_ptr;
+      garb_mc1_pos_q  <= class_pos(snap_rank, snap_mc1_class);
+      garb_mc1_turn_q <= !class_bit(col_turn_uc, snap_mc1_class);
+      garb_mc1_ptr_q  <= class_bit(garb_mptr_q, snap_mc1_class);
+      garb_use_hc_q   <= snap_hc_best;
+    end else begin
+      if (upd_el) garb_el_turn_q <= col_upd_mc;
+      if (upd_el && !col_upd_mc) garb_el_ptr_q <= garb_ptr_new;
+      if (upd_hc) garb_hc_turn_q <= col_upd_mc;
+      if (upd_hc && !col_upd_mc) garb_hc_ptr_q <= garb_ptr_new;
+      if (upd_mc1) garb_mc1_turn_q <= !col_upd_mc;
+      if (upd_mc1 && col_upd_mc) garb_mc1_ptr_q <= garb_ptr_new;
+      if (garb_first_step) garb_use_hc_q <= 1'b0;
     end
   end
 

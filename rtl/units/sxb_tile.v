@@ -47,6 +47,7 @@ module sxb_tile #(
 
     // Grant step
     input  wire [              2:0] row_lane_class,
+    input  wire [              2:0] row_lane_next_class,
     input  wire                     row_open_uc,
     input  wire [              1:0] row_open_mc,
     input  wire                     row_mc_en,
@@ -125,7 +126,7 @@ module sxb_tile #(
   reg  [ CLASS_W-1:0] tile_hc_class_q;
   reg  [ CLASS_W-1:0] tile_hc_pos_q;
   reg  [   LEN_W-1:0] tile_hc_len_q;
-  reg                 tile_hc_best_q;
+  reg                 tile_uc_tier0_q;
 
   reg  [ CLASS_W-1:0] tile_acc_class_q;
 
@@ -360,6 +361,8 @@ module sxb_tile #(
       snap_first, snap_uc_base[CLASS_W-1:0]
   );
   wire snap_hc_best = tile_acc_uc ? snap_hc_best_acc : snap_hc_best_base;
+  wire snap_uc_tier0 = tile_acc_uc ? (snap_uc_acc[CLASS_W-1:0] == {CLASS_W{1'b0}}) :
+      (snap_uc_base[CLASS_W-1:0] == {CLASS_W{1'b0}});
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -371,7 +374,7 @@ module sxb_tile #(
       tile_hc_class_q <= {CLASS_W{1'b0}};
       tile_hc_pos_q   <= {CLASS_W{1'b0}};
       tile_hc_len_q   <= {LEN_W{1'b0}};
-      tile_hc_best_q  <= 1'b0;
+      tile_uc_tier0_q <= 1'b0;
     end else if (tile_snap) begin
       tile_uc_valid_q <= snap_uc_sel[CLASS_W];
       tile_uc_class_q <= snap_uc_sel[CLASS_W-1:0];
@@ -381,7 +384,7 @@ module sxb_tile #(
       tile_hc_class_q <= snap_hc_sel[CLASS_W-1:0];
       tile_hc_pos_q   <= snap_hc_f[CLASS_W+LEN_W-1:LEN_W];
       tile_hc_len_q   <= snap_hc_f[LEN_W-1:0];
-      tile_hc_best_q  <= snap_hc_best;
+      tile_uc_tier0_q <= snap_uc_tier0;
     end
   end
 
@@ -398,6 +401,8 @@ module sxb_tile #(
   reg upd_evt;
   reg upd_shift;
   reg [CNT_W-1:0] upd_pend;
+  reg [CNT_W-1:0] upd_pend_dec;
+  reg [LEN_W-1:0] upd_left_dec;
   reg [LEN_W-1:0] upd_left;
   reg [LEN_W-1:0] upd_slot0;
   reg [LEN_W-1:0] upd_slot1;
@@ -414,10 +419,15 @@ module sxb_tile #(
 
       upd_pend  = tile_pend_q[c*CNT_W+:CNT_W];
       if (upd_evt && row_evt_enq) upd_pend = upd_pend + row_evt_cells[CNT_W-1:0];
-      tile_pend_d[c*CNT_W+:CNT_W] = upd_acc ? upd_pend - 1'b1 : upd_pend;
+      upd_pend_dec = upd_pend - 1'b1;
+      upd_left_dec = upd_shift ? tile_slot0_q[c*LEN_W+:LEN_W] - 1'b1 : upd_left - 1'b1;
 
-      tile_left_d[c*LEN_W+:LEN_W] = !upd_acc ? upd_left :
-          (upd_shift ? tile_slot0_q[c*LEN_W+:LEN_W] - 1'b1 : upd_left - 1'b1);
+      // Written as masks, because synthesis folds a select between a count
+      // and its decrement into a subtraction of the late accept bit
+      tile_pend_d[c*CNT_W+:CNT_W] = (upd_pend & {CNT_W{!upd_acc}}) |
+          (upd_pend_dec & {CNT_W{upd_acc}});
+      tile_left_d[c*LEN_W+:LEN_W] = (upd_left & {LEN_W{!upd_acc}}) |
+          (upd_left_dec & {LEN_W{upd_acc}});
 
       // Slots without a first-cell accept
       upd_slot0 = tile_slot0_q[c*LEN_W+:LEN_W];
@@ -506,12 +516,21 @@ module sxb_tile #(
       .garb_row(tile_row),
       .garb_step(tile_grant_step),
       .garb_first_step(tile_first_grant),
+      .garb_snap(tile_snap),
+      .snap_acc(tile_acc_uc),
+      .snap_el_class_base(snap_uc_base[CLASS_W-1:0]),
+      .snap_el_class_acc(snap_uc_acc[CLASS_W-1:0]),
+      .snap_hc_class_base(snap_hc_base[CLASS_W-1:0]),
+      .snap_hc_class_acc(snap_hc_acc[CLASS_W-1:0]),
+      .snap_hc_best(snap_hc_best),
+      .snap_rank(col_rank),
+      .row_lane_next_class(row_lane_next_class),
+      .row_lane_promote(row_lane_promote[1]),
       .tile_uc_valid(tile_uc_valid_q),
       .tile_uc_class(tile_uc_class_q),
       .tile_uc_pos(tile_uc_pos_q),
       .tile_hc_class(tile_hc_class_q),
       .tile_hc_pos(tile_hc_pos_q),
-      .tile_hc_best(tile_hc_best_q),
       .tile_mc_req(tile_res_q & {2{row_mc_en}}),
       .row_lane_class(row_lane_class),
       .row_open_uc(row_open_uc),
@@ -540,7 +559,7 @@ module sxb_tile #(
       .aarb_step(tile_accept_step),
       .garb_uc_q(tile_gnt_uc_q),
       .garb_mc_q(tile_gnt_mc_q),
-      .tile_uc_tier0(tile_uc_class_q == 3'd0),
+      .tile_uc_tier0(tile_uc_tier0_q),
       .aarb_vec(tile_avec),
       .row_best(row_best),
       .row_prev(row_prev),

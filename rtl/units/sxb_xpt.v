@@ -276,6 +276,7 @@ module sxb_xpt #(
             .col_hold_class(xpt_col_hold_class_snap[col*CLASS_W+:CLASS_W]),
             .col_rank(seq_col_rank[col*NC*CLASS_W+:NC*CLASS_W]),
             .row_lane_class(xpt_lane_class_q[row*CLASS_W+:CLASS_W]),
+            .row_lane_next_class(xpt_lane_next_class_q[row*CLASS_W+:CLASS_W]),
             .row_open_uc(xpt_row_open_uc[row]),
             .row_open_mc(xpt_row_open_mc[row*2+:2]),
             .row_mc_en(xpt_row_en_q[row]),
