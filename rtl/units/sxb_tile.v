@@ -47,6 +47,7 @@ module sxb_tile #(
 
     // Grant step
     input  wire [              2:0] row_lane_class,
+    input  wire [              2:0] row_lane_next_class,
     input  wire                     row_open_uc,
     input  wire [              1:0] row_open_mc,
     input  wire                     row_mc_en,
@@ -129,7 +130,7 @@ module sxb_tile #(
   reg  [ CLASS_W-1:0] tile_hc_class_q;
   reg  [ CLASS_W-1:0] tile_hc_pos_q;
   reg  [   LEN_W-1:0] tile_hc_len_q;
-  reg                 tile_hc_best_q;
+  reg                 tile_uc_tier0_q;
 
   reg  [ CLASS_W-1:0] tile_acc_class_q;
 
@@ -161,6 +162,37 @@ module sxb_tile #(
               best_class = {1'b1, cls[CLASS_W-1:0]};
           end
         end
+      end
+    end
+  endfunction
+
+  // Whether the best position of both flag vectors belongs to a hold
+  // candidate, found from the positions alone to keep it short
+  function automatic hold_ahead;
+    input [NC-1:0] uc_flags;
+    input [NC-1:0] hc_flags;
+    input [NC*CLASS_W-1:0] ranks;
+    integer cls;
+    integer pos;
+    reg [NC-1:0] uc_hit;
+    reg [NC-1:0] hc_hit;
+    reg above;
+    begin
+      uc_hit = {NC{1'b0}};
+      hc_hit = {NC{1'b0}};
+      for (pos = 0; pos < NC; pos = pos + 1) begin
+        for (cls = 0; cls < NC; cls = cls + 1) begin
+          if (ranks[cls*CLASS_W+:CLASS_W] == pos[CLASS_W-1:0]) begin
+            uc_hit[pos] = uc_hit[pos] | uc_flags[cls];
+            hc_hit[pos] = hc_hit[pos] | hc_flags[cls];
+          end
+        end
+      end
+      hold_ahead = 1'b0;
+      above = 1'b0;
+      for (pos = 0; pos < NC; pos = pos + 1) begin
+        if (hc_hit[pos] && !uc_hit[pos] && !above) hold_ahead = 1'b1;
+        above = above | uc_hit[pos] | hc_hit[pos];
       end
     end
   endfunction
@@ -297,19 +329,44 @@ module sxb_tile #(
   );
 
   // Hold candidate ahead of the request, for both outcomes of the accept
-  wire snap_hc_best_base = snap_hc_base[CLASS_W] && (!snap_uc_base[CLASS_W] ||
-      (snap_hc_base_f[CLASS_W+LEN_W-1:LEN_W] < snap_uc_base_f[CLASS_W+LEN_W-1:LEN_W]));
-  wire snap_hc_best_acc = snap_hc_acc[CLASS_W] && (!snap_uc_acc[CLASS_W] ||
-      (snap_hc_acc_f[CLASS_W+LEN_W-1:LEN_W] < snap_uc_acc_f[CLASS_W+LEN_W-1:LEN_W]));
+  wire snap_hc_best_base = hold_ahead(snap_elig, snap_hc, col_rank);
+  wire snap_hc_best_acc = hold_ahead(snap_acc_elig_all, snap_acc_hc_all, col_rank);
+
+  // First-cell flag of every class, ahead of the class choice
+  reg [NC-1:0] snap_first;
+  reg [NC-1:0] snap_acc_first;
+  always @* begin
+    for (c = 0; c < NC; c = c + 1) begin
+      snap_first[c] = (snap_len[c*LEN_W+:LEN_W] != 0);
+      snap_acc_first[c] = (tile_uc_class_q == c[CLASS_W-1:0]) ? (snap_acc_len != 0) : snap_first[c];
+    end
+  end
+
+  function automatic class_flag;
+    input [NC-1:0] flags;
+    input [CLASS_W-1:0] class_id;
+    integer k;
+    begin
+      class_flag = 1'b0;
+      for (k = 0; k < NC; k = k + 1) begin
+        if (class_id == k[CLASS_W-1:0]) class_flag = flags[k];
+      end
+    end
+  endfunction
 
   // The accept arrives late in the cycle, so it only picks between the two
   wire [CLASS_W:0] snap_uc_sel = tile_acc_uc ? snap_uc_acc : snap_uc_base;
   wire [CLASS_W:0] snap_hc_sel = tile_acc_uc ? snap_hc_acc : snap_hc_base;
   wire [CLASS_W+LEN_W-1:0] snap_uc_f = tile_acc_uc ? snap_uc_acc_f : snap_uc_base_f;
   wire [CLASS_W+LEN_W-1:0] snap_hc_f = tile_acc_uc ? snap_hc_acc_f : snap_hc_base_f;
-  wire snap_uc_first = tile_acc_uc ? (snap_uc_acc_f[LEN_W-1:0] != 0) :
-      (snap_uc_base_f[LEN_W-1:0] != 0);
+  wire snap_uc_first = tile_acc_uc ? class_flag(
+      snap_acc_first, snap_uc_acc[CLASS_W-1:0]
+  ) : class_flag(
+      snap_first, snap_uc_base[CLASS_W-1:0]
+  );
   wire snap_hc_best = tile_acc_uc ? snap_hc_best_acc : snap_hc_best_base;
+  wire snap_uc_tier0 = tile_acc_uc ? (snap_uc_acc[CLASS_W-1:0] == {CLASS_W{1'b0}}) :
+      (snap_uc_base[CLASS_W-1:0] == {CLASS_W{1'b0}});
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -321,7 +378,7 @@ module sxb_tile #(
       tile_hc_class_q <= {CLASS_W{1'b0}};
       tile_hc_pos_q   <= {CLASS_W{1'b0}};
       tile_hc_len_q   <= {LEN_W{1'b0}};
-      tile_hc_best_q  <= 1'b0;
+      tile_uc_tier0_q <= 1'b0;
     end else if (tile_snap) begin
       tile_uc_valid_q <= snap_uc_sel[CLASS_W];
       tile_uc_class_q <= snap_uc_sel[CLASS_W-1:0];
@@ -331,7 +388,7 @@ module sxb_tile #(
       tile_hc_class_q <= snap_hc_sel[CLASS_W-1:0];
       tile_hc_pos_q   <= snap_hc_f[CLASS_W+LEN_W-1:LEN_W];
       tile_hc_len_q   <= snap_hc_f[LEN_W-1:0];
-      tile_hc_best_q  <= snap_hc_best;
+      tile_uc_tier0_q <= snap_uc_tier0;
     end
   end
 
@@ -348,6 +405,8 @@ module sxb_tile #(
   reg upd_evt;
   reg upd_shift;
   reg [CNT_W-1:0] upd_pend;
+  reg [CNT_W-1:0] upd_pend_dec;
+  reg [LEN_W-1:0] upd_left_dec;
   reg [LEN_W-1:0] upd_left;
   reg [LEN_W-1:0] upd_slot0;
   reg [LEN_W-1:0] upd_slot1;
@@ -364,10 +423,15 @@ module sxb_tile #(
 
       upd_pend  = tile_pend_q[c*CNT_W+:CNT_W];
       if (upd_evt && row_evt_enq) upd_pend = upd_pend + row_evt_cells[CNT_W-1:0];
-      tile_pend_d[c*CNT_W+:CNT_W] = upd_acc ? upd_pend - 1'b1 : upd_pend;
+      upd_pend_dec = upd_pend - 1'b1;
+      upd_left_dec = upd_shift ? tile_slot0_q[c*LEN_W+:LEN_W] - 1'b1 : upd_left - 1'b1;
 
-      tile_left_d[c*LEN_W+:LEN_W] = !upd_acc ? upd_left :
-          (upd_shift ? tile_slot0_q[c*LEN_W+:LEN_W] - 1'b1 : upd_left - 1'b1);
+      // Written as masks, because synthesis folds a select between a count
+      // and its decrement into a subtraction of the late accept bit
+      tile_pend_d[c*CNT_W+:CNT_W] = (upd_pend & {CNT_W{!upd_acc}}) |
+          (upd_pend_dec & {CNT_W{upd_acc}});
+      tile_left_d[c*LEN_W+:LEN_W] = (upd_left & {LEN_W{!upd_acc}}) |
+          (upd_left_dec & {LEN_W{upd_acc}});
 
       // Slots without a first-cell accept
       upd_slot0 = tile_slot0_q[c*LEN_W+:LEN_W];
@@ -456,12 +520,21 @@ module sxb_tile #(
       .garb_row(tile_row),
       .garb_step(tile_grant_step),
       .garb_first_step(tile_first_grant),
+      .garb_snap(tile_snap),
+      .snap_acc(tile_acc_uc),
+      .snap_el_class_base(snap_uc_base[CLASS_W-1:0]),
+      .snap_el_class_acc(snap_uc_acc[CLASS_W-1:0]),
+      .snap_hc_class_base(snap_hc_base[CLASS_W-1:0]),
+      .snap_hc_class_acc(snap_hc_acc[CLASS_W-1:0]),
+      .snap_hc_best(snap_hc_best),
+      .snap_rank(col_rank),
+      .row_lane_next_class(row_lane_next_class),
+      .row_lane_promote(row_lane_promote[1]),
       .tile_uc_valid(tile_uc_valid_q),
       .tile_uc_class(tile_uc_class_q),
       .tile_uc_pos(tile_uc_pos_q),
       .tile_hc_class(tile_hc_class_q),
       .tile_hc_pos(tile_hc_pos_q),
-      .tile_hc_best(tile_hc_best_q),
       .tile_mc_req(tile_res_q & {2{row_mc_en}}),
       .row_lane_class(row_lane_class),
       .row_open_uc(row_open_uc),
@@ -490,7 +563,7 @@ module sxb_tile #(
       .aarb_step(tile_accept_step),
       .garb_uc_q(tile_gnt_uc_q),
       .garb_mc_q(tile_gnt_mc_q),
-      .tile_uc_tier0(tile_uc_class_q == 3'd0),
+      .tile_uc_tier0(tile_uc_tier0_q),
       .aarb_vec(tile_avec),
       .row_best(row_best),
       .row_prev(row_prev),
