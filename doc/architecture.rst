@@ -350,6 +350,14 @@ the output starts no packet:
   and credited as they are walked.
 * After the drain the egress purges the partial packets of every source.
 
+The packets stored when the disable takes effect, and those completed while
+the port is disabled, stay marked for discard if the port is enabled again
+before they leave. This matters when the sink holds a started packet for a
+long time. For example, with the sink stalled in the middle of a packet and
+five packets stored behind it, a disable followed by an enable still
+discards those five, and only the started packet leaves when the sink
+moves. The purge of partial packets also runs after every disable.
+
 Each packet lost in these ways counts once in ``EGR_DISCARD``. The sender,
 its buffer and the purge can each report a discard in the same cycle, so the
 egress keeps a small count and reports one per cycle.

@@ -657,6 +657,11 @@ module tb_egr;
     disable_now();
     wait_cycles(20 * CELL_BEATS);
     if (!m_tvalid) fail("the started packet was not kept");
+
+    // The port comes back before the sink moves. The packets stored behind
+    // the started one must still be discarded.
+    csr_port_en = 1'b1;
+    wait_cycles(2 * CELL_BEATS);
     ready_percent = 70;
     drain(200000);
     wait_cycles(8 * CELL_BEATS + 4 * RADIX);
@@ -667,7 +672,6 @@ module tb_egr;
     if (credit != EGR_CELLS)
       fail($sformatf("credit %0d after the disable, expected %0d", credit, EGR_CELLS));
     $display("disable inside a packet: %0d discarded", discards_seen - discards_before);
-    csr_port_en = 1'b1;
     full_cells = 1'b0;
     min_cells = 1;
     run_to_end(200);

@@ -411,6 +411,7 @@ module sxb_egr #(
 
   reg [1:0] pg_state;
   reg [RADIX-1:0] pg_pend;
+  reg pg_for_disable;
   reg [PORT_W-1:0] pg_src;
   reg [CTX_W-1:0] pg_ctx;
   reg [EGR_CELL_W-1:0] pg_head;
@@ -467,27 +468,35 @@ module sxb_egr #(
 
   // Port disable. Once the cells in flight have drained, every partial packet
   // is purged like a source purge, because the inputs drop the rest of it.
+  // The purge follows every disable, even when the port is enabled again
+  // before the drain is over.
   localparam DRAIN_CYCLES = 6 * CELL_BEATS + DEQ_LAT + XBAR_LAT;
   localparam DRAIN_W = $clog2(DRAIN_CYCLES);
   localparam integer DRAIN_LAST_INT = DRAIN_CYCLES - 1;
   localparam [DRAIN_W-1:0] DRAIN_LAST = DRAIN_LAST_INT[DRAIN_W-1:0];
 
+  reg port_en_q;
+  reg dis_wait_on;
   reg [DRAIN_W-1:0] dis_wait;
-  reg dis_done;
 
-  wire dis_purge = !csr_port_en && !dis_done && (dis_wait == DRAIN_LAST);
+  wire dis_start = port_en_q && !csr_port_en;
+  wire dis_purge = dis_wait_on && (dis_wait == DRAIN_LAST);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      port_en_q <= 1'b1;
+      dis_wait_on <= 1'b0;
       dis_wait <= {DRAIN_W{1'b0}};
-      dis_done <= 1'b0;
-    end else if (csr_port_en) begin
-      dis_wait <= {DRAIN_W{1'b0}};
-      dis_done <= 1'b0;
-    end else if (dis_purge) begin
-      dis_done <= 1'b1;
-    end else if (!dis_done) begin
-      dis_wait <= dis_wait + 1'b1;
+    end else begin
+      port_en_q <= csr_port_en;
+      if (dis_start) begin
+        dis_wait_on <= 1'b1;
+        dis_wait <= {DRAIN_W{1'b0}};
+      end else if (dis_purge) begin
+        dis_wait_on <= 1'b0;
+      end else if (dis_wait_on) begin
+        dis_wait <= dis_wait + 1'b1;
+      end
     end
   end
 
@@ -505,7 +514,8 @@ module sxb_egr #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pg_state <= PG_IDLE;
-      pg_pend  <= {RADIX{1'b0}};
+      pg_pend <= {RADIX{1'b0}};
+      pg_for_disable <= 1'b0;
     end else begin
       case (pg_state)
         PG_IDLE: begin
@@ -529,6 +539,12 @@ module sxb_egr #(
           end
         end
       endcase
+
+      if (dis_purge) begin
+        pg_for_disable <= 1'b1;
+      end else if (pg_state == PG_IDLE && !pg_any) begin
+        pg_for_disable <= 1'b0;
+      end
 
       if (pg_state == PG_IDLE && pg_any) begin
         pg_pend[pg_next_src] <= 1'b0;
@@ -670,7 +686,9 @@ module sxb_egr #(
 
   reg [DISC_W-1:0] disc_pend_q;
 
-  wire pg_discard = sp_take_pg && !csr_port_en;
+  // A partial packet purged while the port is disabled, or in the pass that
+  // follows a disable, counts as discarded
+  wire pg_discard = sp_take_pg && (pg_for_disable || !csr_port_en);
   wire [DISC_W-1:0] disc_total = disc_pend_q + {{(DISC_W - 1) {1'b0}}, tx_discard} +
       {{(DISC_W - 1) {1'b0}}, tx_drop_pkt} + {{(DISC_W - 1) {1'b0}}, pg_discard};
   wire disc_report = (disc_total != {DISC_W{1'b0}});

@@ -1,9 +1,9 @@
 // Sender of one output. It takes packets from the completion queue in order,
 // walks their cells and reads one word per odd slot into a two-word buffer, so
 // a packet leaves without gaps at one beat per cycle. Each cell is handed back
-// to the free list after its last read. While the port is disabled a packet is
-// walked without reads, and words already read for a packet whose first beat
-// has not been taken are dropped from the buffer.
+// to the free list after its last read. A packet that was waiting or arrives
+// while the port is disabled is doomed: it is walked without reads, or its
+// words are dropped from the buffer, unless its first beat was already taken.
 module sxb_egr_tx #(
     parameter RADIX = 64,
     parameter DATA_W = 128,
@@ -131,9 +131,28 @@ module sxb_egr_tx #(
     end
   end
 
+  // Packets at the front of the queue that were stored while the port was
+  // disabled. They stay doomed if the port comes back before they are taken.
+  reg [CRED_W-1:0] cq_doomed;
+
+  wire [CRED_W-1:0] cq_queued = cq_count + {{(CRED_W - 1) {1'b0}}, cq_rd_wait} +
+      {{(CRED_W - 1) {1'b0}}, nx_valid};
+  wire nx_doomed = !csr_port_en || (cq_doomed != {CRED_W{1'b0}});
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cq_doomed <= {CRED_W{1'b0}};
+    end else if (!csr_port_en) begin
+      cq_doomed <= cq_queued + {{(CRED_W - 1) {1'b0}}, cq_push} - {{(CRED_W - 1) {1'b0}}, nx_take};
+    end else if (nx_take && (cq_doomed != {CRED_W{1'b0}})) begin
+      cq_doomed <= cq_doomed - 1'b1;
+    end
+  end
+
   // Sender: walks the cells of one packet, one word per odd slot
   reg rd_busy;
   reg rd_discard;
+  reg rd_doomed;
   reg [EGR_CELL_W-1:0] rd_cell;
   reg [WORD_IDX_W-1:0] rd_word;
   reg [PORT_W-1:0] rd_src;
@@ -161,7 +180,6 @@ module sxb_egr_tx #(
   wire tx_push;
   reg tg_valid;
   reg tx_in_pkt;
-  reg tx_dropping;
 
   // The read data holds in the memory until the next read, so it serves as a
   // third buffer entry. Counting it keeps m_tready off the read decision.
@@ -183,7 +201,14 @@ module sxb_egr_tx #(
     if (!rst_n) begin
       rd_busy <= 1'b0;
       rd_meta_valid <= 1'b0;
+      rd_doomed <= 1'b0;
     end else begin
+      if (nx_take) begin
+        rd_doomed <= nx_doomed;
+      end else if (!csr_port_en) begin
+        rd_doomed <= 1'b1;
+      end
+
       if (nx_take) begin
         rd_busy <= 1'b1;
         rd_meta_valid <= 1'b0;
@@ -206,7 +231,7 @@ module sxb_egr_tx #(
       rd_word <= {WORD_IDX_W{1'b0}};
       rd_src <= nx_entry[CQ_SRC_LSB+:PORT_W];
       rd_user <= {nx_entry[CQ_MC_BIT], nx_entry[CQ_CLASS_LSB+:CLASS_W]};
-      rd_discard <= !csr_port_en;
+      rd_discard <= nx_doomed;
     end else if (rd_go) begin
       if (rd_cell_end) begin
         rd_cell <= rd_next;
@@ -233,15 +258,23 @@ module sxb_egr_tx #(
   reg [TUSER_OUT_W-1:0] tg_user;
 
   wire tg_final = rd_cell_end && rd_cell_last;
+  reg tg_doomed;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      tg_valid <= 1'b0;
+      tg_valid  <= 1'b0;
+      tg_doomed <= 1'b0;
     end else begin
       if (tx_ram_read) begin
         tg_valid <= 1'b1;
       end else if (tx_push) begin
         tg_valid <= 1'b0;
+      end
+
+      if (tx_ram_read) begin
+        tg_doomed <= rd_doomed || !csr_port_en;
+      end else if (!csr_port_en) begin
+        tg_doomed <= 1'b1;
       end
     end
   end
@@ -266,12 +299,15 @@ module sxb_egr_tx #(
   reg [TUSER_OUT_W-1:0] tx_user[0:1];
   reg tx_half;
 
-  // A disabled port starts no packet. Outside a packet the head word is
-  // dropped instead of shown, which withdraws a first beat that the sink has
-  // not taken by the time the disable is applied. Once a packet is being
-  // dropped it is dropped to its end, even if the port comes back meanwhile.
+  // A disabled port starts no packet. Outside a packet a doomed head word is
+  // dropped instead of shown, which also withdraws a first beat that the sink
+  // has not taken by the time the disable is applied. Every word in flight is
+  // doomed while the port is disabled, so a packet is dropped to its end even
+  // if the port comes back meanwhile.
+  reg [1:0] tx_doomed;
+
   wire tx_any = (tx_count != 2'd0);
-  wire tx_drop = tx_any && !tx_in_pkt && (!csr_port_en || tx_dropping);
+  wire tx_drop = tx_any && !tx_in_pkt && (tx_doomed[0] || !csr_port_en);
 
   wire tx_word_end = tx_half || !tx_two[0];
   wire tx_beat = m_tvalid && m_tready;
@@ -283,10 +319,10 @@ module sxb_egr_tx #(
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      tx_count <= 2'd0;
-      tx_half <= 1'b0;
+      tx_count  <= 2'd0;
+      tx_half   <= 1'b0;
       tx_in_pkt <= 1'b0;
-      tx_dropping <= 1'b0;
+      tx_doomed <= 2'b00;
     end else begin
       tx_count <= tx_count + {1'b0, tx_push} - {1'b0, tx_pop};
       if (tx_pop) begin
@@ -297,8 +333,18 @@ module sxb_egr_tx #(
       if (tx_beat) begin
         tx_in_pkt <= !m_tlast;
       end
-      if (tx_drop) begin
-        tx_dropping <= !tx_last[0];
+
+      if (tx_push && !tx_fill_second) begin
+        tx_doomed[0] <= tg_doomed || !csr_port_en;
+      end else if (tx_pop) begin
+        tx_doomed[0] <= tx_doomed[1] || !csr_port_en;
+      end else begin
+        tx_doomed[0] <= tx_doomed[0] || !csr_port_en;
+      end
+      if (tx_push && tx_fill_second) begin
+        tx_doomed[1] <= tg_doomed || !csr_port_en;
+      end else begin
+        tx_doomed[1] <= tx_doomed[1] || !csr_port_en;
       end
     end
   end
