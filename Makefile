@@ -224,16 +224,63 @@ test:
 # Synthesis, not part of CI
 
 SYNTH_DIR := $(BUILD)/synth
+SYNTH_THREADS ?= $(JOBS)
+SYNTH_MAX_GB ?= 10
+SYNTH_MAX_MINUTES ?= 120
+
+# Bottom-up: the repeated units are synthesized once at the default
+# parameters and stand in their parents as timed black boxes, written from
+# their netlists. The other units are synthesized alone for their own figures
+# and flattened into the default build.
+SYNTH_BLOCKS := sxb_tile sxb_ing sxb_voq sxb_egr
+SYNTH_RUNS := $(SYNTH_BLOCKS) sxb_seq sxb_xbar sxb_csr sxb_xpt sxb_top
+SYNTH_FILES_sxb_tile := $(SCHED_F)
+SYNTH_FILES_sxb_xpt := $(SCHED_F)
+SYNTH_PARAMS_sxb_xpt := RADIX=64
+SYNTH_MODELS_sxb_xpt := sxb_tile
+SYNTH_MODELS_sxb_top := $(SYNTH_BLOCKS)
+
+# Registers of the grant and accept steps in a tile, or the input pins of a
+# tile that stands as a black box through which these steps end
+SYNTH_GROUPS := \
+  grant=*u_garb*garb_uc_q*,*u_garb*garb_mc_q*,*u_garb*garb_hold_q*,*u_tile/col_total*,*u_tile/col_prefix_prev* \
+  accept=*u_aarb*aarb_acc_uc_q*,*u_aarb*aarb_acc_mc_q*,*u_tile/row_total*,*u_tile/row_prefix_prev*
+SYNTH_GROUPS_sxb_tile := $(SYNTH_GROUPS)
+SYNTH_GROUPS_sxb_xpt := $(SYNTH_GROUPS)
+SYNTH_GROUPS_sxb_top := $(SYNTH_GROUPS)
 
 synth:
+	@rm -rf $(SYNTH_DIR)
 	@mkdir -p $(SYNTH_DIR)
-	@echo "synthesis $(SCHED_TOP) RADIX=64"
-	@$(call SYNTH_RUN,$(SCHED_TOP),RADIX=64,$(SCHED_F),$(SYNTH_DIR)) \
-	  || { tail -20 $(SYNTH_DIR)/$(SCHED_TOP).log; exit 1; }
-	@echo "synthesis sxb_top default"
-	@$(call SYNTH_RUN,sxb_top,,$(RTL_F),$(SYNTH_DIR)) \
-	  || { tail -20 $(SYNTH_DIR)/sxb_top.log; exit 1; }
-	@echo "reports in $(SYNTH_DIR)"
+	@status=0; \
+	for run in $(SYNTH_RUNS); do $(MAKE) --no-print-directory synth-$$run || status=1; done; \
+	echo; for run in $(SYNTH_RUNS); do \
+	  cat $(SYNTH_DIR)/$$run.summary.txt 2>/dev/null || echo "$$run: failed"; \
+	done; \
+	[ $$status -eq 0 ] || { echo "FAIL synth"; exit 1; }; \
+	echo "reports in $(SYNTH_DIR)"
+
+define synth_rule
+.PHONY: synth-$(1)
+synth-$(1):
+	@mkdir -p $(SYNTH_DIR)
+	@echo "synthesis $(1) $(or $(SYNTH_PARAMS_$(1)),default)"
+	@for model in $(SYNTH_MODELS_$(1)); do \
+	  [ -f $(SYNTH_DIR)/$$$$model.lib ] || { echo "FAIL $(1): no model of $$$$model"; exit 1; }; \
+	done
+	@python3 syn/run_limited.py --max-gb $(SYNTH_MAX_GB) --max-minutes $(SYNTH_MAX_MINUTES) \
+	  --log $(SYNTH_DIR)/$(1).log --usage $(SYNTH_DIR)/$(1).usage -- \
+	  $(call SYNTH_CMD,$(1),$(or $(SYNTH_FILES_$(1)),$(RTL_F)),$(SYNTH_DIR)) \
+	  || { tail -20 $(SYNTH_DIR)/$(1).log; exit 1; }
+	@$(call SYNTH_SUMMARY,$(1)) --title "$(1) $(or $(SYNTH_PARAMS_$(1)),default)"
+	$(if $(filter $(1),$(SYNTH_BLOCKS)),@python3 syn/run_limited.py --max-gb $(SYNTH_MAX_GB) \
+	  --max-minutes $(SYNTH_MAX_MINUTES) --log $(SYNTH_DIR)/$(1).model.log \
+	  --usage $(SYNTH_DIR)/$(1).model.usage -- \
+	  $(call SYNTH_MODEL_CMD,$(1),$(SYNTH_DIR)/$(1).v,$(SYNTH_DIR)/$(1).lib) \
+	  || { tail -20 $(SYNTH_DIR)/$(1).model.log; exit 1; })
+endef
+
+$(foreach r,$(SYNTH_RUNS),$(eval $(call synth_rule,$(r))))
 
 versions:
 	@$(TOOL_VERSIONS); verilator --version; slang --version; verible-verilog-format --version | head -1
