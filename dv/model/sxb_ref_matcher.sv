@@ -32,6 +32,11 @@ module sxb_ref_matcher #(
     input wire seq_adm_retire,
     input wire seq_adm_hold,
 
+    input wire [RADIX-1:0] voq_reinit_req,
+    input wire [RADIX-1:0] seq_reinit,
+    input wire seq_flush_valid,
+    input wire [$clog2(RADIX)-1:0] seq_flush_port,
+
     input wire seq_cfg_apply,
     input wire [RADIX-1:0] csr_port_en,
     input wire [NUM_CLASSES*8-1:0] csr_weight,
@@ -75,6 +80,11 @@ module sxb_ref_matcher #(
   int lanes_busy;
   int holds_valid;
   int cycle;
+  int flushes;
+  int reinits;
+  int flush_cells[RADIX];
+  int flush_retired[RADIX];
+  bit measuring;
 
   // Unicast request state per VOQ
   int pending[NVOQ];
@@ -109,7 +119,9 @@ module sxb_ref_matcher #(
   bit act_valid[RADIX][2];
   int act_class[RADIX][2];
   int act_left[RADIX][2];
+  int act_len[RADIX][2];
   bit [RADIX-1:0] act_fanout[RADIX][2];
+  bit [RADIX-1:0] act_reached[RADIX][2];
   bit [RADIX-1:0] residue[RADIX][2];
   bit next_valid[RADIX][2];
   int next_class[RADIX][2];
@@ -183,6 +195,11 @@ module sxb_ref_matcher #(
   logic [RADIX*PORT_CNT_W-1:0] prev_deq_cnt;
   logic [RADIX-1:0] prev_xb_valid;
   logic [RADIX*PORT_W-1:0] prev_xb_src;
+  logic [RADIX-1:0] prev_reinit_req;
+  logic [RADIX-1:0] prev_reinit;
+  logic prev_flush_valid;
+  logic [PORT_W-1:0] prev_flush_port;
+  bit reinit_mask[RADIX];
   logic [RADIX-1:0] port_en_seen;
   logic [NUM_CLASSES*WEIGHT_W-1:0] weight_seen;
   bit apply_seen;
@@ -220,7 +237,10 @@ module sxb_ref_matcher #(
   int last_bad_cell_time;
   bit trace;
 
-  initial trace = $test$plusargs("ref_trace");
+  initial begin
+    trace = $test$plusargs("ref_trace");
+    measuring = 1;
+  end
 
   function automatic int voq(int i, int o, int c);
     return (i * RADIX + o) * NC + c;
@@ -267,6 +287,13 @@ module sxb_ref_matcher #(
     last_grant_blocks = 0;
     class0_reserve_uses = 0;
     for (int k = 1; k <= K; k++) maximal_count[k] = 0;
+    flushes = 0;
+    reinits = 0;
+    for (int p = 0; p < RADIX; p++) begin
+      flush_cells[p]   = 0;
+      flush_retired[p] = 0;
+      reinit_mask[p]   = 0;
+    end
     for (int n = 0; n < NVOQ; n++) begin
       pending[n] = 0;
       left[n] = 0;
@@ -302,7 +329,9 @@ module sxb_ref_matcher #(
         act_valid[i][l] = 0;
         act_class[i][l] = 0;
         act_left[i][l] = 0;
+        act_len[i][l] = 0;
         act_fanout[i][l] = '0;
+        act_reached[i][l] = '0;
         residue[i][l] = '0;
         next_valid[i][l] = 0;
         next_class[i][l] = 0;
@@ -473,7 +502,7 @@ module sxb_ref_matcher #(
 
     // Snapshot
     for (int p = 0; p < RADIX; p++) begin
-      row_en[p] = prev_port_en[p];
+      row_en[p] = prev_port_en[p] && !reinit_mask[p];
       col_en[p] = prev_port_en[p];
     end
     for (int o = 0; o < RADIX; o++) begin
@@ -763,7 +792,7 @@ module sxb_ref_matcher #(
                 fx.len
             );
           effects.push_back(fx);
-          matched_cells++;
+          if (measuring) matched_cells++;
         end
         in_done[i] = 1;
         if (take_mc) in_lane[i] = lane;
@@ -781,11 +810,13 @@ module sxb_ref_matcher #(
             if (in_done[i] && in_lane[i] != NONE && mc_key[n][in_lane[i]] != NONE) open = 1;
           end
         end
-        if (!open) maximal_count[it]++;
+        if (!open && measuring) maximal_count[it]++;
       end
     end
-    cell_times++;
-    if (any_request) rounds_with_requests++;
+    if (measuring) begin
+      cell_times++;
+      if (any_request) rounds_with_requests++;
+    end
     pend_round = round_id;
     round_id++;
 
@@ -830,19 +861,8 @@ module sxb_ref_matcher #(
         int l;
         l = in_lane[i];
         residue[i][l] &= ~acc_outs[i];
-        if (residue[i][l] == '0) begin
-          act_left[i][l]--;
-          if (act_left[i][l] > 0) begin
-            residue[i][l] = act_fanout[i][l];
-          end else begin
-            act_valid[i][l] = next_valid[i][l];
-            act_class[i][l] = next_class[i][l];
-            act_left[i][l] = next_len[i][l];
-            act_fanout[i][l] = next_fanout[i][l];
-            residue[i][l] = next_fanout[i][l];
-            next_valid[i][l] = 0;
-          end
-        end
+        act_reached[i][l] |= acc_outs[i];
+        if (residue[i][l] == '0) cell_done(i, l);
       end
     end
   endtask
@@ -1016,6 +1036,16 @@ module sxb_ref_matcher #(
     for (int o = 0; o < RADIX; o++)
       if (prev_cred_valid[o] === 1'b1) credit[o] += int'(prev_cred_cnt[o*CRED_W+:CRED_W]);
 
+    // Reinitialization, then a flush, at the end of the cycle they are shown in
+    for (int i = 0; i < RADIX; i++) begin
+      if (prev_reinit[i] === 1'b1) begin
+        reinit_row(i);
+      end else if (prev_reinit_req[i] === 1'b1) begin
+        reinit_mask[i] = 1;
+      end
+    end
+    if (prev_flush_valid === 1'b1) flush_column(int'(prev_flush_port));
+
     for (int i = 0; i < RADIX; i++) begin
       int o;
       int c;
@@ -1049,7 +1079,9 @@ module sxb_ref_matcher #(
         act_valid[a.in][a.lane] = 1;
         act_class[a.in][a.lane] = a.cls;
         act_left[a.in][a.lane] = a.len;
+        act_len[a.in][a.lane] = a.len;
         act_fanout[a.in][a.lane] = a.fanout;
+        act_reached[a.in][a.lane] = '0;
         residue[a.in][a.lane] = a.fanout;
       end else if (!next_valid[a.in][a.lane]) begin
         next_valid[a.in][a.lane] = 1;
@@ -1158,6 +1190,145 @@ module sxb_ref_matcher #(
     return credit[o];
   endfunction
 
+  // Matching quality is counted only between these calls, so a test can
+  // leave out its warm-up and drain
+  task automatic quality_start();
+    measuring = 1;
+    cell_times = 0;
+    rounds_with_requests = 0;
+    matched_cells = 0;
+    for (int k = 1; k <= K; k++) maximal_count[k] = 0;
+  endtask
+
+  task automatic quality_stop();
+    measuring = 0;
+  endtask
+
+  // The current cell of a lane is done: start the next cell, or the next packet
+  task automatic cell_done(int i, int l);
+    act_left[i][l]--;
+    if (act_left[i][l] > 0) begin
+      residue[i][l] = act_fanout[i][l];
+    end else begin
+      next_to_active(i, l);
+    end
+  endtask
+
+  task automatic next_to_active(int i, int l);
+    act_valid[i][l] = next_valid[i][l];
+    act_class[i][l] = next_class[i][l];
+    act_left[i][l] = next_len[i][l];
+    act_len[i][l] = next_len[i][l];
+    act_fanout[i][l] = next_fanout[i][l];
+    act_reached[i][l] = '0;
+    residue[i][l] = next_fanout[i][l];
+    next_valid[i][l] = 0;
+  endtask
+
+  // A hold owned by input i, or any hold at output o, goes; a reserved one
+  // gives its credit back
+  task automatic drop_hold(int o);
+    if (!hold_valid[o]) return;
+    if (hold_rsv[o] && !hold_used[o]) credit[o] += hold_len[o];
+    end_hold(o);
+  endtask
+
+  // Input i is emptied: its queues, its lanes and the holds it owns. The
+  // sequencer returns the reservations of admitted packets at every output
+  // none of their cells reached, and the egress purge returns the rest.
+  task automatic reinit_row(int i);
+    adm_t rest[$];
+    reinits++;
+    reinit_mask[i] = 0;
+    for (int o = 0; o < RADIX; o++) begin
+      for (int c = 0; c < NC; c++) begin
+        int ui;
+        ui = voq(i, o, c);
+        pending[ui] = 0;
+        left[ui] = 0;
+        slot_len[ui][0] = 0;
+        slot_len[ui][1] = 0;
+        slot_count[ui] = 0;
+      end
+      if (hold_valid[o] && hold_in[o] == i) drop_hold(o);
+    end
+    for (int l = 0; l < 2; l++) begin
+      for (int o = 0; o < RADIX; o++) begin
+        if (act_valid[i][l] && act_fanout[i][l][o] && !act_reached[i][l][o])
+          credit[o] += act_len[i][l];
+        if (next_valid[i][l] && next_fanout[i][l][o]) credit[o] += next_len[i][l];
+      end
+      act_valid[i][l] = 0;
+      act_left[i][l] = 0;
+      act_fanout[i][l] = '0;
+      act_reached[i][l] = '0;
+      residue[i][l] = '0;
+      next_valid[i][l] = 0;
+    end
+    foreach (lane_queue[q]) begin
+      if (lane_queue[q].in != i) begin
+        rest.push_back(lane_queue[q]);
+        continue;
+      end
+      for (int o = 0; o < RADIX; o++) if (lane_queue[q].fanout[o]) credit[o] += lane_queue[q].len;
+    end
+    lane_queue = rest;
+  endtask
+
+  // Output o leaves every input: unicast queues for o are discarded and
+  // counted, and o leaves every multicast fanout and residue. A packet left
+  // with no member is retired.
+  task automatic flush_column(int o);
+    adm_t rest[$];
+    flushes++;
+    for (int i = 0; i < RADIX; i++) begin
+      for (int c = 0; c < NC; c++) begin
+        int ui;
+        ui = voq(i, o, c);
+        flush_cells[i] += pending[ui];
+        pending[ui] = 0;
+        left[ui] = 0;
+        slot_len[ui][0] = 0;
+        slot_len[ui][1] = 0;
+        slot_count[ui] = 0;
+      end
+      for (int l = 0; l < 2; l++) begin
+        if (next_valid[i][l] && next_fanout[i][l][o]) begin
+          credit[o] += next_len[i][l];
+          next_fanout[i][l][o] = 1'b0;
+          if (next_fanout[i][l] == '0) begin
+            next_valid[i][l] = 0;
+            flush_retired[i]++;
+          end
+        end
+        if (act_valid[i][l] && act_fanout[i][l][o]) begin
+          if (!act_reached[i][l][o]) credit[o] += act_len[i][l];
+          act_fanout[i][l][o] = 1'b0;
+          residue[i][l][o] = 1'b0;
+          if (act_fanout[i][l] == '0) begin
+            flush_retired[i]++;
+            next_to_active(i, l);
+          end else if (residue[i][l] == '0) begin
+            cell_done(i, l);
+          end
+        end
+      end
+    end
+    foreach (lane_queue[q]) begin
+      if (lane_queue[q].fanout[o]) begin
+        credit[o] += lane_queue[q].len;
+        lane_queue[q].fanout[o] = 1'b0;
+        if (lane_queue[q].fanout == '0) begin
+          flush_retired[lane_queue[q].in]++;
+          continue;
+        end
+      end
+      rest.push_back(lane_queue[q]);
+    end
+    lane_queue = rest;
+    drop_hold(o);
+  endtask
+
   bit reported;
 
   task automatic report();
@@ -1215,6 +1386,10 @@ module sxb_ref_matcher #(
       prev_deq_cnt = seq_deq_cnt;
       prev_xb_valid = seq_xb_valid;
       prev_xb_src = seq_xb_src;
+      prev_reinit_req = voq_reinit_req;
+      prev_reinit = seq_reinit;
+      prev_flush_valid = seq_flush_valid;
+      prev_flush_port = seq_flush_port;
       cycle_next++;
     end
   end

@@ -1,9 +1,9 @@
 // Packet scoreboard of the reference model. It watches every ingress and
 // egress stream, decides from doc/interface.rst which packets must be
 // accepted or dropped and why, and checks that every accepted packet leaves
-// once per destination, unchanged and in order. Drops that depend on buffer
-// occupancy are taken from the ingress drop wires when the model cannot rule
-// them out, and flagged when the model proves there was room.
+// once per destination, unchanged and in order. It follows the presented
+// matching to know which cells have crossed, so that a flush or an input
+// reinitialization tells exactly which packets are lost and how many cells.
 module sxb_ref_scoreboard #(
     parameter RADIX = 64,
     parameter DATA_W = 128,
@@ -36,19 +36,45 @@ module sxb_ref_scoreboard #(
     // Ingress outcome, probed inside the top
     input wire [  RADIX-1:0] ing_rx_pkt,
     input wire [  RADIX-1:0] ing_drop,
-    input wire [RADIX*4-1:0] ing_drop_rsn
+    input wire [RADIX*4-1:0] ing_drop_rsn,
+
+    // Scheduler boundary, probed inside the top
+    input wire [$clog2(CELL_BEATS)-1:0] seq_phase,
+    input wire [RADIX-1:0] csr_port_en,
+    input wire [RADIX-1:0] seq_deq_valid,
+    input wire [RADIX-1:0] seq_deq_mc,
+    input wire [RADIX*3-1:0] seq_deq_class,
+    input wire [RADIX*$clog2(RADIX)-1:0] seq_deq_out,
+    input wire [RADIX-1:0] seq_xb_valid,
+    input wire [RADIX*$clog2(RADIX)-1:0] seq_xb_src,
+    input wire [RADIX-1:0] seq_reinit,
+    input wire seq_flush_valid,
+    input wire [$clog2(RADIX)-1:0] seq_flush_port
 );
 
   localparam BEAT_BYTES = DATA_W / 8;
   localparam LANES = DATA_W / 64;
   localparam CELL_BYTES = CELL_BEATS * BEAT_BYTES;
   localparam MAX_PKT_CELLS = (MAX_PKT_BYTES + CELL_BYTES - 1) / CELL_BYTES;
+  localparam PORT_W = $clog2(RADIX);
   localparam NUM_KEYS = RADIX * RADIX * NUM_CLASSES * 2;
   localparam NUM_REASONS = 10;
+  localparam NUM_COUNTERS = 16;
   localparam MAX_PRINT = 20;
 
-  // Cycles a dropped packet may still hold its cells in the model's bound
+  // Cycles a dropped or flushed packet may still hold its cells
   localparam FLUSH_GRACE = 4 * CELL_BEATS + 16;
+
+  // Cycles from the presented dequeue until the cell is surely back on the
+  // free list. Beat b leaves in phase DEQ_LAT + b, so the read ends in the
+  // cell time after the one the command is presented in.
+  localparam FREE_LATE = 2 * CELL_BEATS + 8;
+
+  // Cycles from a drop decision until the packet's chain is surely back
+  localparam ABORT_LATE = 4;
+
+  // Cycles the group vector may take to follow an apply
+  localparam REBUILD_CYCLES = 256 * CELL_BEATS + 257 + 16;
 
   // Drop codes, as the counter index
   localparam RSN_NONE = 0;
@@ -69,8 +95,11 @@ module sxb_ref_scoreboard #(
 
   // Configuration as the model sees it
   logic [RADIX-1:0] port_en;
+  logic [RADIX-1:0] port_en_prev;
   logic [RADIX-1:0] group_members[256];
   int thresh[8];
+  longint rebuild_until;
+  logic [RADIX-1:0] rebuild_ports;
 
   // Packet records, by packet number
   int pk_src[int];
@@ -84,19 +113,28 @@ module sxb_ref_scoreboard #(
   int pk_cells[int];
   int pk_det[int];
   bit pk_unsure[int];
+  bit pk_dest_unsure[int];
   bit pk_counted[int];
   int pk_state[int];
   int pk_copies[int];
+  int pk_hi[int];
+  int pk_lo[int];
+  bit pk_lost[int];
   logic [RADIX-1:0] pk_fanout[int];
   int next_packet;
 
-  // Per input: packet being received and packets waiting for their outcome
+  // Per input: packet being received, packets waiting for their outcome in
+  // arrival order, and ended packets not yet resolved
   int rx_packet[RADIX];
   int rx_beat[RADIX];
+  int report_q[RADIX][$];
   int open_list[RADIX][$];
 
-  // Expected deliveries per (source, output, class, cast)
+  // Expected deliveries per (source, output, class, cast), and the cells
+  // that crossed the fabric for them and are not yet used by a delivery
   int expect_q[NUM_KEYS][$];
+  int crossed[NUM_KEYS];
+  int gone_q[NUM_KEYS][$];
 
   // Per output: packet being sent
   bit tx_busy[RADIX];
@@ -108,9 +146,12 @@ module sxb_ref_scoreboard #(
   logic [63:0] tx_sig[RADIX];
   longint tx_first[RADIX];
 
-  // Occupancy bound per input and per input and class
+  // Buffer occupancy per input and per input and class: occ is an upper
+  // bound, occ_low a lower bound
   int occ[RADIX];
   int occ_class[RADIX][8];
+  int occ_low[RADIX];
+  int occ_low_class[RADIX][8];
   longint release_time[$];
   int release_port[$];
   int release_class[$];
@@ -121,8 +162,20 @@ module sxb_ref_scoreboard #(
   int tx_pkts[RADIX];
   int tx_cells[RADIX];
   int drop_cnt[RADIX][NUM_REASONS];
+  int flush_cells[RADIX];
+  int column_flush_cells[RADIX];
+  int mc_retired[RADIX];
+  int discard_min[RADIX];
+  int discard_max[RADIX];
+  int err_drops[RADIX];
+  int ecc_min[RADIX][2];
+  int ecc_max[RADIX][2];
   int unsure_drops;
+  int report_decided;
   int proven_cells;
+  int flushes;
+  int reinits;
+  int packets_lost;
 
   // Latency of the last delivered packet, first ingress beat to first egress beat
   longint last_latency;
@@ -135,6 +188,14 @@ module sxb_ref_scoreboard #(
 
   function automatic int key_of(input int src, input int out, input int cls, input int mc);
     return ((src * RADIX + out) * NUM_CLASSES + cls) * 2 + mc;
+  endfunction
+
+  function automatic int key_src(input int key);
+    return key / 2 / NUM_CLASSES / RADIX;
+  endfunction
+
+  function automatic int key_out(input int key);
+    return (key / 2 / NUM_CLASSES) % RADIX;
   endfunction
 
   function automatic logic [63:0] sig_step(input logic [63:0] sig, input logic [63:0] word);
@@ -180,10 +241,24 @@ module sxb_ref_scoreboard #(
     return set;
   endfunction
 
+  // A multicast packet whose group touches a port whose enable changed
+  // recently may be judged on the old group vector
+  function automatic bit group_in_flux(input int n);
+    return pk_mc[n] && cycle < rebuild_until && (group_members[pk_dest[n]] & rebuild_ports) != '0;
+  endfunction
+
+  function automatic int thresh_of(input int cls);
+    return thresh[cls] > ING_CELLS ? ING_CELLS : thresh[cls];
+  endfunction
+
   // Configuration from the testbench
 
+  // The model follows the active enables itself; the testbench call only
+  // confirms that its apply landed
   task automatic set_port_en(input logic [RADIX-1:0] enables);
-    port_en = enables;
+    if (port_en !== enables) begin
+      fail($sformatf("active port enables are %h after the apply, expected %h", port_en, enables));
+    end
   endtask
 
   task automatic set_group(input int group, input logic [RADIX-1:0] members);
@@ -194,8 +269,14 @@ module sxb_ref_scoreboard #(
     thresh[cls] = cells;
   endtask
 
+  // Memory error counts a test expects at one input, as a range because the
+  // number of reads of a damaged word is the design's choice
+  task automatic expect_ecc(input int port, input bit uncorrectable, input int low, input int high);
+    ecc_min[port][uncorrectable] = low;
+    ecc_max[port][uncorrectable] = high;
+  endtask
+
   task automatic reset_model();
-    int n;
     pk_src.delete();
     pk_bytes.delete();
     pk_class.delete();
@@ -207,31 +288,58 @@ module sxb_ref_scoreboard #(
     pk_cells.delete();
     pk_det.delete();
     pk_unsure.delete();
+    pk_dest_unsure.delete();
     pk_counted.delete();
     pk_state.delete();
     pk_copies.delete();
+    pk_hi.delete();
+    pk_lo.delete();
+    pk_lost.delete();
     pk_fanout.delete();
     for (int p = 0; p < RADIX; p++) begin
       rx_packet[p] = -1;
       rx_beat[p]   = 0;
+      report_q[p].delete();
       open_list[p].delete();
       tx_busy[p] = 0;
       occ[p] = 0;
-      for (int c = 0; c < 8; c++) occ_class[p][c] = 0;
+      occ_low[p] = 0;
+      for (int c = 0; c < 8; c++) begin
+        occ_class[p][c] = 0;
+        occ_low_class[p][c] = 0;
+      end
       rx_pkts[p]  = 0;
       tx_pkts[p]  = 0;
       tx_cells[p] = 0;
       for (int r = 0; r < NUM_REASONS; r++) drop_cnt[p][r] = 0;
+      flush_cells[p] = 0;
+      column_flush_cells[p] = 0;
+      mc_retired[p] = 0;
+      discard_min[p] = 0;
+      discard_max[p] = 0;
+      err_drops[p] = 0;
+      for (int u = 0; u < 2; u++) begin
+        ecc_min[p][u] = 0;
+        ecc_max[p][u] = 0;
+      end
     end
-    for (int k = 0; k < NUM_KEYS; k++) expect_q[k].delete();
+    for (int k = 0; k < NUM_KEYS; k++) begin
+      expect_q[k].delete();
+      gone_q[k].delete();
+      crossed[k] = 0;
+    end
     release_time.delete();
     release_port.delete();
     release_class.delete();
     release_cells.delete();
     port_en = '1;
+    port_en_prev = '1;
+    rebuild_until = 0;
+    rebuild_ports = '0;
     for (int g = 0; g < 256; g++) group_members[g] = '0;
     for (int c = 0; c < 8; c++) thresh[c] = (c < NUM_CLASSES) ? ING_CELLS : 0;
-    unsure_drops = 0;
+    unsure_drops   = 0;
+    report_decided = 0;
   endtask
 
   initial begin
@@ -243,19 +351,61 @@ module sxb_ref_scoreboard #(
     last_latency = -1;
     max_latency = 0;
     proven_cells = 0;
+    flushes = 0;
+    reinits = 0;
+    packets_lost = 0;
     reset_model();
   end
 
   // Reset forgets every packet, the configuration returns to reset values
   always @(negedge rst_n) reset_model();
 
-  // Outcome handling
+  // Occupancy
+
+  task automatic occ_add(input int src, input int cls, input int cells, input bit low);
+    occ[src] += cells;
+    if (cls < 8) occ_class[src][cls] += cells;
+    if (low) begin
+      occ_low[src] += cells;
+      if (cls < 8) occ_low_class[src][cls] += cells;
+    end
+  endtask
+
+  task automatic occ_low_sub(input int src, input int cls, input int cells);
+    occ_low[src] -= cells;
+    if (cls < 8) occ_low_class[src][cls] -= cells;
+  endtask
 
   task automatic occ_release(input int src, input int cls, input int cells, input longint delay);
     release_time.push_back(cycle + delay);
     release_port.push_back(src);
     release_class.push_back(cls);
     release_cells.push_back(cells);
+  endtask
+
+  // Cells of packet n leave the buffer: the lower bound at once, the upper
+  // bound after the given delay
+  task automatic pk_free(input int n, input int cells, input longint delay);
+    int low;
+    if (cells <= 0) return;
+    low = cells < pk_lo[n] ? cells : pk_lo[n];
+    occ_low_sub(pk_src[n], pk_class[n], low);
+    pk_lo[n] -= low;
+    occ_release(pk_src[n], pk_class[n], cells, delay);
+    pk_hi[n] -= cells;
+  endtask
+
+  // Outcome handling
+
+  task automatic remove_open(input int n);
+    int src;
+    src = pk_src[n];
+    for (int i = 0; i < open_list[src].size(); i++) begin
+      if (open_list[src][i] == n) begin
+        open_list[src].delete(i);
+        break;
+      end
+    end
   endtask
 
   task automatic resolve_drop(input int n, input int reason);
@@ -265,13 +415,8 @@ module sxb_ref_scoreboard #(
     if (!pk_counted[n]) drop_cnt[src][reason]++;
     pk_counted[n] = 1;
     if (reason == RSN_THRESH || reason == RSN_NOBUF) unsure_drops++;
-    occ_release(src, pk_class[n], pk_cells[n], FLUSH_GRACE);
-    for (int i = 0; i < open_list[src].size(); i++) begin
-      if (open_list[src][i] == n) begin
-        open_list[src].delete(i);
-        break;
-      end
-    end
+    pk_free(n, pk_hi[n], FLUSH_GRACE);
+    remove_open(n);
   endtask
 
   task automatic resolve_accept(input int n);
@@ -280,75 +425,111 @@ module sxb_ref_scoreboard #(
     pk_state[n] = ST_ACCEPTED;
     rx_pkts[src]++;
     accepted++;
-    for (int i = 0; i < open_list[src].size(); i++) begin
-      if (open_list[src][i] == n) begin
-        open_list[src].delete(i);
-        break;
-      end
+    remove_open(n);
+    // An accepted packet holds every cell it was given
+    occ_low[src] += pk_cells[n] - pk_lo[n];
+    if (pk_class[n] < 8) occ_low_class[src][pk_class[n]] += pk_cells[n] - pk_lo[n];
+    pk_lo[n] = pk_cells[n];
+    // Accepted on the old group vector with no member: retired at admission
+    if (pk_mc[n] && pk_copies[n] == 0) mc_retired[src]++;
+    // Multicast cells leave the lower bound, because only the fanout tells
+    // when a cell is done
+    if (pk_mc[n]) begin
+      occ_low_sub(src, pk_class[n], pk_lo[n]);
+      pk_lo[n] = 0;
     end
-    // Multicast to nobody is retired at admission, unicast always has one copy
-    if (pk_copies[n] == 0) occ_release(src, pk_class[n], pk_cells[n], FLUSH_GRACE);
+    if (pk_copies[n] == 0) pk_free(n, pk_hi[n], FLUSH_GRACE);
   endtask
 
   function automatic bit allows(input int n, input int reason);
-    if (reason == RSN_NONE) return pk_det[n] == RSN_NONE;
+    if (reason == RSN_NONE)
+      return pk_det[n] == RSN_NONE || (pk_dest_unsure[n] && pk_det[n] == RSN_DEST);
     if (reason == RSN_THRESH || reason == RSN_NOBUF) return pk_unsure[n] || pk_det[n] == reason;
+    if (reason == RSN_DEST && pk_dest_unsure[n])
+      return pk_det[n] == RSN_NONE || pk_det[n] == RSN_DEST;
     return pk_det[n] == reason;
   endfunction
 
-  // An occupancy drop goes to the newest packet already started that could
-  // have it, any other reason to the oldest packet predicted to have it.
-  task automatic take_drop(input int src, input int reason);
-    int found;
-    bit occupancy;
-    found = -1;
-    occupancy = (reason == RSN_THRESH || reason == RSN_NOBUF);
-    if (occupancy) begin
-      if (rx_packet[src] >= 0 && pk_state[rx_packet[src]] != ST_DROPPED && allows(
-              rx_packet[src], reason
-          )) begin
-        found = rx_packet[src];
-      end
-      for (int i = open_list[src].size() - 1; i >= 0 && found < 0; i--) begin
-        if (allows(open_list[src][i], reason)) found = open_list[src][i];
-      end
-    end else begin
-      for (int i = 0; i < open_list[src].size() && found < 0; i++) begin
-        if (pk_det[open_list[src][i]] == reason) found = open_list[src][i];
-      end
-      if (found < 0 && rx_packet[src] >= 0 && pk_state[rx_packet[src]] != ST_DROPPED
-          && pk_det[rx_packet[src]] == reason) begin
-        found = rx_packet[src];
-      end
-    end
-    if (found < 0) begin
+  // Every packet is reported once, in arrival order, so each report belongs
+  // to the oldest packet not yet reported at that input
+  task automatic take_report(input int src, input bit accept, input int reason);
+    int n;
+    if (report_q[src].size() == 0) begin
       fail($sformatf(
-           "input %0d dropped a packet for reason %0d that no open packet allows", src, reason));
-      drop_cnt[src][reason]++;
+           "input %0d reported a packet (%s %0d) that did not arrive",
+           src,
+           accept ? "accept" : "drop",
+           reason
+           ));
+      if (!accept && reason < NUM_REASONS) drop_cnt[src][reason]++;
       return;
     end
-    if (found == rx_packet[src]) begin
-      // Still arriving: the last beat finishes the record
-      pk_det[found] = reason;
-      pk_unsure[found] = 0;
-      pk_state[found] = ST_DROPPED;
-      drop_cnt[src][reason]++;
-      pk_counted[found] = 1;
-      if (occupancy) unsure_drops++;
-    end else begin
-      resolve_drop(found, reason);
-    end
-  endtask
-
-  // An accept goes to the oldest ended packet that could be accepted
-  task automatic take_accept(input int src);
-    for (int i = 0; i < open_list[src].size(); i++) begin
-      if (allows(open_list[src][i], RSN_NONE)) begin
-        resolve_accept(open_list[src][i]);
+    n = report_q[src].pop_front();
+    // A packet lost to a reinitialization may be reported without a reason
+    while (pk_lost[n]) begin
+      if (!accept && (reason < RSN_RUNT || reason >= NUM_REASONS)) return;
+      if (report_q[src].size() == 0) begin
+        fail($sformatf(
+             "input %0d reported a packet (%s %0d) that did not arrive",
+             src,
+             accept ? "accept" : "drop",
+             reason
+             ));
         return;
       end
+      n = report_q[src].pop_front();
     end
-    fail($sformatf("input %0d accepted a packet that the model drops", src));
+    if (accept) begin
+      if (!allows(n, RSN_NONE)) begin
+        fail($sformatf(
+             "input %0d accepted packet %0d that the model drops for reason %0d", src, n, pk_det[n]
+             ));
+      end
+      if (pk_state[n] == ST_RECEIVING) begin
+        fail($sformatf("input %0d accepted packet %0d before its last beat", src, n));
+        return;
+      end
+      if (pk_state[n] == ST_OPEN) begin
+        pk_det[n] = RSN_NONE;
+        resolve_accept(n);
+      end
+      return;
+    end
+    if (!allows(n, reason)) begin
+      fail($sformatf(
+           "input %0d dropped packet %0d for reason %0d, the model says %0d%s",
+           src,
+           n,
+           reason,
+           pk_det[n],
+           pk_unsure[n] ? " or an occupancy drop" : ""
+           ));
+    end
+    if (reason == RSN_DEST && pk_dest_unsure[n] && !pk_counted[n]) begin
+      pk_det[n] = RSN_DEST;
+      drop_cnt[src][RSN_DEST]++;
+      pk_counted[n] = 1;
+      pk_free(n, pk_hi[n], FLUSH_GRACE);
+      for (int k = 0; k < NUM_KEYS; k++) begin
+        for (int i = expect_q[k].size() - 1; i >= 0; i--) begin
+          if (expect_q[k][i] == n) expect_q[k].delete(i);
+        end
+      end
+      pk_copies[n] = 0;
+    end
+    if (pk_unsure[n] && (reason == RSN_THRESH || reason == RSN_NOBUF)) report_decided++;
+    if (pk_state[n] == ST_RECEIVING) begin
+      // Still arriving: the last beat finishes the record
+      if (pk_det[n] == RSN_NONE || pk_unsure[n]) pk_det[n] = reason;
+      pk_unsure[n] = 0;
+      pk_state[n]  = ST_DROPPED;
+      if (!pk_counted[n]) drop_cnt[src][reason]++;
+      pk_counted[n] = 1;
+      if (reason == RSN_THRESH || reason == RSN_NOBUF) unsure_drops++;
+      pk_free(n, pk_hi[n], FLUSH_GRACE);
+    end else if (pk_state[n] == ST_OPEN) begin
+      resolve_drop(n, reason);
+    end
   endtask
 
   // Ingress monitor
@@ -380,14 +561,20 @@ module sxb_ref_scoreboard #(
       pk_cells[n] = 0;
       pk_det[n] = RSN_NONE;
       pk_unsure[n] = 0;
+      pk_dest_unsure[n] = group_in_flux(n);
       pk_counted[n] = 0;
       pk_state[n] = ST_RECEIVING;
       pk_copies[n] = 0;
+      pk_hi[n] = 0;
+      pk_lo[n] = 0;
+      pk_lost[n] = 0;
       pk_fanout[n] = '0;
+      report_q[p].push_back(n);
       // First beat checks
       if (!port_en[p]) pk_det[n] = RSN_DISABLED;
       else if (dest_set(n) == '0) pk_det[n] = RSN_DEST;
       else if (cls >= NUM_CLASSES) pk_det[n] = RSN_CLASS;
+      if (pk_det[n] == RSN_DISABLED || cls >= NUM_CLASSES) pk_dest_unsure[n] = 0;
     end
     n   = rx_packet[p];
     cls = pk_class[n];
@@ -396,6 +583,7 @@ module sxb_ref_scoreboard #(
     if (pk_det[n] == RSN_NONE && pk_state[n] != ST_DROPPED) begin
       if (last ? !keep_is_run(keep) : keep != '1) pk_det[n] = RSN_KEEP;
       else if (pk_bytes[n] + keep_count(keep) > MAX_PKT_BYTES) pk_det[n] = RSN_GIANT;
+      if (pk_det[n] != RSN_NONE && !pk_unsure[n]) pk_free(n, pk_hi[n], ABORT_LATE);
     end
     pk_bytes[n] += keep_count(keep);
     pk_sig[n] = beat_sig(pk_sig[n], data, keep);
@@ -403,39 +591,39 @@ module sxb_ref_scoreboard #(
     // Each new cell
     if (rx_beat[p] % CELL_BEATS == 0) begin
       pk_cells[n]++;
-      occ[p]++;
-      if (cls < 8) occ_class[p][cls]++;
       if (pk_det[n] == RSN_NONE && pk_state[n] != ST_DROPPED) begin
-        if (cls < NUM_CLASSES && pk_cells[n] > thresh[cls]) begin
-          pk_det[n] = RSN_THRESH;
-        end else if (cls < NUM_CLASSES &&
-                     (occ[p] > ING_CELLS || occ_class[p][cls] > thresh[cls])) begin
-          pk_unsure[n] = 1;
-        end else if (!pk_unsure[n]) begin
-          proven_cells++;
-        end
+        new_cell(n);
+      end else if (pk_dest_unsure[n] && pk_det[n] == RSN_DEST) begin
+        occ_add(p, cls, 1, 0);
+        pk_hi[n]++;
       end
     end
 
     // Last beat
     if (last) begin
       if (pk_det[n] == RSN_NONE && pk_state[n] != ST_DROPPED) begin
+        if (group_in_flux(n)) pk_dest_unsure[n] = 1;
         if (dest_set(n) == '0) pk_det[n] = RSN_DEST;
         else if (pk_bytes[n] < 64) pk_det[n] = RSN_RUNT;
       end
       pk_last[n]   = cycle;
       rx_packet[p] = -1;
       // A certain drop is counted by the model, an uncertain one by its event
-      if (pk_det[n] != RSN_NONE && !pk_unsure[n] && !pk_counted[n]) begin
+      if (pk_det[n] != RSN_NONE && !pk_unsure[n] && !pk_counted[n]
+          && !(pk_dest_unsure[n] && pk_det[n] == RSN_DEST)) begin
         drop_cnt[p][pk_det[n]]++;
         pk_counted[n] = 1;
       end
-      if (pk_state[n] == ST_DROPPED) begin
-        occ_release(p, cls, pk_cells[n], FLUSH_GRACE);
+      if (pk_state[n] == ST_DROPPED || pk_lost[n]) begin
+        pk_free(n, pk_hi[n], FLUSH_GRACE);
       end else begin
+        if (pk_det[n] != RSN_NONE && !pk_unsure[n] && !pk_dest_unsure[n]) begin
+          // The ingress lets go of the cells when it drops
+          pk_free(n, pk_hi[n], FLUSH_GRACE);
+        end
         pk_state[n] = ST_OPEN;
         open_list[p].push_back(n);
-        if (pk_det[n] == RSN_NONE) begin
+        if (pk_det[n] == RSN_NONE || pk_dest_unsure[n]) begin
           pk_fanout[n] = dest_set(n);
           for (int o = 0; o < RADIX; o++) begin
             if (pk_fanout[n][o]) begin
@@ -447,6 +635,197 @@ module sxb_ref_scoreboard #(
       end
     end
     rx_beat[p]++;
+  endtask
+
+  // Admission of a new cell against the bounds on occupancy. The cell is
+  // refused when the class or the buffer would go past its limit.
+  task automatic new_cell(input int n);
+    int p;
+    int cls;
+    bit class_over_low;
+    bit class_over_high;
+    bit buffer_over_low;
+    bit buffer_over_high;
+    p   = pk_src[n];
+    cls = pk_class[n];
+    if (cls >= NUM_CLASSES) return;
+    if (pk_cells[n] > thresh_of(cls)) begin
+      pk_det[n] = RSN_THRESH;
+      if (!pk_unsure[n]) pk_free(n, pk_hi[n], ABORT_LATE);
+      return;
+    end
+    class_over_low   = occ_low_class[p][cls] + 1 > thresh_of(cls);
+    class_over_high  = occ_class[p][cls] + 1 > thresh_of(cls);
+    buffer_over_low  = occ_low[p] + 1 > ING_CELLS;
+    buffer_over_high = occ[p] + 1 > ING_CELLS;
+    if (!pk_unsure[n] && class_over_low) begin
+      pk_det[n] = RSN_THRESH;
+      pk_free(n, pk_hi[n], ABORT_LATE);
+    end else if (!pk_unsure[n] && !class_over_high && buffer_over_low) begin
+      pk_det[n] = RSN_NOBUF;
+      pk_free(n, pk_hi[n], ABORT_LATE);
+    end else if (class_over_high || buffer_over_high) begin
+      // The design may drop this packet at any of its later cells, so its
+      // cells leave the lower bound
+      pk_unsure[n] = 1;
+      occ_low_sub(p, cls, pk_lo[n]);
+      pk_lo[n] = 0;
+      occ_add(p, cls, 1, 0);
+      pk_hi[n]++;
+    end else begin
+      occ_add(p, cls, 1, !pk_unsure[n]);
+      pk_hi[n]++;
+      if (!pk_unsure[n]) begin
+        pk_lo[n]++;
+        proven_cells++;
+      end
+    end
+  endtask
+
+  // A copy of packet n is given up: it was flushed, purged or discarded
+  task automatic lose_copy(input int key, input int n);
+    gone_q[key].push_back(n);
+    pk_copies[n]--;
+    packets_lost++;
+    if (pk_copies[n] == 0 && pk_mc[n]) pk_free(n, pk_hi[n], FLUSH_GRACE);
+  endtask
+
+  // Cells that crossed for each entry of a key, oldest first
+  task automatic crossed_split(input int key, output int split[$]);
+    int left;
+    split.delete();
+    left = crossed[key];
+    for (int i = 0; i < expect_q[key].size(); i++) begin
+      int n;
+      int c;
+      n = expect_q[key][i];
+      c = 0;
+      if (pk_state[n] != ST_DROPPED) begin
+        c = left < pk_cells[n] ? left : pk_cells[n];
+        left -= c;
+      end
+      split.push_back(c);
+    end
+  endtask
+
+  // Output P leaves: every copy for P that has not started on its port is
+  // discarded, unicast cells still queued for P are counted at their input,
+  // and multicast packets lose P from their fanout
+  task automatic flush_output(input int out);
+    int keep_key;
+    bit started;
+    flushes++;
+    keep_key = -1;
+    started  = tx_busy[out] || m_tvalid[out] === 1'b1;
+    if (tx_busy[out]) keep_key = key_of(tx_src[out], out, tx_class[out], tx_mc[out]);
+    else if (m_tvalid[out] === 1'b1 && m_tdest[out*8+:8] < RADIX && m_tuser[out*4+:3] < NUM_CLASSES)
+      keep_key = key_of(m_tdest[out*8+:8], out, m_tuser[out*4+:3], m_tuser[out*4+3]);
+    for (int src = 0; src < RADIX; src++) begin
+      for (int cls = 0; cls < NUM_CLASSES; cls++) begin
+        for (int mc = 0; mc < 2; mc++) begin
+          int key;
+          int split[$];
+          int kept[$];
+          int kept_cells;
+          bit head_kept;
+          key = key_of(src, out, cls, mc);
+          if (expect_q[key].size() == 0) continue;
+          crossed_split(key, split);
+          kept_cells = 0;
+          head_kept  = 0;
+          for (int i = 0; i < expect_q[key].size(); i++) begin
+            int n;
+            n = expect_q[key][i];
+            if (pk_state[n] == ST_DROPPED) continue;
+            if (key == keep_key && !head_kept) begin
+              head_kept = 1;
+              kept.push_back(n);
+              kept_cells += split[i];
+              continue;
+            end
+            if (split[i] == pk_cells[n]) begin
+              discard_min[out]++;
+              discard_max[out]++;
+            end else if (split[i] > 0) begin
+              discard_max[out]++;
+            end
+            if (mc == 0) begin
+              flush_cells[src] += pk_cells[n] - split[i];
+              column_flush_cells[src] += pk_cells[n] - split[i];
+              pk_free(n, pk_cells[n] - split[i], FLUSH_GRACE);
+            end else begin
+              pk_fanout[n][out] = 1'b0;
+              if (pk_fanout[n] == '0 && split[i] < pk_cells[n]) mc_retired[src]++;
+            end
+            lose_copy(key, n);
+          end
+          expect_q[key] = kept;
+          crossed[key]  = kept_cells;
+        end
+      end
+    end
+  endtask
+
+  // Input i is reinitialized: every copy whose cells have not all crossed
+  // is lost, and every cell in use at the input is counted
+  task automatic reinit_input(input int src);
+    int low_cells[int];
+    reinits++;
+    for (int out = 0; out < RADIX; out++) begin
+      for (int cls = 0; cls < NUM_CLASSES; cls++) begin
+        for (int mc = 0; mc < 2; mc++) begin
+          int key;
+          int split[$];
+          int kept[$];
+          int kept_cells;
+          key = key_of(src, out, cls, mc);
+          if (expect_q[key].size() == 0) continue;
+          crossed_split(key, split);
+          kept_cells = 0;
+          for (int i = 0; i < expect_q[key].size(); i++) begin
+            int n;
+            n = expect_q[key][i];
+            if (pk_state[n] == ST_DROPPED) continue;
+            if (split[i] == pk_cells[n]) begin
+              kept.push_back(n);
+              kept_cells += split[i];
+              continue;
+            end
+            if (mc == 0) begin
+              flush_cells[src] += pk_cells[n] - split[i];
+              pk_free(n, pk_cells[n] - split[i], FLUSH_GRACE);
+            end else begin
+              if (!low_cells.exists(n) || split[i] < low_cells[n]) low_cells[n] = split[i];
+            end
+            lose_copy(key, n);
+          end
+          expect_q[key] = kept;
+          crossed[key]  = kept_cells;
+        end
+      end
+    end
+    // A multicast cell is in use until every member has it
+    foreach (low_cells[n]) flush_cells[src] += pk_cells[n] - low_cells[n];
+
+    // Accepted multicast packets with no copy left to send are already freed;
+    // the packet still arriving loses the cells it was given
+    if (rx_packet[src] >= 0) begin
+      int n;
+      n = rx_packet[src];
+      if (pk_state[n] != ST_DROPPED && pk_det[n] == RSN_NONE) begin
+        flush_cells[src] += pk_hi[n];
+        pk_lost[n] = 1;
+        pk_state[n] = ST_DROPPED;
+        pk_counted[n] = 1;
+        for (int i = 0; i < report_q[src].size(); i++) begin
+          if (report_q[src][i] == n) begin
+            report_q[src].delete(i);
+            break;
+          end
+        end
+        pk_free(n, pk_hi[n], FLUSH_GRACE);
+      end
+    end
   endtask
 
   // Egress monitor
@@ -495,6 +874,20 @@ module sxb_ref_scoreboard #(
     // Skip entries already known to be dropped
     while (expect_q[key].size() != 0 && pk_state[expect_q[key][0]] == ST_DROPPED) begin
       void'(expect_q[key].pop_front());
+    end
+    if (expect_q[key].size() == 0 || pk_sig[expect_q[key][0]] != tx_sig[o]) begin
+      for (int i = 0; i < gone_q[key].size(); i++) begin
+        if (pk_sig[gone_q[key][i]] == tx_sig[o]) begin
+          fail($sformatf(
+               "output %0d: packet %0d from input %0d left after it was flushed or discarded",
+               o,
+               gone_q[key][i],
+               tx_src[o]
+               ));
+          gone_q[key].delete(i);
+          return;
+        end
+      end
     end
     if (expect_q[key].size() == 0) begin
       fail($sformatf(
@@ -546,6 +939,20 @@ module sxb_ref_scoreboard #(
       void'(expect_q[key].pop_front());
     end
 
+    // Its cells crossed before it left
+    if (crossed[key] < pk_cells[n]) begin
+      fail($sformatf(
+           "output %0d: packet %0d left with %0d of its %0d cells seen crossing",
+           o,
+           n,
+           crossed[key],
+           pk_cells[n]
+           ));
+      crossed[key] = 0;
+    end else begin
+      crossed[key] -= pk_cells[n];
+    end
+
     // A delivery proves the packet was accepted
     if (pk_state[n] == ST_OPEN) begin
       if (allows(n, RSN_NONE)) resolve_accept(n);
@@ -556,23 +963,100 @@ module sxb_ref_scoreboard #(
     last_latency = tx_first[o] - pk_first[n];
     if (last_latency > max_latency) max_latency = last_latency;
     pk_copies[n]--;
-    if (pk_copies[n] == 0) occ_release(pk_src[n], pk_class[n], pk_cells[n], 0);
+    if (pk_copies[n] == 0 && pk_mc[n]) pk_free(n, pk_hi[n], 0);
   endtask
 
-  // Per cycle: ingress beats, outcome events, egress beats, releases
+  // Cells of the matching presented in this cell time
+  task automatic count_crossing();
+    for (int i = 0; i < RADIX; i++) begin
+      int cls;
+      if (seq_deq_valid[i] !== 1'b1) continue;
+      cls = int'(seq_deq_class[i*3+:3]);
+      if (cls >= NUM_CLASSES) continue;
+      if (seq_deq_mc[i] === 1'b0) begin
+        int key;
+        int out;
+        out = int'(seq_deq_out[i*PORT_W+:PORT_W]);
+        key = key_of(i, out, cls, 0);
+        crossed[key]++;
+        unicast_cell_read(i, cls, key);
+      end else begin
+        for (int o = 0; o < RADIX; o++) begin
+          if (seq_xb_valid[o] === 1'b1 && int'(seq_xb_src[o*PORT_W+:PORT_W]) == i)
+            crossed[key_of(i, o, cls, 1)]++;
+        end
+      end
+    end
+  endtask
+
+  // A unicast cell read for its output leaves the buffer
+  task automatic unicast_cell_read(input int src, input int cls, input int key);
+    int total;
+    int left;
+    total = 0;
+    left  = crossed[key];
+    for (int i = 0; i < expect_q[key].size(); i++) begin
+      int n;
+      n = expect_q[key][i];
+      if (pk_state[n] == ST_DROPPED) continue;
+      if (left <= pk_cells[n]) begin
+        if (pk_lo[n] > 0) begin
+          occ_low_sub(src, cls, 1);
+          pk_lo[n]--;
+        end
+        occ_release(src, cls, 1, FREE_LATE);
+        pk_hi[n]--;
+        return;
+      end
+      left -= pk_cells[n];
+    end
+    fail($sformatf("input %0d class %0d: a unicast cell crossed that no packet owns", src, cls));
+  endtask
+
+  // Changes of the active enables: a packet arriving at an input that
+  // becomes disabled is dropped, and the group vector starts its rebuild
+  task automatic enables_changed();
+    logic [RADIX-1:0] off;
+    off = port_en_prev & ~port_en;
+    rebuild_ports |= port_en_prev ^ port_en;
+    rebuild_until = cycle + REBUILD_CYCLES;
+    for (int p = 0; p < RADIX; p++) begin
+      int n;
+      if (!off[p] || rx_packet[p] < 0) continue;
+      n = rx_packet[p];
+      if (pk_state[n] == ST_DROPPED || pk_det[n] != RSN_NONE) continue;
+      pk_det[n] = RSN_DISABLED;
+      pk_dest_unsure[n] = 0;
+      pk_free(n, pk_hi[n], ABORT_LATE);
+    end
+    port_en_prev = port_en;
+  endtask
+
+  // Per cycle: ingress beats, outcome events, egress beats, matching,
+  // flushes, releases
   always @(posedge clk) begin
     if (rst_n) begin
       cycle++;
+      if (cycle >= rebuild_until) rebuild_ports = '0;
+      if (csr_port_en !== port_en) begin
+        port_en = csr_port_en;
+        enables_changed();
+      end
       for (int p = 0; p < RADIX; p++) begin
         if (s_tvalid[p] && s_tready[p]) ingress_beat(p);
       end
       for (int p = 0; p < RADIX; p++) begin
-        if (ing_drop[p] === 1'b1) take_drop(p, ing_drop_rsn[p*4+:4]);
-        if (ing_rx_pkt[p] === 1'b1) take_accept(p);
+        if (ing_drop[p] === 1'b1) take_report(p, 0, ing_drop_rsn[p*4+:4]);
+        if (ing_rx_pkt[p] === 1'b1) take_report(p, 1, 0);
       end
       for (int o = 0; o < RADIX; o++) begin
         if (m_tvalid[o] && m_tready[o]) egress_beat(o);
       end
+      if (int'(seq_phase) == 1 % CELL_BEATS) count_crossing();
+      for (int p = 0; p < RADIX; p++) begin
+        if (seq_reinit[p] === 1'b1) reinit_input(p);
+      end
+      if (seq_flush_valid === 1'b1) flush_output(int'(seq_flush_port));
       while (release_time.size() != 0 && release_time[0] <= cycle) begin
         occ[release_port[0]] -= release_cells[0];
         if (release_class[0] < 8) occ_class[release_port[0]][release_class[0]] -= release_cells[0];
@@ -598,7 +1082,8 @@ module sxb_ref_scoreboard #(
   endfunction
 
   // Give up on the packets still expected from src at out, for tests that
-  // destroy them on purpose. Returns how many there were.
+  // destroy them on purpose. Returns how many there were, and expects that
+  // many packets dropped at the output for errors.
   function automatic int forgive(input int src, input int out);
     int n;
     n = 0;
@@ -610,9 +1095,32 @@ module sxb_ref_scoreboard #(
           if (pk_state[expect_q[key][0]] != ST_DROPPED) n++;
           void'(expect_q[key].pop_front());
         end
+        crossed[key] = 0;
       end
     end
+    err_drops[out] += n;
     return n;
+  endfunction
+
+  // Range a statistics counter must read in, from the model's counts
+  function automatic void counter_range(input int p, input int k, output longint low,
+                                        output longint high);
+    case (k)
+      0: low = rx_pkts[p];
+      1: low = tx_pkts[p];
+      2, 3, 4, 5, 6, 7, 8, 9: low = drop_cnt[p][k];
+      10: low = flush_cells[p];
+      11: low = err_drops[p];
+      12: low = ecc_min[p][0];
+      13: low = ecc_min[p][1];
+      14: low = mc_retired[p];
+      15: low = discard_min[p];
+      default: low = 0;
+    endcase
+    high = low;
+    if (k == 12) high = ecc_max[p][0];
+    if (k == 13) high = ecc_max[p][1];
+    if (k == 15) high = discard_max[p];
   endfunction
 
   // End of test: every packet resolved and delivered
@@ -629,6 +1137,10 @@ module sxb_ref_scoreboard #(
              ));
       end
       if (rx_packet[p] >= 0) fail($sformatf("input %0d: packet still arriving at the end", p));
+      for (int i = 0; i < report_q[p].size(); i++) begin
+        if (pk_state[report_q[p][i]] != ST_RECEIVING)
+          fail($sformatf("input %0d: packet %0d was never reported", p, report_q[p][i]));
+      end
     end
     for (int k = 0; k < NUM_KEYS; k++) begin
       for (int i = 0; i < expect_q[k].size(); i++) begin
@@ -639,7 +1151,9 @@ module sxb_ref_scoreboard #(
                  "packet %0d from input %0d to output %0d class %0d mc %0d never left",
                  expect_q[k][i],
                  pk_src[expect_q[k][i]],
-                 (k / 2 / NUM_CLASSES) % RADIX,
+                 key_out(
+                     k
+                 ),
                  (k / 2) % NUM_CLASSES,
                  k % 2
                  ));
@@ -649,8 +1163,12 @@ module sxb_ref_scoreboard #(
     end
     if (lost > 8) fail($sformatf("%0d packets never left", lost));
     $display(
-        "scoreboard: %0d packets seen, %0d accepted, %0d delivered, %0d occupancy drops, %0d errors",
-        next_packet, accepted, delivered, unsure_drops, errors);
+        "scoreboard: %0d packets seen, %0d accepted, %0d delivered, %0d occupancy drops (%0d left to the report), %0d errors",
+        next_packet, accepted, delivered, unsure_drops, report_decided, errors);
+    if (flushes != 0 || reinits != 0) begin
+      $display("scoreboard: %0d flushes, %0d reinitializations, %0d copies given up", flushes,
+               reinits, packets_lost);
+    end
   endtask
 
 endmodule

@@ -261,7 +261,18 @@ module tb_top;
       .m_tuser(m_axis_tuser),
       .ing_rx_pkt(u_dut.ing_rx_pkt),
       .ing_drop(u_dut.ing_drop),
-      .ing_drop_rsn(u_dut.ing_drop_rsn)
+      .ing_drop_rsn(u_dut.ing_drop_rsn),
+      .seq_phase(u_dut.seq_phase),
+      .csr_port_en(u_dut.csr_port_en),
+      .seq_deq_valid(u_dut.seq_deq_valid),
+      .seq_deq_mc(u_dut.seq_deq_mc),
+      .seq_deq_class(u_dut.seq_deq_class),
+      .seq_deq_out(u_dut.seq_deq_out),
+      .seq_xb_valid(u_dut.seq_xb_valid),
+      .seq_xb_src(u_dut.seq_xb_src),
+      .seq_reinit(u_dut.seq_reinit),
+      .seq_flush_valid(u_dut.seq_flush_valid),
+      .seq_flush_port(u_dut.seq_flush_port)
   );
 
 `ifdef SXB_REF_MATCHER
@@ -295,6 +306,10 @@ module tb_top;
       .seq_adm_fanout(u_dut.seq_adm_fanout),
       .seq_adm_retire(u_dut.seq_adm_retire),
       .seq_adm_hold(u_dut.seq_adm_hold),
+      .voq_reinit_req(u_dut.voq_reinit_req),
+      .seq_reinit(u_dut.seq_reinit),
+      .seq_flush_valid(u_dut.seq_flush_valid),
+      .seq_flush_port(u_dut.seq_flush_port),
       .seq_cfg_apply(u_dut.seq_cfg_apply),
       .csr_port_en(u_dut.csr_port_en),
       .csr_weight(u_dut.csr_weight),
@@ -316,9 +331,7 @@ module tb_top;
   bit stop_traffic = 0;
   int generators_running = 0;
   logic [RADIX-1:0] active_en;
-  bit expect_flush_stats = 0;
   bit in_packet_out0 = 0;
-  logic [15:0] stats_skip = '0;
 
   task automatic fail(input string text);
     errors++;
@@ -559,22 +572,25 @@ module tb_top;
       p = ports[n];
       for (int k = 0; k < 16; k++) begin
         logic [31:0] data;
-        int expected;
-        if ((k == 10 || k == 15) && expect_flush_stats) continue;
-        if (stats_skip[k]) continue;
-        case (k)
-          0: expected = u_sb.rx_pkts[p];
-          1: expected = u_sb.tx_pkts[p];
-          2, 3, 4, 5, 6, 7, 8, 9: expected = u_sb.drop_cnt[p][k];
-          default: expected = 0;
-        endcase
+        longint low;
+        longint high;
+        u_sb.counter_range(p, k, low, high);
         reg_read(REG_STATS + 16'h40 * p + 4 * k, data);
-        if (data !== expected) begin
+        if ($isunknown(data) || data < low || data > high) begin
           mismatches++;
           if (mismatches <= 10) begin
-            fail($sformatf(
-                 "port %0d counter %0d reads %0d, the scoreboard counts %0d", p, k, data, expected
-                 ));
+            if (low == high)
+              fail($sformatf(
+                   "port %0d counter %0d reads %0d, the scoreboard counts %0d", p, k, data, low));
+            else
+              fail($sformatf(
+                   "port %0d counter %0d reads %0d, the scoreboard allows %0d to %0d",
+                   p,
+                   k,
+                   data,
+                   low,
+                   high
+                   ));
           end
         end
       end
@@ -606,6 +622,16 @@ module tb_top;
     errors += sink_total + u_sb.errors + u_apb.errors;
 `ifdef SXB_REF_MATCHER
     check_matcher_idle();
+    for (int p = 0; p < RADIX; p++) begin
+      if (u_matcher.flush_cells[p] != u_sb.column_flush_cells[p]) begin
+        fail($sformatf(
+             "input %0d: the matcher flushed %0d queued cells, the scoreboard %0d",
+             p,
+             u_matcher.flush_cells[p],
+             u_sb.column_flush_cells[p]
+             ));
+      end
+    end
     errors += u_matcher.mismatches + u_matcher.checks_failed;
 `endif
     $display("tb: test %s seed %0d, %0d cycles, %0d errors (scoreboard %0d, sinks %0d, apb %0d)",
@@ -706,7 +732,6 @@ module tb_top;
       send(in, 200, out, 0, -1, 16);
       drain(100000);
       set_port_enables('1);
-      expect_flush_stats = 1;
     end
 
     // No buffer: a stalled output fills the input buffer. Two classes share
@@ -767,6 +792,9 @@ module tb_top;
       if (t == warm) begin
         measuring = 1;
         for (int o = 0; o < RADIX; o++) tx_start[o] = u_sb.tx_pkts[o];
+`ifdef SXB_REF_MATCHER
+        u_matcher.quality_start();
+`endif
       end
       for (int p = 0; p < RADIX; p++) begin
         if (($urandom % 1000) < load * 10) begin
@@ -780,6 +808,9 @@ module tb_top;
     end
     for (int o = 0; o < RADIX; o++) tx_end[o] = u_sb.tx_pkts[o];
     measuring = 0;
+`ifdef SXB_REF_MATCHER
+    u_matcher.quality_stop();
+`endif
     drain(20000);
     worst = 2.0;
     for (int o = 0; o < RADIX; o++) begin
@@ -802,6 +833,13 @@ module tb_top;
 `ifdef SXB_REF_MATCHER
     begin
       real share[ITERATIONS+1];
+      $display("tb: matching quality over %0d measured cell times, %0d with requests",
+               u_matcher.cell_times, u_matcher.rounds_with_requests);
+      if (u_matcher.cell_times != window) begin
+        fail($sformatf(
+             "the matcher measured %0d cell times, the window is %0d", u_matcher.cell_times, window
+             ));
+      end
       for (int k = 1; k <= ITERATIONS; k++) begin
         share[k] = u_matcher.rounds_with_requests == 0 ? 0.0
             : 100.0 * u_matcher.maximal_count[k] / u_matcher.rounds_with_requests;
@@ -908,6 +946,16 @@ module tb_top;
             fail($sformatf("input %0d: TREADY low for two cycles in a row", p));
         end
       end
+    end
+  end
+
+  // Cells presented for dequeue per input, counted once per cell time
+  int deq_cells[RADIX];
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (int p = 0; p < RADIX; p++) deq_cells[p] = 0;
+    end else if (int'(u_dut.seq_phase) == 1) begin
+      for (int p = 0; p < RADIX; p++) if (u_dut.seq_deq_valid[p] === 1'b1) deq_cells[p]++;
     end
   end
 
@@ -1217,7 +1265,6 @@ module tb_top;
       send(k % RADIX, random_size(), random_dest(), $urandom % NUM_CLASSES, -1, 4);
     end
     drain(200000);
-    expect_flush_stats = 1;
     finish_test();
   endtask
 
@@ -1324,7 +1371,6 @@ module tb_top;
     start_random(10);
     wait_generators();
     drain(100000);
-    expect_flush_stats = 1;
     finish_test();
   endtask
 
@@ -1343,6 +1389,8 @@ module tb_top;
     int out;
     int packets;
     int lost;
+    int deq_before;
+    int words;
     bit double_error;
     logic [31:0] data;
     logic [31:0] count;
@@ -1361,6 +1409,7 @@ module tb_top;
     for (int a = 0; a < ING_CELLS * CELL_BEATS / 2; a++) begin
       g_inject_hook(in, a, double_error);
     end
+    deq_before = deq_cells[in];
     repeat (2) @(posedge clk);
     sink_ready[out] = 100;
     repeat (400 * CELL_BEATS) @(posedge clk);
@@ -1381,15 +1430,15 @@ module tb_top;
     reg_read(REG_IRQ_RAW, data);
     if (!data[double_error?1 : 0]) fail($sformatf("IRQ_RAW reads 0x%08h", data));
     if (irq !== 1'b1) fail("irq low after a memory error");
-    stats_skip[12] = 1;
-    stats_skip[13] = 1;
+
+    // Every word read after the flips holds an error, and each read counts once
+    words = (deq_cells[in] - deq_before) * (CELL_BEATS / 2);
+    $display("tb: %0d cells read after the flips, %0d words", deq_cells[in] - deq_before, words);
+    u_sb.expect_ecc(in, double_error, words, words);
     if (double_error) begin
       reg_read(REG_STATS + 16'h40 * out + 4 * 11, count);
       $display("tb: %0d packets lost, EGR_ERR_DROP of output %0d reads %0d", lost, out, count);
       if (lost == 0) fail("no packet was lost to double-bit errors");
-      if (count != lost) fail("EGR_ERR_DROP differs from the packets lost");
-      stats_skip[1]  = 1;
-      stats_skip[11] = 1;
     end
     finish_test();
   endtask
