@@ -22,6 +22,23 @@ Features not built
 Failing tests and scheduling limits
 -----------------------------------
 
+* ``top_port_disable_load_r8``, ``top_port_disable_load_r16``,
+  ``top_port_disable_stalled_r8``, ``top_port_disable_stalled_r16``,
+  ``top_port_disable_two_r8``, ``top_port_disable_two_r16``,
+  ``top_disable_jumbo_r8``, ``top_disable_mc_member_r8`` and
+  ``top_disable_mc_only_r8``: the buffer keeps the cells queued for a
+  disabled port and the egress keeps its stored packets, so packets reach
+  the port after its flush, ``FLUSH_CELLS`` stays 0 and the disabled
+  output's credit does not come back. Cells that the model freed are still
+  held, so later ``DROP_NOBUF`` drops look wrong to the model.
+* ``top_ecc_link_double_r8``, ``top_ecc_hdr_double_r8``,
+  ``top_ecc_pkt_double_r8``, ``top_ecc_mc_double_r8`` and the four
+  ``_single_r8`` tests: the testbench has no path into the cell-link,
+  header, packet-link and multicast-record memories yet, so no error is
+  injected.
+* ``top_ecc_two_r8``: the buffer reports one error event per input and
+  cycle, so there is no per-cycle count to compare with ``ECC_CORR``.
+
 * ``sched_back_to_back_it1``: with ITERATIONS 1, one VOQ of single-cell
   packets is matched in at most 2 of every 3 cell times. The buffer learns
   that a length slot was used from the dequeue command in phase 1, which is
@@ -86,10 +103,14 @@ Weaknesses
 * A continuation cell that reaches an egress after its context was purged
   would corrupt that egress's free list. Purges come only after the drain,
   and a checker asserts it.
-* The scoreboard attributes an occupancy drop (``DROP_THRESH``,
-  ``DROP_NOBUF``) to the newest started packet that could have it, which is
-  exact only with idle cycles between packets.
+* The scoreboard keeps the input buffer's occupancy as a lower and an
+  upper bound that differ by the cells read in the last two cell times. A
+  ``DROP_THRESH`` or ``DROP_NOBUF`` decided inside that window is taken from
+  the ingress report and only checked for being allowed.
+* The scoreboard follows the enables and the matching from wires inside the
+  top (``csr_port_en``, ``seq_deq_*``, ``seq_xb_*``) and flushes from
+  ``seq_flush_*`` and ``seq_reinit``. The matcher checks the matching every
+  cell time and ties enable changes to the apply, but not when a flush
+  comes.
 * Not tested: counter wrap, an apply or group write landing in the apply
-  cycle, port disable in mid-traffic, a destination disabled while a packet
-  to it is arriving (the last-beat recheck), errors in the link, header and
-  packet-link memories.
+  cycle.

@@ -146,6 +146,11 @@ module tb_top;
 
   desc_t feed_q[RADIX][$];
   event inject_ev;
+  event mem_inject_ev;
+  int mem_inject_mem;
+  int mem_inject_port;
+  int mem_inject_addr;
+  bit mem_inject_double;
   int inject_port;
   int inject_addr;
   bit inject_double;
@@ -214,7 +219,82 @@ module tb_top;
         u_dut.g_port[p].`SXB_TB_DATA_RAM.u_inject.inject(inject_addr, 5, 6, inject_double);
       end
     end
+
+    // The link, header, packet-link and multicast-record memories, each
+    // reached through a macro that names the wrapper instance or the flop array
+    always @(mem_inject_ev) begin
+      if (mem_inject_port == p) begin
+        case (mem_inject_mem)
+`ifdef SXB_TB_LINK_RAM
+          1:
+          u_dut.g_port[p].`SXB_TB_LINK_RAM.u_inject.inject(mem_inject_addr, 1, 2,
+                                                           mem_inject_double);
+`elsif SXB_TB_LINK_ARRAY
+          1: begin
+            u_dut.g_port[p].`SXB_TB_LINK_ARRAY[mem_inject_addr][1] ^= 1'b1;
+            if (mem_inject_double) u_dut.g_port[p].`SXB_TB_LINK_ARRAY[mem_inject_addr][2] ^= 1'b1;
+          end
+`endif
+`ifdef SXB_TB_HDR_RAM
+          2:
+          u_dut.g_port[p].`SXB_TB_HDR_RAM.u_inject.inject(mem_inject_addr, 1, 2, mem_inject_double);
+`elsif SXB_TB_HDR_ARRAY
+          2: begin
+            u_dut.g_port[p].`SXB_TB_HDR_ARRAY[mem_inject_addr][1] ^= 1'b1;
+            if (mem_inject_double) u_dut.g_port[p].`SXB_TB_HDR_ARRAY[mem_inject_addr][2] ^= 1'b1;
+          end
+`endif
+`ifdef SXB_TB_PKT_RAM
+          3:
+          u_dut.g_port[p].`SXB_TB_PKT_RAM.u_inject.inject(mem_inject_addr, 1, 2, mem_inject_double);
+`elsif SXB_TB_PKT_ARRAY
+          3: begin
+            u_dut.g_port[p].`SXB_TB_PKT_ARRAY[mem_inject_addr][1] ^= 1'b1;
+            if (mem_inject_double) u_dut.g_port[p].`SXB_TB_PKT_ARRAY[mem_inject_addr][2] ^= 1'b1;
+          end
+`endif
+`ifdef SXB_TB_MC_RAM
+          4:
+          u_dut.g_port[p].`SXB_TB_MC_RAM.u_inject.inject(mem_inject_addr, 1, 2, mem_inject_double);
+`elsif SXB_TB_MC_ARRAY
+          4: begin
+            u_dut.g_port[p].`SXB_TB_MC_ARRAY[mem_inject_addr][1] ^= 1'b1;
+            if (mem_inject_double) u_dut.g_port[p].`SXB_TB_MC_ARRAY[mem_inject_addr][2] ^= 1'b1;
+          end
+`endif
+          default: ;
+        endcase
+      end
+    end
   end
+
+  // Memories the build can reach for error injection, by ECC_MEM code
+  function automatic bit can_inject(input int mem);
+    case (mem)
+      0: return 1;
+`ifdef SXB_TB_LINK_RAM
+      1: return 1;
+`elsif SXB_TB_LINK_ARRAY
+      1: return 1;
+`endif
+`ifdef SXB_TB_HDR_RAM
+      2: return 1;
+`elsif SXB_TB_HDR_ARRAY
+      2: return 1;
+`endif
+`ifdef SXB_TB_PKT_RAM
+      3: return 1;
+`elsif SXB_TB_PKT_ARRAY
+      3: return 1;
+`endif
+`ifdef SXB_TB_MC_RAM
+      4: return 1;
+`elsif SXB_TB_MC_ARRAY
+      4: return 1;
+`endif
+      default: return 0;
+    endcase
+  endfunction
 
   // APB master
   sxb_apb_master u_apb (
@@ -1443,6 +1523,444 @@ module tb_top;
     finish_test();
   endtask
 
+  // Port disable and memory errors under traffic
+
+  int reinit_pulses[RADIX];
+  int flush_pulses [RADIX];
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (int p = 0; p < RADIX; p++) begin
+        reinit_pulses[p] = 0;
+        flush_pulses[p]  = 0;
+      end
+    end else begin
+      for (int p = 0; p < RADIX; p++) if (u_dut.seq_reinit[p] === 1'b1) reinit_pulses[p]++;
+      if (u_dut.seq_flush_valid === 1'b1) flush_pulses[u_dut.seq_flush_port]++;
+    end
+  end
+
+  // Flip bits in every word of one memory of one input
+  task automatic inject_all(input int port, input int mem, input int depth, input bit double_error);
+    if (!can_inject(mem)) begin
+      fail($sformatf("no error injection path for memory %0d in this build", mem));
+      return;
+    end
+    for (int a = 0; a < depth; a++) begin
+      if (mem == 0) begin
+        g_inject_hook(port, a, double_error);
+      end else begin
+        mem_inject_port = port;
+        mem_inject_mem = mem;
+        mem_inject_addr = a;
+        mem_inject_double = double_error;
+        ->mem_inject_ev;
+        #1;
+      end
+    end
+  endtask
+
+  // Entries of each memory that can hold a live word
+  function automatic int memory_depth(input int mem);
+    return mem == 0 ? ING_CELLS * CELL_BEATS / 2 : ING_CELLS;
+  endfunction
+
+  task automatic disable_ports(input logic [RADIX-1:0] ports);
+    set_port_enables(active_en & ~ports);
+  endtask
+
+  // Cells the matcher holds for an output at an input, every class
+  function automatic int queued_for(input int in, input int out);
+    int cells;
+    cells = 0;
+`ifdef SXB_REF_MATCHER
+    for (int c = 0; c < NUM_CLASSES; c++) cells += u_matcher.pending[u_matcher.voq(in, out, c)];
+`endif
+    return cells;
+  endfunction
+
+  // FLUSH_DONE of the port must rise, with its interrupt. An egress that has
+  // started a packet finishes it first, so a stalled sink is released when
+  // the flag does not come while a packet waits on it.
+  task automatic expect_flush_done(input int port);
+    bit done;
+    logic [31:0] data;
+    wait_flush_done(port, done);
+    if (!done && m_axis_tvalid[port] === 1'b1 && sink_ready[port] == 0) begin
+      $display("tb: cycle %0d: port %0d holds a started packet, its sink is released", cycle, port);
+      sink_ready[port] = 100;
+      wait_flush_done(port, done);
+    end
+    if (!done) begin
+      fail($sformatf(
+           "port %0d: FLUSH_DONE not set after the disable (%0d flush pulses)",
+           port,
+           flush_pulses[port]
+           ));
+      return;
+    end
+    $display("tb: cycle %0d: port %0d flushed", cycle, port);
+    reg_read(REG_IRQ_RAW, data);
+    if (!data[IRQ_FLUSH_DONE]) fail("IRQ_RAW.FLUSH_DONE not set after a flush");
+    reg_read(REG_IRQ_ENABLE, data);
+    if (data[IRQ_FLUSH_DONE] && irq !== 1'b1) fail("irq low with FLUSH_DONE enabled and raised");
+    reg_write(REG_FLUSH_DONE0 + 4 * (port / 32), 1 << (port % 32));
+    reg_read(REG_FLUSH_DONE0 + 4 * (port / 32), data);
+    if (data[port%32]) fail($sformatf("FLUSH_DONE of port %0d did not clear", port));
+    reg_write(REG_IRQ_RAW, 1 << IRQ_FLUSH_DONE);
+  endtask
+
+  // Run the random generators until stop_background
+  task automatic start_background(input int groups);
+    mc_groups = groups;
+    stop_traffic = 0;
+    start_random(1 << 30);
+  endtask
+
+  task automatic stop_background();
+    stop_traffic = 1;
+    wait_generators();
+    stop_traffic = 0;
+  endtask
+
+  // Traffic from and to a port that came back
+  task automatic both_ways(input int port, input int packets);
+    for (int k = 0; k < packets; k++) begin
+      int other;
+      other = (port + 1 + k % (RADIX - 1)) % RADIX;
+      send(port, random_size(), other, k % NUM_CLASSES, -1, 4);
+      send(other, random_size(), port, (k + 1) % NUM_CLASSES, -1, 4);
+    end
+  endtask
+
+  // A port disabled under mixed traffic, with cells for it at every input
+  task automatic test_port_disable_load();
+    int port;
+    int second;
+    int waited;
+    int short_inputs;
+    bit stall;
+    bit two;
+    logic [RADIX-1:0] members;
+    max_cycles = 3000000;
+    stall = $test$plusargs("stall");
+    two = $test$plusargs("two");
+    port = RADIX / 2 + 1;
+    second = 2;
+    reg_write(REG_IRQ_ENABLE, 1 << IRQ_FLUSH_DONE);
+    write_group(1, (1 << port) | (1 << ((port + 1) % RADIX)));
+    write_group(2, '1);
+    members = '0;
+    for (int p = 0; p < RADIX; p++) members[p] = $urandom % 2;
+    members[port] = 1'b1;
+    write_group(3, members);
+    mc_pct  = 20;
+    bad_pct = 0;
+    min_gap = 0;
+    max_gap = CELL_BEATS;
+    for (int p = 0; p < RADIX; p++) sink_ready[p] = urand_range(30, 100);
+
+    // Cells pile up for the port behind its stalled sink. An input whose
+    // packet for the port was dropped for lack of room gets another.
+    start_background(3);
+    repeat (2000) @(posedge clk);
+    sink_ready[port] = 0;
+    waited = 0;
+    do begin
+      short_inputs = 0;
+      for (int p = 0; p < RADIX; p++) begin
+        if (p == port || queued_for(p, port) != 0) continue;
+        short_inputs++;
+        if (waited % (64 * CELL_BEATS) == 0) send(p, 4 * CELL_BYTES, port, p % NUM_CLASSES, -1, 0);
+      end
+      repeat (CELL_BEATS) @(posedge clk);
+      waited += CELL_BEATS;
+    end while (short_inputs != 0 && waited < 40000);
+    if (short_inputs != 0)
+      fail($sformatf("%0d inputs hold no cell for port %0d", short_inputs, port));
+    if (!stall) sink_ready[port] = urand_range(30, 100);
+
+    // Disable, then the flush must end while traffic goes on
+    $display("tb: cycle %0d: disabling port %0d", cycle, port);
+    disable_ports(1 << port);
+    if (two) begin
+      $display("tb: cycle %0d: disabling port %0d", cycle, second);
+      disable_ports(1 << second);
+    end
+    expect_flush_done(port);
+    if (two) expect_flush_done(second);
+    repeat (2000) @(posedge clk);
+
+    // Back again, carrying traffic both ways
+    sink_ready[port] = urand_range(30, 100);
+    set_port_enables('1);
+    both_ways(port, 2 * RADIX);
+    if (two) both_ways(second, RADIX);
+    repeat (4000) @(posedge clk);
+    stop_background();
+    drain(400000);
+    for (int p = 0; p < RADIX; p++) sink_ready[p] = 100;
+    $display("tb: input flush counts: %0d flushes seen, FLUSH_CELLS expected at input 0: %0d",
+             flush_pulses[port], u_sb.flush_cells[0]);
+    finish_test();
+  endtask
+
+  // An output disabled while a jumbo to it is partly across and its sink is stalled
+  task automatic test_disable_jumbo();
+    int out;
+    int in;
+    int cls;
+    int key;
+    int waited;
+    max_cycles = 400000;
+    out = RADIX - 2;
+    in = 1;
+    cls = 1 % NUM_CLASSES;
+    sink_ready[out] = 0;
+    for (int p = 2; p < RADIX; p++) if (p != out) send(p, 2 * CELL_BYTES, out, 0, -1, 0);
+    send(in, MAX_PKT_BYTES, out, cls, -1, 0);
+    key = u_sb.key_of(in, out, cls, 0);
+    waited = 0;
+    while (u_sb.crossed[key] < MAX_PKT_CELLS / 3 && waited < 100000) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (u_sb.crossed[key] < MAX_PKT_CELLS / 3) fail("the jumbo did not start crossing");
+    $display("tb: cycle %0d: %0d of %0d cells of the jumbo across, disabling output %0d", cycle,
+             u_sb.crossed[key], MAX_PKT_CELLS, out);
+    disable_ports(1 << out);
+    expect_flush_done(out);
+    $display("tb: FLUSH_CELLS expected at input %0d: %0d", in, u_sb.flush_cells[in]);
+    sink_ready[out] = 100;
+    set_port_enables('1);
+    both_ways(out, RADIX);
+    send(in, MAX_PKT_BYTES, out, cls, -1, 0);
+    drain(200000);
+    finish_test();
+  endtask
+
+  // Packets arriving from and to a port at the moment it is disabled
+  task automatic test_disable_arriving();
+    int port;
+    int in;
+    int other;
+    max_cycles = 400000;
+    port = 2;
+    in = 1;
+    other = 3;
+    send(in, MAX_PKT_BYTES, port, 0, -1, 0);
+    send(port, MAX_PKT_BYTES, other, 1 % NUM_CLASSES, -1, 0);
+    send(other, 4 * CELL_BYTES, in, 0, -1, 0);
+    while (!(s_axis_tvalid[in] && s_axis_tready[in])) @(posedge clk);
+    repeat (MAX_PKT_BYTES / BEAT_BYTES / 4) @(posedge clk);
+    if (src_backlog[in] == 0) fail("the packet to the port ended before the disable");
+    disable_ports(1 << port);
+    if (src_backlog[in] == 0 || src_backlog[port] == 0)
+      fail("a packet ended before the apply, the case is not reached");
+    expect_flush_done(port);
+    drain(100000);
+    if (u_sb.drop_cnt[in][RSN_DEST] != 1)
+      fail($sformatf(
+           "input %0d: %0d DROP_DEST predicted, expected 1", in, u_sb.drop_cnt[in][RSN_DEST]));
+    if (u_sb.drop_cnt[port][RSN_DISABLED] != 1)
+      fail($sformatf(
+           "input %0d: %0d DROP_DISABLED predicted, expected 1",
+           port,
+           u_sb.drop_cnt[port][RSN_DISABLED]
+           ));
+    set_port_enables('1);
+    both_ways(port, RADIX);
+    drain(200000);
+    finish_test();
+  endtask
+
+  // A disabled port in the group of the active multicast packet and of queued ones
+  task automatic test_disable_mc_member();
+    int port;
+    int in;
+    int witness;
+    int cls;
+    int waited;
+    int key;
+    max_cycles = 400000;
+    in = 0;
+    port = 3;
+    witness = RADIX - 1;
+    cls = 1 % NUM_CLASSES;
+    write_group(4, (1 << port) | (1 << witness) | (1 << (RADIX / 2)));
+    for (int k = 0; k < 4; k++) send(in, 40 * CELL_BYTES, 256 + 4, cls, -1, 0);
+    for (int p = 1; p < RADIX; p++) if (p != port) send(p, 3 * CELL_BYTES, port, 0, -1, 8);
+    key = u_sb.key_of(in, witness, cls, 1);
+    waited = 0;
+    while (u_sb.crossed[key] < 20 && waited < 100000) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (u_sb.crossed[key] < 20) fail("the multicast packet did not start crossing");
+    $display("tb: cycle %0d: %0d multicast cells across, disabling port %0d", cycle,
+             u_sb.crossed[key], port);
+    disable_ports(1 << port);
+    expect_flush_done(port);
+    set_port_enables('1);
+    send(in, 10 * CELL_BYTES, 256 + 4, cls, -1, 0);
+    both_ways(port, RADIX);
+    drain(200000);
+    finish_test();
+  endtask
+
+  // A group whose only enabled member is disabled: its packets are retired
+  // and the input's multicast goes on
+  task automatic test_disable_mc_only();
+    int port;
+    int in;
+    int cls;
+    int waited;
+    int key;
+    max_cycles = 600000;
+    in = 1;
+    port = RADIX - 3;
+    cls = (NUM_CLASSES > 2) ? 2 : NUM_CLASSES - 1;
+    write_group(5, 1 << port);
+    write_group(6, 1 << 0);
+    for (int k = 0; k < 4; k++) send(in, 30 * CELL_BYTES, 256 + 5, cls, -1, 0);
+    key = u_sb.key_of(in, port, cls, 1);
+    waited = 0;
+    while (u_sb.crossed[key] < 10 && waited < 100000) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (u_sb.crossed[key] < 10) fail("the multicast packet did not start crossing");
+    disable_ports(1 << port);
+    expect_flush_done(port);
+    $display("tb: MC_RETIRED expected at input %0d: %0d", in, u_sb.mc_retired[in]);
+    if (u_sb.mc_retired[in] == 0) fail("no packet left to retire, the case is not reached");
+    for (int k = 0; k < 3; k++) send(in, 5 * CELL_BYTES, 256 + 6, cls, -1, 0);
+    for (int k = 0; k < 3; k++) send(in, 2 * CELL_BYTES, 256 + 5, cls, -1, 8);
+    drain(100000);
+    set_port_enables('1);
+    both_ways(port, RADIX);
+    drain(200000);
+    finish_test();
+  endtask
+
+  // Errors in one memory of one input under traffic: a double-bit error
+  // reinitializes the input and loses only its cells, a single-bit one is
+  // corrected. The input also holds cells of an arriving jumbo.
+  task automatic test_ecc_memory();
+    int in;
+    int out;
+    int mem;
+    int waited;
+    bit double_error;
+    logic [31:0] data;
+    logic [RADIX-1:0] group;
+    max_cycles = 600000;
+    in = 1;
+    out = 2;
+    double_error = $test$plusargs("double");
+    if (!$value$plusargs("mem=%d", mem)) mem = 1;
+    reg_write(REG_IRQ_ENABLE, 32'h3f);
+    group = (1 << out) | (1 << 3);
+    write_group(7, group);
+
+    // Cells wait at the input behind a stalled output, and other inputs send too
+    sink_ready[out] = 0;
+    for (int k = 0; k < 6; k++) begin
+      send(in, 3 * CELL_BYTES, out, k % NUM_CLASSES, -1, 2);
+      if (mem == 4) send(in, 2 * CELL_BYTES, 256 + 7, k % NUM_CLASSES, -1, 2);
+    end
+    for (int p = 3; p < RADIX; p++) begin
+      send(p, 2 * CELL_BYTES, out, 0, -1, 2);
+      send(p, 2 * CELL_BYTES, in, 1 % NUM_CLASSES, -1, 2);
+    end
+    repeat (100 * CELL_BEATS) @(posedge clk);
+    send(in, MAX_PKT_BYTES, 0, 0, -1, 0);
+    while (!(s_axis_tvalid[in] && s_axis_tready[in])) @(posedge clk);
+    repeat (CELL_BEATS * 5 + 3) @(posedge clk);
+
+    inject_all(in, mem, memory_depth(mem), double_error);
+    $display("tb: cycle %0d: %s errors in every word of memory %0d at input %0d", cycle,
+             double_error ? "double-bit" : "single-bit", mem, in);
+    sink_ready[out] = 100;
+    if (double_error) begin
+      waited = 0;
+      while (reinit_pulses[in] == 0 && waited < 50000) begin
+        @(posedge clk);
+        waited++;
+      end
+      if (reinit_pulses[in] == 0) fail($sformatf("input %0d was not reinitialized", in));
+      $display("tb: cycle %0d: input %0d reinitialized, FLUSH_CELLS expected %0d", cycle, in,
+               u_sb.flush_cells[in]);
+    end
+    drain(100000);
+
+    // Log, interrupt and counts
+    reg_read(double_error ? REG_ECC_UNCORR_LOG : REG_ECC_CORR_LOG, data);
+    if (data[31] !== 1'b1 || data[26:24] !== mem || data[22:16] !== in)
+      fail($sformatf("ECC log reads 0x%08h, expected memory %0d input %0d", data, mem, in));
+    reg_read(REG_IRQ_RAW, data);
+    if (double_error && !data[2]) fail($sformatf("IRQ_RAW.REINIT not set (0x%08h)", data));
+    if (!double_error && !data[0]) fail($sformatf("IRQ_RAW.ECC_CORR not set (0x%08h)", data));
+    if (irq !== 1'b1) fail("irq low after a memory error");
+    u_sb.expect_ecc(in, double_error, 1, 64 * ING_CELLS);
+    for (int p = 0; p < RADIX; p++) begin
+      if (reinit_pulses[p] != ((double_error && p == in) ? 1 : 0))
+        fail($sformatf("input %0d reinitialized %0d times", p, reinit_pulses[p]));
+    end
+
+    // The input carries traffic again
+    both_ways(in, 2 * RADIX);
+    for (int k = 0; k < 4; k++) send(in, 3 * CELL_BYTES, 256 + 7, 1 % NUM_CLASSES, -1, 2);
+    drain(200000);
+    finish_test();
+  endtask
+
+  // Corrected errors in two memories found in one cycle are both counted
+  int ecc_corr_sum [RADIX];
+  int ecc_corr_peak[RADIX];
+`ifdef SXB_TB_ECC_COUNTS
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (int p = 0; p < RADIX; p++) begin
+        ecc_corr_sum[p]  = 0;
+        ecc_corr_peak[p] = 0;
+      end
+    end else begin
+      for (int p = 0; p < RADIX; p++) begin
+        int count;
+        count = int'(u_dut.voq_ecc_corr_cnt[p*3+:3]);
+        ecc_corr_sum[p] += count;
+        if (count > ecc_corr_peak[p]) ecc_corr_peak[p] = count;
+      end
+    end
+  end
+`endif
+
+  task automatic test_ecc_two();
+    int in;
+    int out;
+    max_cycles = 400000;
+    in = 1;
+    out = 2;
+`ifndef SXB_TB_ECC_COUNTS
+    fail("the build reports one memory error per input and cycle, no count to compare");
+`endif
+    sink_ready[out] = 0;
+    for (int k = 0; k < 10; k++) send(in, 4 * CELL_BYTES, out, k % NUM_CLASSES, -1, 2);
+    while (!sources_idle()) @(posedge clk);
+    repeat (50 * CELL_BEATS) @(posedge clk);
+    inject_all(in, 0, memory_depth(0), 0);
+    inject_all(in, 1, memory_depth(1), 0);
+    inject_all(in, 2, memory_depth(2), 0);
+    inject_all(in, 3, memory_depth(3), 0);
+    sink_ready[out] = 100;
+    drain(100000);
+    $display("tb: input %0d reported %0d corrected errors, at most %0d in one cycle", in,
+             ecc_corr_sum[in], ecc_corr_peak[in]);
+    if (ecc_corr_peak[in] < 2) fail("no cycle found two corrected errors, the case is not reached");
+    u_sb.expect_ecc(in, 0, ecc_corr_sum[in], ecc_corr_sum[in]);
+    finish_test();
+  endtask
+
   task automatic run_test();
     case (test_name)
       "random": test_random();
@@ -1458,6 +1976,13 @@ module tb_top;
       "multicast": test_multicast();
       "port_disable": test_port_disable();
       "ecc": test_ecc();
+      "port_disable_load": test_port_disable_load();
+      "disable_jumbo": test_disable_jumbo();
+      "disable_arriving": test_disable_arriving();
+      "disable_mc_member": test_disable_mc_member();
+      "disable_mc_only": test_disable_mc_only();
+      "ecc_memory": test_ecc_memory();
+      "ecc_two": test_ecc_two();
       default: run_case();
     endcase
   endtask
