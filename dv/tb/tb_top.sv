@@ -1523,6 +1523,45 @@ module tb_top;
     finish_test();
   endtask
 
+  // Back-to-back packets of whole cells at a stalled output: the class
+  // threshold and then the buffer run out, and the model must decide every
+  // drop itself, because no cell is read while the bounds are compared
+  task automatic test_occupancy_b2b();
+    int in;
+    int out;
+    int cls;
+    int limit;
+    max_cycles = 400000;
+    in = 1;
+    out = 2;
+    cls = NUM_CLASSES - 1;
+    limit = ING_CELLS / 4;
+    sink_ready[out] = 0;
+
+    // Fill the output's memory first, so nothing more crosses
+    for (int k = 0; k < EGR_CELLS / 4 + 1; k++) send(in, 4 * CELL_BYTES, out, 0, -1, 0);
+    while (!sources_idle()) @(posedge clk);
+    repeat (EGR_CELLS * CELL_BEATS) @(posedge clk);
+    set_thresholds(cls, limit);
+
+    // The class reaches its threshold with packets of one to three cells
+    for (int k = 0; k < 2 * limit / 2; k++) send(in, (1 + k % 3) * CELL_BYTES, out, cls, -1, 0);
+    // The other classes use up the buffer
+    for (int k = 0; k < ING_CELLS / 2; k++)
+      send(in, (1 + k % 3) * CELL_BYTES, out, k % (NUM_CLASSES > 1 ? NUM_CLASSES - 1 : 1), -1, 0);
+    while (!sources_idle()) @(posedge clk);
+    repeat (20 * CELL_BEATS) @(posedge clk);
+    $display("tb: %0d threshold and %0d no-buffer drops, %0d left to the ingress report",
+             u_sb.drop_cnt[in][RSN_THRESH], u_sb.drop_cnt[in][RSN_NOBUF], u_sb.report_decided);
+    if (NUM_CLASSES > 1 && u_sb.drop_cnt[in][RSN_THRESH] == 0) fail("no threshold drop");
+    if (u_sb.drop_cnt[in][RSN_NOBUF] == 0) fail("no buffer drop");
+    if (u_sb.report_decided != 0) fail("occupancy drops the model could not decide");
+    sink_ready[out] = 100;
+    drain(200000);
+    set_thresholds(cls, ING_CELLS);
+    finish_test();
+  endtask
+
   // Port disable and memory errors under traffic
 
   int reinit_pulses[RADIX];
@@ -1983,6 +2022,7 @@ module tb_top;
       "disable_mc_only": test_disable_mc_only();
       "ecc_memory": test_ecc_memory();
       "ecc_two": test_ecc_two();
+      "occupancy_b2b": test_occupancy_b2b();
       default: run_case();
     endcase
   endtask
