@@ -22,8 +22,11 @@ PASSED`` or ``TEST FAILED``:
 * the scoreboard has no open packet and no packet left undelivered;
 * at idle, ``seq_col_room0`` of every enabled output equals ``EGR_CELLS``
   and no hold is left, and the matcher's own credits agree;
-* the statistics counters read over APB equal the scoreboard's counts
-  (every port up to RADIX 16, else the first and last four ports);
+* all 16 statistics counters read over APB equal the scoreboard's counts
+  (every port up to RADIX 16, else the first and last four ports). Two
+  counts are ranges: ``EGR_DISCARD`` (see Flush and reinitialization) and
+  the ECC counters of an input with injected errors, whose range the test
+  sets from what it injected;
 * the sinks saw no AXI4-Stream rule broken, and every APB access finished
   within 4 wait states.
 
@@ -58,25 +61,79 @@ group, and it must leave with the same length and signature, with
 class. Expected packets are queued per input, output, class and cast, so a
 loss, a duplicate or a reordering within that flow is reported as such.
 
+The scoreboard also follows the matching presented at the scheduler
+boundary (``seq_deq_*`` and ``seq_xb_*``, which the matcher checks every
+cell time), so it knows how many cells of each packet have crossed to each
+output. A packet may leave only after all its cells have crossed.
+
 Drops for threshold and buffer space depend on the input buffer's
-occupancy, which the model knows only as an upper bound: cells of accepted
-packets count until their last copy has left the block, and cells of
-dropped packets for a few cell times after their last beat. When the bound
-proves there was room at every new cell of a packet, that packet must be
-accepted. Otherwise the model takes the outcome from the ingress outcome
-wires (``ing_rx_pkt``, ``ing_drop``, ``ing_drop_rsn``) and only checks that
-the reason is one the rules allow. A threshold drop is certain when a packet
-has more cells than its class threshold. Expected counter values use the
-model's reason where it is certain and the observed one otherwise.
+occupancy, which the model keeps as a lower and an upper bound per input and
+per class. A cell counts in both from its first beat. It leaves the lower
+bound when its dequeue is presented and the upper bound two cell times
+later, when its read has surely ended. Multicast cells count only in the
+upper bound, until the last copy has left. A new cell is refused for
+certain when the lower bound is past the limit, and accepted for certain
+when the upper bound is within it. Only in between does the model take the
+outcome from the ingress outcome wires (``ing_rx_pkt``, ``ing_drop``,
+``ing_drop_rsn``) and check that the reason is one the rules allow. A
+threshold drop is also certain when a packet has more cells than its class
+threshold. Expected counter values use the model's reason where it is
+certain and the observed one otherwise.
+
+The ingress reports every packet once and in arrival order, so each report
+belongs to the oldest packet at that input that has no report yet. This
+holds for packets that arrive back to back as well, because no search is
+needed. A report for a packet that did not arrive, or a packet left without
+a report, fails the test.
+
+The active port enables are taken from ``csr_port_en``, whose changes the
+matcher ties to ``seq_cfg_apply``. A packet arriving at an input when it is
+disabled is dropped as ``DROP_DISABLED``. For 256 cell times and 257 cycles
+after an apply that changes enables, a multicast packet to a group with a
+member whose enable changed may be judged on the old group vector, so it
+may be dropped as ``DROP_DEST`` or accepted. An accepted one with no
+enabled member is expected in ``MC_RETIRED``.
 
 A reset forgets every packet and returns the model's configuration to its
 reset values.
 
-Attributing an occupancy drop needs care when packets arrive back to back,
-because the drop of one packet can be reported while the next has already
-begun. The scoreboard gives such a drop to the newest packet that has
-started and could have it. Tests in which occupancy drops are expected leave
-at least 8 idle cycles between packets, so the attribution is exact there.
+Flush and reinitialization
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The scoreboard and the matcher both act on ``seq_flush_valid`` with
+``seq_flush_port`` and on ``seq_reinit``, in the cycle they are shown. When
+both come in one cycle the reinitialization is taken first.
+
+At a flush of output P, every expected copy for P is given up except the
+packet whose first beat is already on P's port (``TVALID`` high or a beat
+taken). For each given-up unicast packet from input i, the cells that have
+not crossed are added to the expected ``FLUSH_CELLS`` of i. For example, a
+72-cell jumbo from input 1 with 24 cells across when output 6 is flushed
+adds 48 to input 1. A given-up multicast copy takes P out of the packet's
+fanout. When the fanout becomes empty and the copy for P had not fully
+crossed, the packet is expected once in ``MC_RETIRED`` of its input. A
+given-up packet whose cells had all crossed must be counted in
+``EGR_DISCARD`` of P, and one with only some of its cells across may be.
+
+At a reinitialization of input i, every expected copy from i whose cells
+have not all crossed is lost. The cells in use are added to the expected
+``FLUSH_CELLS`` of i: the uncrossed cells of unicast packets, for each
+multicast packet its cells less those that every remaining member has, and
+the cells given to a packet still arriving. That packet is then consumed
+without a report and without a drop count.
+
+The matcher empties the unicast queues of column P at every input at a
+flush and counts the cells it held (``flush_cells``), which must equal the
+scoreboard's count for each input at the end of the test. It takes P out of
+every lane's fanout and residue, finishes a cell whose residue becomes
+empty, retires a packet whose fanout becomes empty and releases the hold at
+P. At a reinitialization of input i it empties i's queues and lanes and
+releases the holds i owns. In both cases the matcher returns, at the end of
+the cycle, the reservation of every admitted multicast packet at each output
+that none of its cells reached, and a reserved hold's credit. Other
+reservations come back from the egress purge on ``egr_cred_*``. From a
+``voq_reinit_req`` until the reinitialization, the input is masked from
+every round.
 
 Tests
 -----
@@ -84,48 +141,86 @@ Tests
 The suite is dv/tests/suite_top.txt. Runs at RADIX 64 are kept short,
 because a RADIX 64 build takes minutes to elaborate and simulates slowly.
 
-======================= ========================================================
-Test                    What it checks
-======================= ========================================================
-top_random_r4 .. r64    mixed sizes from 64 bytes to MAX_PKT_BYTES, all classes,
-                        random destinations, random TREADY between 30% and
-                        100% per sink, 5% malformed packets (runt, giant, TKEEP,
-                        destination out of range, class out of range)
-top_drops_r8            every ingress drop reason one packet at a time: runt,
-                        giant, TKEEP on first, middle and last beats,
-                        destination out of range, empty group, class, threshold,
-                        disabled input, disabled destination, and no buffer
-                        behind a stalled output
-top_multicast_r8        one packet to each of six groups on an idle fabric
-                        (single member, all ports, halves, empty group), then
-                        40% multicast mixed with unicast under backpressure
-top_port_disable_r8     disable at idle, FLUSH_DONE, traffic from and to the
-                        disabled port dropped, enable again
-top_dw64, top_dw256     DATA_W 64 and 256
-top_cb4_it1, top_cb4_it2 CELL_BEATS 4 with one and two iterations
-top_cb16_it1,           CELL_BEATS 16 with one and eight iterations
+============================== ========================================================
+Test                           What it checks
+============================== ========================================================
+top_random_r4 .. r64           mixed sizes from 64 bytes to MAX_PKT_BYTES, all classes,
+                               random destinations, random TREADY between 30% and
+                               100% per sink, 5% malformed packets (runt, giant, TKEEP,
+                               destination out of range, class out of range)
+top_drops_r8                   every ingress drop reason one packet at a time: runt,
+                               giant, TKEEP on first, middle and last beats,
+                               destination out of range, empty group, class, threshold,
+                               disabled input, disabled destination, and no buffer
+                               behind a stalled output
+top_occupancy_b2b_r8           back-to-back packets of whole cells behind a stalled
+                               output until a class threshold and then the buffer run
+                               out: every drop decided by the model alone
+top_multicast_r8               one packet to each of six groups on an idle fabric
+                               (single member, all ports, halves, empty group), then
+                               40% multicast mixed with unicast under backpressure
+top_port_disable_r8            disable at idle, FLUSH_DONE, traffic from and to the
+                               disabled port dropped, enable again
+top_port_disable_load_r8,      a port disabled under random mixed traffic (every
+top_port_disable_load_r16      class, 20% multicast to three groups with the port,
+                               64 to MAX_PKT_BYTES bytes, random TREADY) with cells
+                               queued for it at every input, FLUSH_DONE and
+                               IRQ_FLUSH_DONE within the poll limit, then enabled
+                               again and carrying traffic both ways
+top_port_disable_stalled_r8,   the same with the disabled port's sink stalled until
+top_port_disable_stalled_r16   the flush is done
+top_port_disable_two_r8,       the same with a second port disabled one round later
+top_port_disable_two_r16
+top_dw64, top_dw256            DATA_W 64 and 256
+top_cb4_it1,                   CELL_BEATS 4 with one and two iterations
+top_cb4_it2
+top_cb16_it1,                  CELL_BEATS 16 with one and eight iterations
 top_cb16_it8
-top_nc1, top_nc8        one and eight classes
-top_layout              the layout build (RADIX 8, ING_CELLS 64, EGR_CELLS 128,
-                        MAX_PKT_BYTES 8192)
-top_small               RADIX 4 with the smallest buffers (16 and 32 cells)
-top_reset_mid_r8        reset in mid-traffic, then a beat and an APB read in
-                        the first cycle after reset, then traffic again
-top_rand_init_r8        random traffic from a random two-state start of the top
-top_latency             zero-load latency of a 64-byte packet at the defaults
-top_throughput_r16      uniform Bernoulli traffic at 90% load
-top_fairness_r4 .. r64  every input saturating one output
-top_jumbo_hold_r8       a 72-cell packet among single cells at a half-rate sink
-top_b2b_flow_r8         one flow of back-to-back single-cell packets
-top_b2b_64_r8           back-to-back 64-byte packets at one input
-top_regs_r8             register map, reset values, shadow and apply, PSLVERR,
-                        strobes, group table, interrupt and drop log
-top_ecc_single_r8,      one or two flipped bits in every word of one input's
-top_ecc_double_r8       data memory while 64 cells wait behind a stalled
-                        output: data intact and ECC_CORR counted, or the hit
-                        packets dropped at the output with EGR_ERR_DROP equal
-                        to the packets lost, plus the log and the interrupt
-======================= ========================================================
+top_nc1, top_nc8               one and eight classes
+top_layout                     the layout build (RADIX 8, ING_CELLS 64, EGR_CELLS 128,
+                               MAX_PKT_BYTES 8192)
+top_small                      RADIX 4 with the smallest buffers (16 and 32 cells)
+top_reset_mid_r8               reset in mid-traffic, then a beat and an APB read in
+                               the first cycle after reset, then traffic again
+top_rand_init_r8               random traffic from a random two-state start of the top
+top_latency                    zero-load latency of a 64-byte packet at the defaults
+top_throughput_r16             uniform Bernoulli traffic at 90% load
+top_fairness_r4 .. r64         every input saturating one output
+top_jumbo_hold_r8              a 72-cell packet among single cells at a half-rate sink
+top_b2b_flow_r8                one flow of back-to-back single-cell packets
+top_b2b_64_r8                  back-to-back 64-byte packets at one input
+top_disable_jumbo_r8           output disabled while a jumbo to it is a third across
+                               and its sink is stalled, with packets of other inputs
+                               stored there, then idle credits after enabling again
+top_disable_arriving_r8        a jumbo to the port and one from it are arriving at
+                               the disable: ``DROP_DEST`` at the last beat and
+                               ``DROP_DISABLED``
+top_disable_mc_member_r8       the port is a member of the active multicast packet's
+                               group and of three queued packets of that group
+top_disable_mc_only_r8         the port is the only member: the active and queued
+                               packets are retired, and the input's multicast to
+                               another group goes on
+top_regs_r8                    register map, reset values, shadow and apply, PSLVERR,
+                               strobes, group table, interrupt and drop log
+top_ecc_single_r8,             one or two flipped bits in every word of one input's
+top_ecc_double_r8              data memory while 64 cells wait behind a stalled
+                               output: data intact, or the hit packets dropped at
+                               the output with EGR_ERR_DROP equal to the packets
+                               lost, ECC_CORR or ECC_UNCORR equal to the words read
+                               after the flips, plus the log and the interrupt
+top_ecc_*_double_r8            two flipped bits in every entry of the cell-link,
+                               header, packet-link or multicast-record memory while
+                               cells wait and a jumbo arrives: exactly one
+                               reinitialization of that input, its loss in
+                               FLUSH_CELLS, the log and IRQ_REINIT, nothing lost at
+                               other inputs, then traffic from and to the input
+top_ecc_*_single_r8            one flipped bit in the same places: no
+                               reinitialization, nothing lost, ECC_CORR counted and
+                               logged
+top_ecc_two_r8                 single-bit errors in every word of four memories of
+                               one input: some cycle reports two or more, and
+                               ECC_CORR equals the sum of the buffer's counts
+============================== ========================================================
 
 The identity and configuration words (ID, CONFIG0 to CONFIG2) are read at
 the end of every test, so they are checked at every parameter set the suite
@@ -185,6 +280,28 @@ counters equal the scoreboard's counts                   every test
 APB wait states at most 4                                sxb_apb_master
 ======================================================== ===================
 
+Corner cases of the requirements
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+================================================ ==============================
+Corner case                                      Tests
+================================================ ==============================
+jumbo packet whose output runs out of credits    top_jumbo_hold_r8,
+mid-packet                                       top_disable_jumbo_r8
+port disabled under traffic, queued cells        top_port_disable_load_r8, r16,
+flushed and counted, no hang                     top_port_disable_stalled_r8,
+                                                 r16, top_port_disable_two_r8,
+                                                 r16, top_disable_arriving_r8
+multicast head cell split over several cell      top_multicast_r8,
+times while unicast VOQs compete                 top_disable_mc_member_r8
+buffer exhaustion exactly at a threshold         top_drops_r8
+single-bit and double-bit errors written into    top_ecc_single_r8,
+the memories                                     top_ecc_double_r8,
+                                                 top_ecc_*_single_r8,
+                                                 top_ecc_*_double_r8,
+                                                 top_ecc_two_r8
+================================================ ==============================
+
 Cover points
 ~~~~~~~~~~~~
 
@@ -198,14 +315,15 @@ after each iteration count, and TREADY low for an odd beat count.
 Not covered yet
 ---------------
 
-Memory errors are injected only into the input data memory. Errors in the
-cell link, header and packet link memories, and the reinitialization they
-cause, have no top-level test. The injection reaches the data memory by a
-hierarchical path that the specification does not give, so it is the macro
-``SXB_TB_DATA_RAM`` in tb_top. A port disable in mid-traffic, with its flush and discard counts, is
-not checked, because the scoreboard cannot yet predict which packets the
-flush removes. Weighted class service at a shared output is checked only
-through the matcher.
+The injection reaches each memory by a hierarchical path that the
+specification does not give, so each is a macro in tb_top:
+``SXB_TB_DATA_RAM`` for the data memory, and for the cell-link, header,
+packet-link and multicast-record memories ``SXB_TB_LINK_*``, ``SXB_TB_HDR_*``,
+``SXB_TB_PKT_*`` and ``SXB_TB_MC_*``, each ending in ``_RAM`` for a wrapper
+instance or ``_ARRAY`` for a flop array. A test for a memory whose macro is
+not set fails. ``top_ecc_two_r8`` reads the per-cycle error counts of the
+buffer and needs ``SXB_TB_ECC_COUNTS``. Weighted class service at a shared
+output is checked only through the matcher.
 
 Running
 -------
