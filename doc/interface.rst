@@ -420,9 +420,12 @@ Errors
 ------
 
 The input data memory is protected by SECDED per 64 data bits, and the cell
-link, cell header and packet link memories per entry. Errors are counted per
-memory word read: a two-beat data word with corrected errors in several
-lanes counts once, and only one event per input is counted in a cycle.
+link, cell header, packet link and multicast record memories per entry.
+Errors are counted per memory word read. A two-beat data word with corrected
+errors in several lanes counts once, and words of different memories read
+by one input in the same cycle each count. For example, a data word and a
+cell link word read together, both with a corrected error, add 2 to
+ECC_CORR of the input. An input adds at most 7 to each counter in a cycle.
 
 ================================== ============================================
 Event                              Action
@@ -434,8 +437,8 @@ double-bit error, data             cell sent with ERR set, its packet dropped
                                    output), ECC_UNCORR of the input counted,
                                    ECC_UNCORR_LOG written, IRQ_ECC_UNCORR,
                                    IRQ_EGR_ERR at the drop
-double-bit error, link, header or  the input is reinitialized (below), its
-packet link                        lost cells counted in FLUSH_CELLS,
+double-bit error, other memory     the input is reinitialized (below), its
+                                   lost cells counted in FLUSH_CELLS,
                                    ECC_UNCORR counted and logged, IRQ_REINIT
 ================================== ============================================
 
@@ -511,11 +514,16 @@ Shadow registers and apply
 ``PORT_EN``, ``WEIGHT`` and ``THRESH`` are written to shadow copies. Writing
 1 to ``CTRL.APPLY`` sets ``STATUS.APPLY_PENDING``. At the next round boundary
 every shadow register is copied to the active configuration at once and
-``APPLY_PENDING`` clears. Software must wait for ``APPLY_PENDING`` to clear
-before writing the shadows again. If it does not, whether a write that lands
-in the apply cycle is taken by that apply is not defined. Reads of the shadow
-registers return the shadow value. ``CTRL`` reads as 0. A ``THRESH`` value above ``ING_CELLS`` reads back as
-written and acts as ``ING_CELLS``. ``CONFIG2`` holds the low 16 bits of
+``APPLY_PENDING`` clears. Software should wait for ``APPLY_PENDING`` to clear
+before writing the shadows again. A write is done at the end of its first
+access cycle (the first with ``penable`` high). A shadow write whose first
+access cycle is the apply cycle is not taken by that apply, because the apply
+copies the value the shadow held before the write. The new value waits in the
+shadow for the next apply. A ``CTRL.APPLY`` write in the apply cycle leaves
+``APPLY_PENDING`` set, so it is taken at the following round boundary. Reads
+of the shadow registers return the shadow value. ``CTRL`` reads as 0. A
+``THRESH`` value above ``ING_CELLS`` reads back as written and acts as
+``ING_CELLS``. ``CONFIG2`` holds the low 16 bits of
 ``MAX_PKT_BYTES``.
 
 Multicast group table
@@ -524,9 +532,10 @@ Multicast group table
 The table has 256 entries of ``RADIX`` member bits, all empty after reset.
 To write entry ``g``, software writes ``GRP_INDEX`` and the ``GRP_DATA``
 words and then writes 1 to ``GRP_CTRL.WRITE``. The entry is written at the
-next round boundary and ``BUSY`` is set until then. To read an entry,
-software writes ``GRP_INDEX`` and then ``GRP_CTRL.READ``, waits for ``BUSY``
-to clear and reads ``GRP_DATA``. A write to ``GRP_INDEX``, ``GRP_DATA`` or
+next round boundary and ``BUSY`` is set until then. A ``GRP_CTRL.WRITE``
+whose first access cycle is a round boundary is written at the following
+boundary. To read an entry, software writes ``GRP_INDEX`` and then
+``GRP_CTRL.READ``, waits for ``BUSY`` to clear and reads ``GRP_DATA``. A write to ``GRP_INDEX``, ``GRP_DATA`` or
 ``GRP_CTRL`` while ``BUSY`` is set completes with ``pslverr`` and is
 ignored. A ``GRP_CTRL`` write with both bits set performs the write only.
 Bits 0 and 1 read as the pending write and read. An admission in the cycle
@@ -560,6 +569,9 @@ Bit Name           Event
 5   EGR_ERR        an output dropped a packet with an uncorrectable error
 === ============== ==========================================================
 
+``REINIT`` is set when the input is reinitialized, not when the error is
+found. The reinitialization of a disabled port's own input does not set it.
+
 Logs
 ~~~~
 
@@ -567,9 +579,11 @@ Logs
 event of their kind and set ``VALID``. When several ports report in one
 cycle, the lowest port is logged. A new event overwrites the log even when
 ``VALID`` is set, and an event in the cycle software clears ``VALID`` wins.
-``MEM`` is 0 for data, 1 for cell links, 2 for cell headers and 3 for packet
-links. ``ADDR`` is the word or entry address in that memory. ``REASON`` is
-the counter index of the drop, 2 to 9.
+``MEM`` is 0 for data, 1 for cell links, 2 for cell headers, 3 for packet
+links and 4 for multicast records. ``ADDR`` is the word or entry address in
+that memory. When one input reports errors of one kind in several memories
+in a cycle, the log names the first of them in this order. ``REASON`` is the
+counter index of the drop, 2 to 9.
 
 Statistics
 ~~~~~~~~~~
@@ -578,7 +592,9 @@ Port ``p`` has 16 counters at ``0x1000 + 0x40*p + 4*k``. Counters are 32
 bits, wrap, are read-only and reset to zero. A read in the cycle an event
 counts returns the value before it. Events reach the counters, logs and
 ``IRQ_RAW`` one cycle after they happen, so a counter read leaves out events
-of its setup and first access cycles.
+of its setup and first access cycles. ``FLUSH_CELLS``, ``ECC_CORR`` and
+``ECC_UNCORR`` add the count reported with each event, reports in
+consecutive cycles included, and every other counter adds one.
 
 == ================== =========================================================
 k  Name               Counts
