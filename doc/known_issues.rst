@@ -40,6 +40,36 @@ Failing tests and scheduling limits
   owner's first cell is accepted in the snapshot cycle, the matcher lets the
   next packet of the same VOQ use the reserved hold, and the array does not.
 * No test retires a multicast packet whose group has no enabled member.
+* ``top_port_disable_load_r8``, ``top_port_disable_load_r16``,
+  ``top_port_disable_stalled_r8``, ``top_port_disable_stalled_r16``,
+  ``top_port_disable_two_r8``, ``top_port_disable_two_r16``,
+  ``top_disable_jumbo_r8``, ``top_disable_mc_member_r8`` and
+  ``top_disable_mc_only_r8``: the buffer keeps the cells queued for a
+  disabled port and the egress keeps its stored packets, so packets reach
+  the port after its flush, ``FLUSH_CELLS`` stays 0 and the disabled
+  output's credit does not come back. Cells that the model freed are still
+  held, so later ``DROP_NOBUF`` drops look wrong to the model.
+* ``top_ecc_link_double_r8``, ``top_ecc_hdr_double_r8``,
+  ``top_ecc_pkt_double_r8``, ``top_ecc_mc_double_r8`` and the four
+  ``_single_r8`` tests: the testbench has no path into the cell-link,
+  header, packet-link and multicast-record memories yet, so no error is
+  injected.
+* ``top_ecc_two_r8``: the buffer reports one error event per input and
+  cycle, so there is no per-cycle count to compare with ``ECC_CORR``.
+
+* ``sched_back_to_back_it1``: with ITERATIONS 1, one VOQ of single-cell
+  packets is matched in at most 2 of every 3 cell times. The buffer learns
+  that a length slot was used from the dequeue command in phase 1, which is
+  the snapshot phase when ITERATIONS is 1, so the refill misses the next
+  snapshot. Earlier notice of the accept, or a third slot, would fix it.
+* With ITERATIONS 1 a hold won in grant step 1 is recorded after the next
+  snapshot. The owner's first cell is then judged by room for one round, and
+  a second candidate that wins the next round is dropped, which costs the
+  output a round without a grant.
+* The multicast tests run below the load at which admissions set holds,
+  and no test retires a packet whose group has no enabled member. The
+  reference matcher follows admission holds through ``seq_adm_hold``, but no
+  test has been written for them.
 
 Targets and runs
 ----------------
@@ -107,3 +137,12 @@ Weaknesses
 * Not tested at the top level: port disable in mid-traffic, a destination
   disabled while a packet to it is arriving (the last-beat recheck), errors
   in the link, header and packet-link memories.
+* The scoreboard keeps the input buffer's occupancy as a lower and an
+  upper bound that differ by the cells read in the last two cell times. A
+  ``DROP_THRESH`` or ``DROP_NOBUF`` decided inside that window is taken from
+  the ingress report and only checked for being allowed.
+* The scoreboard follows the enables and the matching from wires inside the
+  top (``csr_port_en``, ``seq_deq_*``, ``seq_xb_*``) and flushes from
+  ``seq_flush_*`` and ``seq_reinit``. The matcher checks the matching every
+  cell time and ties enable changes to the apply, but not when a flush
+  comes.
