@@ -291,6 +291,110 @@ reserved (top_jumbo_hold_r8), a multicast admission, a retired multicast
 packet and a hold set by an admission (top_multicast_r8), maximal matchings
 after each iteration count, and TREADY low for an odd beat count.
 
+Error injection
+---------------
+
+Every memory of an input that carries SECDED can be reached from a testbench
+below the input's ``sxb_voq`` instance, which is ``u_dut.g_port[p].u_voq``
+in tb_top and ``u_voq`` in tb_voq. Flipping one bit of an entry gives a
+corrected error when the entry is next read, and flipping two gives an
+uncorrectable one. An entry is checked only when its contents are used, so
+a flip in an entry that is not in use is never reported, and the next write
+of the entry removes it. In every entry the Hamming check bits sit above the
+data bits, with the overall parity bit at the top. ``W`` is
+``log2(ING_CELLS)`` (7 at the defaults).
+
+========================= ============================ ==============================
+Path below u_voq          Entry n                      Layout of an entry
+========================= ============================ =====================================
+``u_read.u_data_ram``     cell * CELL_BEATS/2 + word   data in bits 0 to 2*DATA_W-1, then 8
+                                                       check bits per 64-bit lane, lane l
+                                                       at 2*DATA_W + 8l
+``u_read.u_hdr_ram``      header of cell n             header in bits 0 to 41, check bits
+                                                       42 to 48
+``link_mem``              link of cell n               next cell in bits 0 to W-1, check
+                                                       bits W to LINK_W-1
+``u_queue.pkt_len_mem``   packet starting at cell n    length in cells in bits 0 to 8, check
+                                                       bits 9 to 13
+``u_queue.pkt_next_mem``  packet starting at cell n    first cell of the packet behind it in
+                                                       bits 0 to W-1, check bits W to
+                                                       LINK_W-1
+========================= ============================ =====================================
+
+An entry is read and checked at these points. A data word is checked when it
+is sent and the cell holds bytes there, and a header when its cell is sent.
+A cell link is checked when the cell is sent with another cell queued behind
+it, and when the cell leaves the free list with another free cell behind it.
+A packet length is checked when the packet's first cell is sent and when
+the length goes to the tile from the waiting packets. A packet link is
+checked when the packet behind goes to the tile from the waiting packets,
+so it holds a value only while that packet waits with no length slot free.
+
+``LINK_W`` is ``W + clog2(W + clog2(W) + 1) + 1`` (12 at the defaults, 13
+at ING_CELLS 256, 8 at ING_CELLS 16). The two RAM wrappers take a flip
+through their bound helper, ``u_inject.inject(entry, bit_a, bit_b,
+double)``, and the three arrays are written directly, for example
+``u_voq.link_mem[n][0] = ~u_voq.link_mem[n][0]``. tb_voq uses each of these
+paths: a double-bit error in the cell link, header, packet length and packet
+link of a queued cell, each followed by the reinitialization, and
+single-bit errors in a data word and its header found in the same cycle.
+=======
+Register block
+--------------
+
+``tb_csr`` drives ``sxb_csr`` on its own. It plays the sequencer, with an
+apply strobe in the snapshot phase of every cell time and group table reads
+in every other phase but the one after the snapshot, and it drives every
+event input directly. A model written from the Registers section of
+doc/interface.rst predicts every register, counter, log and interrupt bit.
+The active configuration, ``irq`` and the members returned to each
+sequencer read are compared with the model every cycle, and everything else
+is read back over APB.
+
+=================== =========================================================
+Check               Stimulus
+=================== =========================================================
+reset values        every register and 40 random counters, after reset and
+                    after a reset in the middle of an access
+decode errors       every word below 0x1000 that is not in the map, the
+                    counters of absent ports up to 0x2FFC (every third word
+                    above RADIX 32), 64 random words above them, and each
+                    register at byte offsets 1 to 3, read and written
+read-only writes    ID, CONFIG0 to CONFIG2, STATUS, IRQ_STATUS,
+                    PORT_EN_ACTIVE and 48 counters
+shadow and apply    random words and strobes, a threshold above ING_CELLS,
+                    APPLY_PENDING held over a withheld boundary
+apply cycle         a PORT_EN write, a WEIGHT write, CTRL.APPLY with and
+                    without an apply pending, and GRP_CTRL.WRITE, each with
+                    its first access cycle in the apply cycle
+group table         24 writes and reads, every group register written while
+                    BUSY, and the live vector after writes and after an
+                    apply that disables the only member of spread entries
+counters            300 cycles of random events at every port, twice, then
+                    every counter read
+counter wrap        every counter of every port loaded 1 to 1024 below 2^32
+                    and carried past it by 16 cycles of every event
+interrupts          each of the six sources raised while masked, enabled,
+                    and cleared with its event reaching IRQ_RAW in the
+                    clearing cycle (the bit stays set) and a cycle earlier
+                    (the bit clears), plus a disable's own reinitialization
+                    and a link error, which set nothing
+ECC counts          two memories of one input in one cycle (adds 2, both
+                    logs written), counts up to 7 at two inputs on
+                    consecutive cycles
+flush counts        six back-to-back flush reports of one input, and
+                    MC_RETIRED and EGR_DISCARD events on consecutive cycles
+FLUSH_DONE          set again by an event in its clearing cycle, words above
+                    RADIX read zero
+logs                lowest port logged, VALID cleared only with byte 3
+                    strobed, an event beats a clear
+=================== =========================================================
+
+The counters are brought near their wrap by a hierarchical deposit into the
+counter flops (``u_stats.g_port[p].g_cnt[k].cnt_q``), because counting to
+2^32 by events would take hours. The suite runs at RADIX 4, 8, 16 and 64,
+with one and eight classes, and with 4 and 16 beats per cell.
+
 Not covered yet
 ---------------
 

@@ -916,12 +916,11 @@ module tb_top;
   always @(posedge clk) begin
     if (rst_n) begin
       for (int p = 0; p < RADIX; p++) begin
-        if (u_dut.voq_ecc_corr[p] === 1'b1 || u_dut.voq_ecc_uncorr[p] === 1'b1) begin
+        if (u_dut.voq_ecc_corr_cnt[p*3+:3] != 0 || u_dut.voq_ecc_uncorr_cnt[p*3+:3] != 0) begin
           ecc_events++;
           if (ecc_events <= 4) begin
-            $display("tb: cycle %0d: input %0d reports a %s error in memory %0d at 0x%03h", cycle,
-                     p, u_dut.voq_ecc_uncorr[p] ? "double-bit" : "single-bit",
-                     u_dut.voq_ecc_mem[p*3+:3], u_dut.voq_ecc_addr[p*10+:10]);
+            $display("tb: cycle %0d: input %0d reports %0d single-bit and %0d double-bit errors",
+                     cycle, p, u_dut.voq_ecc_corr_cnt[p*3+:3], u_dut.voq_ecc_uncorr_cnt[p*3+:3]);
           end
         end
       end

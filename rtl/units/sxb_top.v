@@ -138,38 +138,15 @@ sxb_param_check #(
 
   // Buffer errors and events
   wire [RADIX-1:0] voq_reinit_req;
-  wire [RADIX-1:0] voq_ecc_corr;
-  wire [RADIX-1:0] voq_ecc_uncorr;
-  wire [RADIX*ECC_MEM_W-1:0] voq_ecc_mem;
-  wire [RADIX*ECC_ADDR_W-1:0] voq_ecc_addr;
-  wire [RADIX-1:0] voq_flush_valid;
-  wire [RADIX*ING_CNT_W-1:0] voq_flush_cells;
-  wire [RADIX-1:0] voq_mc_retire;
   wire [RADIX*ECC_CNT_W-1:0] voq_ecc_corr_cnt;
   wire [RADIX*ECC_MEM_W-1:0] voq_ecc_corr_mem;
   wire [RADIX*ECC_ADDR_W-1:0] voq_ecc_corr_addr;
   wire [RADIX*ECC_CNT_W-1:0] voq_ecc_uncorr_cnt;
   wire [RADIX*ECC_MEM_W-1:0] voq_ecc_uncorr_mem;
   wire [RADIX*ECC_ADDR_W-1:0] voq_ecc_uncorr_addr;
-
-  // The buffer still reports one ECC event per cycle, so each event is passed
-  // to the register block as a count of one until the buffer reports counts.
-  genvar ecc_port;
-  generate
-    for (ecc_port = 0; ecc_port < RADIX; ecc_port = ecc_port + 1) begin : g_ecc_count
-      assign voq_ecc_corr_cnt[ecc_port*ECC_CNT_W+:ECC_CNT_W] = {
-        {(ECC_CNT_W - 1) {1'b0}}, voq_ecc_corr[ecc_port]
-      };
-      assign voq_ecc_uncorr_cnt[ecc_port*ECC_CNT_W+:ECC_CNT_W] = {
-        {(ECC_CNT_W - 1) {1'b0}}, voq_ecc_uncorr[ecc_port]
-      };
-    end
-  endgenerate
-
-  assign voq_ecc_corr_mem = voq_ecc_mem;
-  assign voq_ecc_corr_addr = voq_ecc_addr;
-  assign voq_ecc_uncorr_mem = voq_ecc_mem;
-  assign voq_ecc_uncorr_addr = voq_ecc_addr;
+  wire [RADIX-1:0] voq_flush_valid;
+  wire [RADIX*ING_CNT_W-1:0] voq_flush_cells;
+  wire [RADIX-1:0] voq_mc_retire;
 
   // Scheduler to tiles
   wire [RADIX-1:0] seq_row_en;
@@ -197,12 +174,12 @@ sxb_param_check #(
   wire [RADIX-1:0] xpt_col_first_pend;
   wire [RADIX-1:0] xpt_row_acc_valid;
   wire [RADIX-1:0] xpt_row_acc_mc;
+  wire [RADIX-1:0] xpt_row_acc_first;
   wire [RADIX-1:0] xpt_row_acc_lane;
   wire [RADIX*CLASS_W-1:0] xpt_row_acc_class;
   wire [RADIX*PORT_W-1:0] xpt_row_acc_out;
   wire [RADIX*PORT_CNT_W-1:0] xpt_row_acc_cnt;
   wire [2*RADIX-1:0] xpt_row_adm_free;
-  wire [RADIX-1:0] xpt_row_acc_first;
 
   // Matching for the current cell time
   wire [RADIX-1:0] seq_deq_valid;
@@ -251,6 +228,7 @@ sxb_param_check #(
           .clk(clk),
           .rst_n(rst_n),
           .seq_phase(seq_phase),
+          .seq_reinit(seq_reinit[port]),
           .s_tvalid(s_axis_tvalid[port]),
           .s_tready(s_axis_tready[port]),
           .s_tdata(s_axis_tdata[port*DATA_W+:DATA_W]),
@@ -344,6 +322,11 @@ sxb_param_check #(
           .seq_deq_class(seq_deq_class[port*CLASS_W+:CLASS_W]),
           .seq_deq_out(seq_deq_out[port*PORT_W+:PORT_W]),
           .seq_deq_cnt(seq_deq_cnt[port*PORT_CNT_W+:PORT_CNT_W]),
+          .xpt_row_acc_valid(xpt_row_acc_valid[port]),
+          .xpt_row_acc_mc(xpt_row_acc_mc[port]),
+          .xpt_row_acc_first(xpt_row_acc_first[port]),
+          .xpt_row_acc_out(xpt_row_acc_out[port*PORT_W+:PORT_W]),
+          .xpt_row_acc_class(xpt_row_acc_class[port*CLASS_W+:CLASS_W]),
           .voq_xb_valid(voq_xb_valid[port]),
           .voq_xb_sop(voq_xb_sop[port]),
           .voq_xb_data(voq_xb_data[port*DATA_W+:DATA_W]),
@@ -352,10 +335,12 @@ sxb_param_check #(
           .seq_flush_valid(seq_flush_valid),
           .seq_flush_port(seq_flush_port),
           .voq_reinit_req(voq_reinit_req[port]),
-          .voq_ecc_corr(voq_ecc_corr[port]),
-          .voq_ecc_uncorr(voq_ecc_uncorr[port]),
-          .voq_ecc_mem(voq_ecc_mem[port*ECC_MEM_W+:ECC_MEM_W]),
-          .voq_ecc_addr(voq_ecc_addr[port*ECC_ADDR_W+:ECC_ADDR_W]),
+          .voq_ecc_corr_cnt(voq_ecc_corr_cnt[port*ECC_CNT_W+:ECC_CNT_W]),
+          .voq_ecc_corr_mem(voq_ecc_corr_mem[port*ECC_MEM_W+:ECC_MEM_W]),
+          .voq_ecc_corr_addr(voq_ecc_corr_addr[port*ECC_ADDR_W+:ECC_ADDR_W]),
+          .voq_ecc_uncorr_cnt(voq_ecc_uncorr_cnt[port*ECC_CNT_W+:ECC_CNT_W]),
+          .voq_ecc_uncorr_mem(voq_ecc_uncorr_mem[port*ECC_MEM_W+:ECC_MEM_W]),
+          .voq_ecc_uncorr_addr(voq_ecc_uncorr_addr[port*ECC_ADDR_W+:ECC_ADDR_W]),
           .voq_flush_valid(voq_flush_valid[port]),
           .voq_flush_cells(voq_flush_cells[port*ING_CNT_W+:ING_CNT_W]),
           .voq_mc_retire(voq_mc_retire[port])
@@ -607,6 +592,7 @@ sxb_param_check #(
       .voq_ecc_uncorr_mem(voq_ecc_uncorr_mem),
       .voq_ecc_uncorr_addr(voq_ecc_uncorr_addr),
       .voq_reinit_req(voq_reinit_req),
+      .seq_reinit(seq_reinit),
       .seq_flush_done(seq_flush_done)
   );
 
