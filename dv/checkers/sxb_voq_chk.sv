@@ -56,6 +56,8 @@ module sxb_voq_chk #(
     input wire alloc_take,
     input wire [$clog2(ING_CELLS)-1:0] alloc_cell,
     input wire alloc_from_free,
+    input wire alloc_link,
+    input wire queue_link,
     input wire link_a_we,
     input wire [$clog2(ING_CELLS)-1:0] link_a_addr,
     input wire [$clog2(ING_CELLS)-1:0] link_a_next,
@@ -243,6 +245,9 @@ module sxb_voq_chk #(
     if (link_b_we) link_shadow[link_b_addr] = link_b_next;
   end
 
+  a_chain_port :
+  assert property (!(alloc_link && queue_link))
+  else $error("a new cell and a queue tail linked in one cycle");
   a_two_links :
   assert property (link_a_we && link_b_we |-> link_a_addr != link_b_addr)
   else $error("both link ports write cell %0d", link_a_addr);
@@ -329,6 +334,8 @@ bind sxb_voq sxb_voq_chk #(
     .alloc_take(u_links.alloc_take),
     .alloc_cell(voq_free_cell),
     .alloc_from_free(u_links.alloc_from_free),
+    .alloc_link(u_links.alloc_link),
+    .queue_link(chain_we),
     .link_a_we(u_links.chain_link_we),
     .link_a_addr(u_links.chain_link_addr),
     .link_a_next(u_links.chain_link_next),
