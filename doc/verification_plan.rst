@@ -240,8 +240,9 @@ through their bound helper, ``u_inject.inject(entry, bit_a, bit_b,
 double)``, and the three arrays are written directly, for example
 ``u_voq.u_links.link_mem[n][0] ^= 1``. tb_voq uses each of these
 paths: a double-bit error in the cell link, header, packet length and packet
-link of a queued cell, each followed by the reinitialization, and
-single-bit errors in a data word and its header found in the same cycle.
+link of a queued cell and in the link of the free-list head, each followed
+by the reinitialization, and single-bit errors in a data word and its header
+found in the same cycle.
 
 Not covered yet
 ---------------
