@@ -453,22 +453,6 @@ through their bound helper, ``u_inject.inject(entry, bit_a, bit_b,
 double)``, and the three arrays are written directly, for example
 ``u_voq.u_links.link_mem[n][0] ^= 1``. tb_voq uses each of these
 paths: a double-bit error in the cell link, header, packet length and packet
-link of a queued cell, each followed by the reinitialization, and
-single-bit errors in a data word and its header found in the same cycle.
-=======
-Register block
---------------
-
-``tb_csr`` drives ``sxb_csr`` on its own. It plays the sequencer, with an
-apply strobe in the snapshot phase of every cell time and group table reads
-in every other phase but the one after the snapshot, and it drives every
-event input directly. A model written from the Registers section of
-doc/interface.rst predicts every register, counter, log and interrupt bit.
-The active configuration, ``irq`` and the members returned to each
-sequencer read are compared with the model every cycle, and everything else
-is read back over APB.
-
-=================== =========================================================
 Check               Stimulus
 =================== =========================================================
 reset values        every register and 40 random counters, after reset and
@@ -511,7 +495,24 @@ The counters are brought near their wrap by a hierarchical deposit into the
 counter flops (``u_stats.g_port[p].g_cnt[k].cnt_q``), because counting to
 2^32 by events would take hours. The suite runs at RADIX 4, 8, 16 and 64,
 with one and eight classes, and with 4 and 16 beats per cell.
+=======
+link of a queued cell and in the link of the free-list head, each followed
+by the reinitialization, and single-bit errors in a data word and its header
+found in the same cycle.
 
+Register block
+--------------
+
+``tb_csr`` drives ``sxb_csr`` on its own. It plays the sequencer, with an
+apply strobe in the snapshot phase of every cell time and group table reads
+in every other phase but the one after the snapshot, and it drives every
+event input directly. A model written from the Registers section of
+doc/interface.rst predicts every register, counter, log and interrupt bit.
+The active configuration, ``irq`` and the members returned to each
+sequencer read are compared with the model every cycle, and everything else
+is read back over APB.
+
+=================== ==================================================
 Not covered yet
 ---------------
 
