@@ -198,11 +198,12 @@ request of position 1 whose turn bit is set and whose pointer bit is clear
 sets bit 10. A tile sends the OR of its requests (at most three, and they
 never share a key). One Brent-Kung prefix OR of these vectors runs along the
 column, ``2 log2 RADIX - 1`` levels of OR gates. Its last element holds
-every key of the column, and its highest set bit is the best key, which is
-broadcast back to the column. Element ``i-1`` holds the keys of the tiles
-above tile ``i``, so the tile grants when it holds the best key and that bit
-is clear in element ``i-1``. The reduction and the prefix run side by side,
-and a tile adds only an AND-OR of the vector.
+every key of the column. A short prefix OR of that element from its top bit
+tells, for every key, whether the column holds a better one, and this vector
+is broadcast back to the column. Element ``i-1`` holds the keys of the tiles
+above tile ``i``, so the tile grants when it holds a key with no better key
+in the column and that key's bit is clear in element ``i-1``. A tile adds
+only an AND-OR of the vectors.
 
 The accept arbiter does the same along the row with a vector of four bits
 (tier 0 first, then the accept pointer bit) over the unicast grants of the

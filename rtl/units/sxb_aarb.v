@@ -15,7 +15,7 @@ module sxb_aarb #(
 
     // Row reduction, prefix and row decision
     output wire [3:0] aarb_vec,
-    input  wire [3:0] row_best,
+    input  wire [3:0] row_above,
     input  wire [3:0] row_prev,
     input  wire       row_take_uc,
     input  wire [1:0] row_take_mc,
@@ -50,7 +50,7 @@ module sxb_aarb #(
     garb_uc_q && (aarb_key == 2'd0)
   };
   // First tile of the row with the best key
-  assign aarb_acc_uc = aarb_step && row_take_uc && (|(aarb_vec & row_best & ~row_prev));
+  assign aarb_acc_uc = aarb_step && row_take_uc && (|(aarb_vec & ~row_above & ~row_prev));
   assign aarb_acc_mc = aarb_step ? (garb_mc_q & row_take_mc) : 2'b00;
 
   always @(posedge clk or negedge rst_n) begin

@@ -50,7 +50,7 @@ module sxb_garb #(
 
     // Column reduction and prefix
     output wire [NUM_CLASSES*4-1:0] garb_vec,
-    input  wire [NUM_CLASSES*4-1:0] col_best,
+    input  wire [NUM_CLASSES*4-1:0] col_above,
     input  wire [NUM_CLASSES*4-1:0] col_prev,
     input  wire                     col_open,
 
@@ -147,8 +147,9 @@ module sxb_garb #(
   // Two candidates of one tile never share a key
   assign garb_vec = garb_uc_vec | garb_mc0_vec | garb_mc1_vec;
 
-  // First tile of the column with the best key
-  wire [VEC_W-1:0] garb_first = col_best & ~col_prev;
+  // First tile of the column with the best key: no better key in the
+  // column and none of its own key above it
+  wire [VEC_W-1:0] garb_first = ~col_above & ~col_prev;
   wire garb_win_uc = col_open && (|(garb_uc_vec & garb_first));
   wire garb_win_mc0 = col_open && (|(garb_mc0_vec & garb_first));
   wire garb_win_mc1 = col_open && (|(garb_mc1_vec & garb_first));

@@ -135,10 +135,10 @@ module sxb_xpt #(
   // row-major (i * RADIX + o) for row logic
   wire [TILES*GVEC_W-1:0] xpt_gvec_cm;
   wire [TILES*GVEC_W-1:0] xpt_gprefix_cm;
-  wire [RADIX*GVEC_W-1:0] xpt_col_best;
+  wire [RADIX*GVEC_W-1:0] xpt_col_above;
   wire [TILES*AVEC_W-1:0] xpt_avec_rm;
   wire [TILES*AVEC_W-1:0] xpt_aprefix_rm;
-  wire [RADIX*AVEC_W-1:0] xpt_row_best;
+  wire [RADIX*AVEC_W-1:0] xpt_row_above;
 
   // Unicast grants are read only by the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
@@ -221,6 +221,7 @@ module sxb_xpt #(
 
   genvar row;
   genvar col;
+  genvar bit_index;
 
   // Tiles
   generate
@@ -283,7 +284,7 @@ module sxb_xpt #(
             .col_rank_q(xpt_col_rank_q[col*NC*CLASS_W+:NC*CLASS_W]),
             .col_turn_uc(xpt_col_turn_uc_q[col*NC+:NC]),
             .tile_gvec(xpt_gvec_cm[CM*GVEC_W+:GVEC_W]),
-            .col_best(xpt_col_best[col*GVEC_W+:GVEC_W]),
+            .col_above(xpt_col_above[col*GVEC_W+:GVEC_W]),
             .col_prev(tile_gprev),
             .col_open(xpt_col_open[col]),
             .col_upd_valid(xpt_col_upd_valid[col]),
@@ -291,7 +292,7 @@ module sxb_xpt #(
             .col_upd_class(xpt_col_acc_class[col*CLASS_W+:CLASS_W]),
             .col_upd_in(xpt_col_acc_in[col*PORT_W+:PORT_W]),
             .tile_avec(xpt_avec_rm[RM*AVEC_W+:AVEC_W]),
-            .row_best(xpt_row_best[row*AVEC_W+:AVEC_W]),
+            .row_above(xpt_row_above[row*AVEC_W+:AVEC_W]),
             .row_prev(tile_aprev),
             .row_take_uc(xpt_row_take_uc[row]),
             .row_take_mc(xpt_row_take_mc[row*2+:2]),
@@ -326,8 +327,6 @@ module sxb_xpt #(
   generate
     for (col = 0; col < RADIX; col = col + 1) begin : g_col
       // Keys held at or above each tile; the last element is the column's
-      reg [GVEC_W-1:0] col_best;
-      integer b;
 
       sxb_bk_prefix #(
           .COUNT(RADIX),
@@ -337,17 +336,27 @@ module sxb_xpt #(
           .bk_prefix(xpt_gprefix_cm[col*RADIX*GVEC_W+:RADIX*GVEC_W])
       );
 
-      // Best key of the column
+      // Keys of the column that rank above each key, a prefix OR from the top
       wire [GVEC_W-1:0] col_total = xpt_gprefix_cm[(col*RADIX+RADIX-1)*GVEC_W+:GVEC_W];
-      reg  [GVEC_W-1:0] col_above;
+      wire [GVEC_W-1:0] col_total_down;
+      wire [GVEC_W-1:0] col_above_down;
 
-      always @* begin
-        for (b = 0; b < GVEC_W; b = b + 1) begin
-          col_above   = {GVEC_W{1'b1}} << (b + 1);
-          col_best[b] = col_total[b] && !(|(col_total & col_above));
-        end
+      for (bit_index = 0; bit_index < GVEC_W; bit_index = bit_index + 1) begin : g_down
+        assign col_total_down[bit_index] = col_total[GVEC_W-1-bit_index];
       end
-      assign xpt_col_best[col*GVEC_W+:GVEC_W] = col_best;
+
+      sxb_bk_prefix #(
+          .COUNT(GVEC_W),
+          .KEY_W(1)
+      ) u_above (
+          .bk_key(col_total_down),
+          .bk_prefix(col_above_down)
+      );
+
+      assign xpt_col_above[col*GVEC_W+GVEC_W-1] = 1'b0;
+      for (bit_index = 0; bit_index < GVEC_W - 1; bit_index = bit_index + 1) begin : g_above
+        assign xpt_col_above[col*GVEC_W+bit_index] = col_above_down[GVEC_W-2-bit_index];
+      end
 
       // Column slices of the tile signals
       reg [RADIX-1:0] col_acc_any;
@@ -490,13 +499,10 @@ module sxb_xpt #(
           .bk_prefix(xpt_aprefix_rm[row*RADIX*AVEC_W+:RADIX*AVEC_W])
       );
 
-      // Best unicast key of the row
+      // Unicast keys of the row that rank above each key
       wire [AVEC_W-1:0] row_total = xpt_aprefix_rm[(row*RADIX+RADIX-1)*AVEC_W+:AVEC_W];
-      assign xpt_row_best[row*AVEC_W+:AVEC_W] = {
-        row_total[3],
-        row_total[2] && !row_total[3],
-        row_total[1] && !(|row_total[3:2]),
-        row_total[0] && !(|row_total[3:1])
+      assign xpt_row_above[row*AVEC_W+:AVEC_W] = {
+        1'b0, row_total[3], |row_total[3:2], |row_total[3:1]
       };
 
       wire [RADIX-1:0] row_gnt_mc0;
