@@ -2,7 +2,7 @@
 source tools/libs.tcl
 set top $::env(MODEL_TOP)
 
-foreach file $lib_files {
+foreach file [concat $lib_files $::env(MODEL_INNER)] {
   read_liberty $file
 }
 read_verilog $::env(MODEL_NETLIST)

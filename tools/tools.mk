@@ -13,7 +13,8 @@ ELAB_CMD = gatesyn lint --rules chip --no-latches $(addprefix --blackbox ,$(MACR
 # Synthesis at the slow corner: $(call SYNTH_CMD,top,file list,output folder),
 # with the SYNTH_PARAMS_, SYNTH_MODELS_ and SYNTH_GROUPS_ lists of that top
 # from the Makefile. A model is the Liberty file that SYNTH_MODEL_CMD writes
-# from a unit's netlist: $(call SYNTH_MODEL_CMD,top,netlist,Liberty file).
+# from a unit's netlist, reading the models of the units inside it:
+# $(call SYNTH_MODEL_CMD,top,netlist,Liberty file,inner models).
 # $(call SYNTH_SUMMARY,top) prints the table of a run and fails on a missing
 # report.
 FLOW_HOME ?= /opt/orfs/flow
@@ -23,7 +24,7 @@ SYNTH_CMD = env FLOW_HOME=$(FLOW_HOME) gatesyn tools/synth.tcl $(1) $(2) $(3) $(
   $(foreach model,$(SYNTH_MODELS_$(1)),-model $(model)=$(3)/$(model).lib) \
   -unit '$(1)=*' $(call synth_words,-group,$(SYNTH_GROUPS_$(1)))
 SYNTH_MODEL_CMD = env FLOW_HOME=$(FLOW_HOME) MODEL_TOP=$(1) MODEL_NETLIST=$(2) MODEL_LIB=$(3) \
-  laypnr -exit tools/timing_model.tcl
+  MODEL_INNER='$(foreach model,$(4),$(dir $(2))$(model).lib)' laypnr -exit tools/timing_model.tcl
 SYNTH_SUMMARY = python3 tools/synth_summary.py --groups $(words $(SYNTH_GROUPS_$(1))) $(SYNTH_DIR) $(1)
 
 # Equivalence
