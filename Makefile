@@ -228,17 +228,17 @@ SYNTH_THREADS ?= $(JOBS)
 SYNTH_MAX_GB ?= 10
 SYNTH_MAX_MINUTES ?= 120
 
-# Bottom-up: the repeated units are synthesized once at the default
-# parameters and stand in their parents as timed black boxes, written from
-# their netlists. The other units are synthesized alone for their own figures
-# and flattened into the default build.
-SYNTH_BLOCKS := sxb_tile sxb_ing sxb_voq sxb_egr
-SYNTH_RUNS := $(SYNTH_BLOCKS) sxb_seq sxb_xbar sxb_csr sxb_xpt sxb_top
+# Bottom-up: the repeated units, the crossbar and then the tile array are
+# synthesized once and stand in their parents as timed black boxes, written
+# from their netlists. The sequencer and the register block are synthesized
+# alone for their own figures and flattened into the default build.
+SYNTH_BLOCKS := sxb_tile sxb_ing sxb_voq sxb_egr sxb_xbar sxb_xpt
+SYNTH_RUNS := $(SYNTH_BLOCKS) sxb_seq sxb_csr sxb_top
 SYNTH_FILES_sxb_tile := $(SCHED_F)
 SYNTH_FILES_sxb_xpt := $(SCHED_F)
 SYNTH_PARAMS_sxb_xpt := RADIX=64
 SYNTH_MODELS_sxb_xpt := sxb_tile
-SYNTH_MODELS_sxb_top := $(SYNTH_BLOCKS)
+SYNTH_MODELS_sxb_top := sxb_ing sxb_voq sxb_egr sxb_xbar sxb_xpt
 
 # Registers of the grant and accept steps in a tile, or the input pins of a
 # tile that stands as a black box through which these steps end
@@ -247,13 +247,17 @@ SYNTH_GROUPS := \
   accept=*u_aarb*aarb_acc_uc_q*,*u_aarb*aarb_acc_mc_q*,*u_tile/row_total*,*u_tile/row_prefix_prev*
 SYNTH_GROUPS_sxb_tile := $(SYNTH_GROUPS)
 SYNTH_GROUPS_sxb_xpt := $(SYNTH_GROUPS)
-SYNTH_GROUPS_sxb_top := $(SYNTH_GROUPS)
 
 synth:
 	@rm -rf $(SYNTH_DIR)
 	@mkdir -p $(SYNTH_DIR)
 	@status=0; \
-	for run in $(SYNTH_RUNS); do $(MAKE) --no-print-directory synth-$$run || status=1; done; \
+	for run in $(SYNTH_RUNS); do \
+	  $(MAKE) --no-print-directory synth-$$run || status=1; \
+	  if echo " $(SYNTH_BLOCKS) " | grep -q " $$run "; then \
+	    $(MAKE) --no-print-directory synth-model-$$run || status=1; \
+	  fi; \
+	done; \
 	echo; for run in $(SYNTH_RUNS); do \
 	  cat $(SYNTH_DIR)/$$run.summary.txt 2>/dev/null || echo "$$run: failed"; \
 	done; \
@@ -261,7 +265,7 @@ synth:
 	echo "reports in $(SYNTH_DIR)"
 
 define synth_rule
-.PHONY: synth-$(1)
+.PHONY: synth-$(1) synth-model-$(1)
 synth-$(1):
 	@mkdir -p $(SYNTH_DIR)
 	@echo "synthesis $(1) $(or $(SYNTH_PARAMS_$(1)),default)"
@@ -273,11 +277,12 @@ synth-$(1):
 	  $(call SYNTH_CMD,$(1),$(or $(SYNTH_FILES_$(1)),$(RTL_F)),$(SYNTH_DIR)) \
 	  || { tail -20 $(SYNTH_DIR)/$(1).log; exit 1; }
 	@$(call SYNTH_SUMMARY,$(1)) --title "$(1) $(or $(SYNTH_PARAMS_$(1)),default)"
-	$(if $(filter $(1),$(SYNTH_BLOCKS)),@python3 syn/run_limited.py --max-gb $(SYNTH_MAX_GB) \
-	  --max-minutes $(SYNTH_MAX_MINUTES) --log $(SYNTH_DIR)/$(1).model.log \
-	  --usage $(SYNTH_DIR)/$(1).model.usage -- \
-	  $(call SYNTH_MODEL_CMD,$(1),$(SYNTH_DIR)/$(1).v,$(SYNTH_DIR)/$(1).lib) \
-	  || { tail -20 $(SYNTH_DIR)/$(1).model.log; exit 1; })
+
+synth-model-$(1):
+	@python3 syn/run_limited.py --max-gb $(SYNTH_MAX_GB) --max-minutes $(SYNTH_MAX_MINUTES) \
+	  --log $(SYNTH_DIR)/$(1).model.log --usage $(SYNTH_DIR)/$(1).model.usage -- \
+	  $(call SYNTH_MODEL_CMD,$(1),$(SYNTH_DIR)/$(1).v,$(SYNTH_DIR)/$(1).lib,$(SYNTH_MODELS_$(1))) \
+	  || { tail -20 $(SYNTH_DIR)/$(1).model.log; exit 1; }
 endef
 
 $(foreach r,$(SYNTH_RUNS),$(eval $(call synth_rule,$(r))))

@@ -56,9 +56,20 @@ def main():
     peak = 0
     verdict = "done"
 
-    # Own process group, so the whole tree can be stopped at once
+    # Own process group, so the whole tree can be stopped at once. It is out
+    # of reach of a Ctrl-C at the terminal, so we pass such signals on.
     with open(args.log, "w") as log:
         process = subprocess.Popen(command, stdout=log, stderr=subprocess.STDOUT, start_new_session=True)
+
+        def stop(signum, frame):
+            try:
+                os.killpg(process.pid, signal.SIGKILL)
+            except ProcessLookupError:
+                pass
+            sys.exit(128 + signum)
+
+        for signum in (signal.SIGINT, signal.SIGTERM, signal.SIGHUP):
+            signal.signal(signum, stop)
         while process.poll() is None:
             peak = max(peak, tree_rss_bytes(process.pid))
             elapsed = time.monotonic() - start
