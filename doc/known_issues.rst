@@ -22,15 +22,6 @@ Features not built
 Failing tests and scheduling limits
 -----------------------------------
 
-* ``top_b2b_flow_it1``, ``top_b2b_flow_it2``, ``top_b2b_flow_cb4_it1``,
-  ``top_b2b_flow_cb4_it2``, ``top_b2b_flow_cb16_it1`` and
-  ``top_b2b_flow_cb16_it2``: with one or two iterations, a flow of
-  single-cell packets gets a cell only every second cell time. ``sxb_voq``
-  still learns that a length slot was used from the dequeue command, which
-  comes too late for the next snapshot. The scheduler testbench models the
-  buffer learning it from the row accept report (``xpt_row_acc_first``), and
-  there ``sched_back_to_back*`` passes at every ITERATIONS and CELL_BEATS, so
-  these pass once ``sxb_voq`` takes the report.
 * ``sched_hold_round_it1`` and ``top_hold_round_it1``: with ITERATIONS 1 a
   hold won in grant step 1 is recorded after the snapshot of its own round.
   The owner's first cell is then judged by room for one round, and a second
