@@ -135,8 +135,9 @@ matcher, and end with the same checks.
 Test                      What it checks
 ========================= ====================================================
 top_mc_load_r8, _r16      40% multicast to eight random groups (one of them
-                          every port) mixed with unicast, every class, sources
-                          always backlogged, TREADY between 50% and 100%; at
+                          every port) mixed with unicast, every class, each
+                          source two packets ahead with 8 to 12 idle cycles
+                          between packets, TREADY between 50% and 100%; at
                           least one admission per class and at least one hold
                           set by an admission and reserved
 top_mc_split_r8           a multicast stream to outputs 1 to 4 against one

@@ -12,13 +12,15 @@ longint group_request[256];
 longint group_done[256];
 longint last_apply = -1;
 
+// Packet states of the scoreboard
+localparam int PACKET_ACCEPTED = 2;
+localparam int PACKET_DROPPED = 3;
+
 // Multicast packets per input and class, in arrival order
 bit adm_check = 0;
 int adm_scan = 0;
 int mc_order[RADIX][8][$];
 int adm_per_class[8];
-int adm_old_late = 0;
-int adm_new_early = 0;
 int adm_new_seen = 0;
 int adm_moved = 0;
 
@@ -58,7 +60,7 @@ int worst_group_write = 0;
 
 task automatic rewrite_group(input int group, input logic [RADIX-1:0] members);
   logic [127:0] words;
-  logic [31:0] ctrl;
+  logic [ 31:0] ctrl;
   words = '0;
   words[RADIX-1:0] = members;
   reg_write(REG_GRP_INDEX, group);
@@ -72,8 +74,9 @@ task automatic rewrite_group(input int group, input logic [RADIX-1:0] members);
   reg_write(REG_GRP_CTRL, 32'h1);
   do reg_read(REG_GRP_CTRL, ctrl); while (ctrl[31] && cycle - group_request[group] < 100000);
   group_done[group] = cycle;
-  if (ctrl[31]) fail($sformatf("group %0d write still pending after %0d cycles", group,
-                               cycle - group_request[group]));
+  if (ctrl[31])
+    fail($sformatf(
+         "group %0d write still pending after %0d cycles", group, cycle - group_request[group]));
   if (cycle - group_request[group] > worst_group_write)
     worst_group_write = cycle - group_request[group];
 endtask
@@ -131,7 +134,8 @@ task automatic check_admission();
   if ((u_dut.seq_adm_lane === 1'b0) != (cls == 0)) begin
     fail($sformatf("input %0d class %0d admitted on lane %0d", in, cls, u_dut.seq_adm_lane));
   end
-  while (mc_order[in][cls].size() != 0 && u_sb.pk_state[mc_order[in][cls][0]] == 3) begin
+  while (mc_order[in][cls].size() != 0) begin
+    if (u_sb.pk_state[mc_order[in][cls][0]] != PACKET_DROPPED) break;
     void'(mc_order[in][cls].pop_front());
   end
   if (mc_order[in][cls].size() == 0) begin
@@ -139,10 +143,15 @@ task automatic check_admission();
     return;
   end
   n = mc_order[in][cls].pop_front();
-  if (u_sb.pk_state[n] != 2) fail($sformatf("packet %0d admitted before it was accepted", n));
+  if (u_sb.pk_state[n] != PACKET_ACCEPTED)
+    fail($sformatf("packet %0d admitted before it was accepted", n));
   if (int'(u_dut.seq_adm_len) != u_sb.pk_cells[n]) begin
-    fail($sformatf("packet %0d admitted with length %0d, it has %0d cells", n, u_dut.seq_adm_len,
-                   u_sb.pk_cells[n]));
+    fail($sformatf(
+         "packet %0d admitted with length %0d, it has %0d cells",
+         n,
+         u_dut.seq_adm_len,
+         u_sb.pk_cells[n]
+         ));
   end
 
   // Member set by the table as written
@@ -160,16 +169,14 @@ task automatic check_admission();
     adm_new_seen++;
     group_new_seen[group] = 1;
     if (last_apply < group_request[group]) begin
-      adm_new_early++;
       fail($sformatf("packet %0d took group %0d's new members before a round boundary", n, group));
     end
   end else if (fanout == old_set && group_new_seen[group]) begin
-    adm_old_late++;
-    fail($sformatf("packet %0d took group %0d's old members after the new ones were used", n,
-                   group));
+    fail($sformatf("packet %0d took group %0d's old members after the new ones were used", n, group
+         ));
   end else if (fanout != old_set) begin
-    fail($sformatf("packet %0d to group %0d admitted to %h, the table holds %h", n, group, fanout,
-                   old_set));
+    fail($sformatf(
+         "packet %0d to group %0d admitted to %h, the table holds %h", n, group, fanout, old_set));
   end
   if (used != u_sb.pk_fanout[n]) begin
     adm_moved++;
@@ -195,7 +202,7 @@ end
 task automatic forget_dropped();
   for (int k = 0; k < RADIX * RADIX * NUM_CLASSES * 2; k++) begin
     for (int j = u_sb.expect_q[k].size() - 1; j >= 0; j--) begin
-      if (u_sb.pk_state[u_sb.expect_q[k][j]] == 3) u_sb.expect_q[k].delete(j);
+      if (u_sb.pk_state[u_sb.expect_q[k][j]] == PACKET_DROPPED) u_sb.expect_q[k].delete(j);
     end
   end
 endtask
@@ -210,8 +217,9 @@ task automatic drain_all(input int limit);
     forget_dropped();
   end
   if (waited >= limit) begin
-    fail($sformatf("traffic did not drain in %0d cycles, %0d packets outstanding", limit,
-                   u_sb.outstanding()));
+    fail($sformatf(
+         "traffic did not drain in %0d cycles, %0d packets outstanding", limit, u_sb.outstanding()
+         ));
     show_waiting();
   end
   repeat (8 * CELL_BEATS) @(posedge clk);
@@ -237,7 +245,9 @@ task automatic random_groups(input int count);
     logic [RADIX-1:0] members;
     do begin
       for (int o = 0; o < RADIX; o++) members[o] = ($urandom % 100) < 35;
-    end while ($countones(members) < 2);
+    end while ($countones(
+        members
+    ) < 2);
     set_group_table(g, members);
   end
   mc_groups = count;
@@ -263,9 +273,10 @@ task automatic test_mc_load();
   wait_generators();
   drain_all(max_cycles / 2);
   for (int p = 0; p < RADIX; p++) sink_ready[p] = 100;
-  $display("tb: admissions per class: %0d %0d %0d %0d, %0d hold events, %0d multicast holds reserved",
-           adm_per_class[0], adm_per_class[1], adm_per_class[2], adm_per_class[3],
-           adm_hold_events, mc_rsv_holds);
+  $display(
+      "tb: admissions per class: %0d %0d %0d %0d, %0d hold events, %0d multicast holds reserved",
+      adm_per_class[0], adm_per_class[1], adm_per_class[2], adm_per_class[3], adm_hold_events,
+      mc_rsv_holds);
   for (int c = 0; c < NUM_CLASSES; c++) begin
     if (adm_per_class[c] == 0) fail($sformatf("no multicast admission in class %0d", c));
   end
@@ -320,15 +331,22 @@ always @(negedge clk) begin
       string text;
       text = "";
       for (int o = 0; o < RADIX; o++) begin
-        text = {text, u_dut.seq_xb_valid[o] === 1'b1 ?
-                    $sformatf(" %0d", u_dut.seq_xb_src[o*$clog2(RADIX)+:$clog2(RADIX)]) : " -"};
+        text = {
+          text,
+          u_dut.seq_xb_valid[o] === 1'b1 ? $sformatf(
+              " %0d", u_dut.seq_xb_src[o*$clog2(RADIX)+:$clog2(RADIX)]
+          ) : " -"
+        };
       end
       $display("tb: cell time %0d cycle %0d outputs:%s", cell_time, cycle, text);
     end
     if (gap_watch) begin
       for (int o = 0; o < RADIX; o++) begin
-        if (stream_out[o] == o && u_dut.seq_xb_valid[o] === 1'b1
-            && int'(u_dut.seq_xb_src[o*$clog2(RADIX)+:$clog2(RADIX)]) == o) begin
+        if (stream_out[o] == o && u_dut.seq_xb_valid[o] === 1'b1 && int'(u_dut.seq_xb_src[o*$clog2(
+                RADIX
+            )+:$clog2(
+                RADIX
+            )]) == o) begin
           if (uc_last_grant[o] >= 0 && cell_time - uc_last_grant[o] > uc_worst_gap[o])
             uc_worst_gap[o] = cell_time - uc_last_grant[o];
           uc_last_grant[o] = cell_time;
@@ -339,8 +357,7 @@ always @(negedge clk) begin
       logic [RADIX-1:0] sent;
       sent = '0;
       for (int o = 0; o < RADIX; o++) begin
-        if (u_dut.seq_xb_valid[o] === 1'b1
-            && u_dut.seq_xb_src[o*$clog2(RADIX)+:$clog2(RADIX)] == 0)
+        if (u_dut.seq_xb_valid[o] === 1'b1 && u_dut.seq_xb_src[o*$clog2(RADIX)+:$clog2(RADIX)] == 0)
           sent[o] = 1'b1;
       end
       if (mc_residue == '0) begin
@@ -395,7 +412,7 @@ task automatic test_mc_split();
     run_streams(10);
   join_none
   repeat (40 * CELL_BEATS) @(posedge clk);
-  gap_watch = 1;
+  gap_watch   = 1;
 
   // A packet to half of the members leaves their cast turned towards
   // unicast. The stream behind it must follow without a break, because a
@@ -424,8 +441,8 @@ task automatic test_mc_split();
   if (mc_worst_span > 2) fail($sformatf("a residue waited %0d cell times", mc_worst_span - 1));
   for (int o = 1; o <= outputs; o++) begin
     $display("tb: unicast VOQ %0d to %0d: longest gap %0d cell times", o, o, uc_worst_gap[o]);
-    if (uc_worst_gap[o] > 2) fail($sformatf("unicast VOQ %0d waited %0d cell times", o,
-                                            uc_worst_gap[o]));
+    if (uc_worst_gap[o] > 2)
+      fail($sformatf("unicast VOQ %0d waited %0d cell times", o, uc_worst_gap[o]));
   end
   finish_test();
 endtask
@@ -479,8 +496,9 @@ task automatic test_mc_preempt();
   urgent = packet_id - 1;
   while (src_backlog[0] + feed_q[0].size() != 0) @(posedge clk);
   sent_at = cycle;
-  while ((!u_sb.pk_copies.exists(urgent) || u_sb.pk_copies[urgent] != 0)
-         && cycle - sent_at < 40 * CELL_BEATS)
+  while ((!u_sb.pk_copies.exists(
+      urgent
+  ) || u_sb.pk_copies[urgent] != 0) && cycle - sent_at < 40 * CELL_BEATS)
     @(posedge clk);
   $display("tb: class 0 multicast left %0d cycles after its last beat, class 1 copies left %0d",
            cycle - sent_at, u_sb.pk_copies[low]);
@@ -512,14 +530,17 @@ task automatic test_group_rewrite();
     repeat (urand_range(20, 60) * CELL_BEATS) @(posedge clk);
     do begin
       for (int o = 0; o < RADIX; o++) members[o] = ($urandom % 100) < 40;
-    end while ($countones(members) < 1);
+    end while ($countones(
+        members
+    ) < 1);
     rewrite_group(1 + k % 3, members);
   end
   wait_generators();
   drain_all(max_cycles / 2);
   for (int p = 0; p < RADIX; p++) sink_ready[p] = 100;
-  $display("tb: %0d admissions took new members while the write was in doubt, %0d packets moved to another set",
-           adm_new_seen, adm_moved);
+  $display(
+      "tb: %0d admissions took new members while the write was in doubt, %0d packets moved to another set",
+      adm_new_seen, adm_moved);
   $display("tb: longest group write, request to BUSY clear: %0d cycles", worst_group_write);
   if (adm_moved == 0) fail("no packet waited across a rewrite of its group");
   finish_test();
@@ -537,15 +558,21 @@ task automatic send_expect(input int port, input int cells, input int dest, inpu
   longint start;
   send(port, cells * CELL_BYTES, dest, cls, -1, 16);
   start = cycle;
-  got = -1;
+  got   = -1;
   while (got < 0 && cycle - start < 4 * cells * CELL_BEATS + 2000) begin
     @(posedge clk);
     if (u_dut.ing_rx_pkt[port] === 1'b1) got = 0;
     else if (u_dut.ing_drop[port] === 1'b1) got = int'(u_dut.ing_drop_rsn[port*4+:4]);
   end
   if (got != reason) begin
-    fail($sformatf("input %0d, %0d cells of class %0d: outcome %0d, expected %0d", port, cells, cls,
-                   got, reason));
+    fail($sformatf(
+         "input %0d, %0d cells of class %0d: outcome %0d, expected %0d",
+         port,
+         cells,
+         cls,
+         got,
+         reason
+         ));
   end
 endtask
 
@@ -579,8 +606,8 @@ task automatic test_occupancy_edges();
   c2 = 2 % NUM_CLASSES;
   sink_ready[out] = 0;
   fill_output(3, out, EGR_CELLS);
-  if (u_matcher.credit_of(out) != 0) fail($sformatf("output %0d kept %0d credits after the fill",
-                                                      out, u_matcher.credit_of(out)));
+  if (u_matcher.credit_of(out) != 0)
+    fail($sformatf("output %0d kept %0d credits after the fill", out, u_matcher.credit_of(out)));
 
   // DROP_THRESH: 4 + 6 cells reach the threshold, one more cell is too many
   if (NUM_CLASSES > 1) begin
@@ -638,8 +665,8 @@ always @(posedge clk) begin
     end
     if (out_committed > out_worst_committed) out_worst_committed = out_committed;
     if (out_stored > EGR_CELLS || out_committed > EGR_CELLS) begin
-      fail($sformatf("output %0d holds %0d cells and has committed %0d", o, out_stored,
-                     out_committed));
+      fail($sformatf(
+           "output %0d holds %0d cells and has committed %0d", o, out_stored, out_committed));
     end
   end
 end
@@ -663,24 +690,38 @@ task automatic test_room_edge();
       sink_ready[out] = 0;
       fill_output(3, out, EGR_CELLS - room);
       if (u_matcher.credit_of(out) != room) begin
-        fail($sformatf("output %0d has %0d credits after the fill, expected %0d", out,
-                       u_matcher.credit_of(out), room));
+        fail($sformatf(
+             "output %0d has %0d credits after the fill, expected %0d",
+             out,
+             u_matcher.credit_of(
+                 out
+             ),
+             room
+             ));
       end
       send(in, (need + extra) * CELL_BYTES, out, cls, -1, 0);
       while (src_backlog[in] + feed_q[in].size() != 0) @(posedge clk);
-      start = cycle;
+      start   = cycle;
       crossed = 0;
       while (cycle - start < 60 * CELL_BEATS) begin
         @(posedge clk);
-        if (u_dut.seq_xb_valid[out] === 1'b1
-            && u_dut.seq_xb_src[out*$clog2(RADIX)+:$clog2(RADIX)] == in)
+        if (u_dut.seq_xb_valid[out] === 1'b1 && u_dut.seq_xb_src[out*$clog2(
+                RADIX
+            )+:$clog2(
+                RADIX
+            )] == in)
           crossed = 1;
       end
       $display("tb: class %0d, %0d cells against room for %0d: %s", cls, need + extra, need,
                crossed ? "sent" : "waits");
       if (crossed == extra) begin
-        fail($sformatf("class %0d packet of %0d cells %s with room for %0d", cls, need + extra,
-                       crossed ? "was sent" : "waited", need));
+        fail($sformatf(
+             "class %0d packet of %0d cells %s with room for %0d",
+             cls,
+             need + extra,
+             crossed ? "was sent" : "waited",
+             need
+             ));
       end
       sink_ready[out] = 100;
       drain_all(100000);
@@ -734,16 +775,18 @@ task automatic test_jumbo_stall();
     room = u_matcher.credit_of(out);
     if (room < min_room) min_room = room;
   end
-  $display("tb: %0d of %0d jumbo cells arrived during the stall, least credit %0d, most committed %0d",
-           watch_src_cells, MAX_PKT_CELLS, min_room, out_worst_committed);
+  $display(
+      "tb: %0d of %0d jumbo cells arrived during the stall, least credit %0d, most committed %0d",
+      watch_src_cells, MAX_PKT_CELLS, min_room, out_worst_committed);
   if (watch_src_cells != MAX_PKT_CELLS) fail("the jumbo's reserved cells stopped arriving");
   if (min_room != 0) fail("the credit never ran out during the stall");
   sink_ready[out] = 100;
   streaming = 0;
   drain_all(100000);
   if (out_stored != 0 || out_committed != 0) begin
-    fail($sformatf("output %0d idle with %0d cells stored and %0d committed", out, out_stored,
-                   out_committed));
+    fail($sformatf(
+         "output %0d idle with %0d cells stored and %0d committed", out, out_stored, out_committed
+         ));
   end
   finish_test();
 endtask
@@ -794,8 +837,8 @@ task automatic test_hold_round();
   $display("tb: %0d holds won, %0d won at an output that held one", u_matcher.holds_won,
            hold_collisions);
   if (u_matcher.holds_won < 2) fail("fewer than two holds were won");
-  if (hold_collisions != 0) fail($sformatf("%0d holds were won at an output that already held one",
-                                           hold_collisions));
+  if (hold_collisions != 0)
+    fail($sformatf("%0d holds were won at an output that already held one", hold_collisions));
   finish_test();
 endtask
 
