@@ -102,7 +102,8 @@ top_multicast_r8        one packet to each of six groups on an idle fabric
 top_port_disable_r8     disable at idle, FLUSH_DONE, traffic from and to the
                         disabled port dropped, enable again
 top_dw64, top_dw256     DATA_W 64 and 256
-top_cb4_it1, top_cb4_it2 CELL_BEATS 4 with one and two iterations
+top_cb4_it1,            CELL_BEATS 4 with one and two iterations
+top_cb4_it2
 top_cb16_it1,           CELL_BEATS 16 with one and eight iterations
 top_cb16_it8
 top_nc1, top_nc8        one and eight classes
