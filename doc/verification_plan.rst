@@ -141,41 +141,7 @@ Tests
 The suite is dv/tests/suite_top.txt. Runs at RADIX 64 are kept short,
 because a RADIX 64 build takes minutes to elaborate and simulates slowly.
 
-============================== ========================================================
-Test                           What it checks
-============================== ========================================================
-top_random_r4 .. r64           mixed sizes from 64 bytes to MAX_PKT_BYTES, all classes,
-                               random destinations, random TREADY between 30% and
-                               100% per sink, 5% malformed packets (runt, giant, TKEEP,
-                               destination out of range, class out of range)
-top_drops_r8                   every ingress drop reason one packet at a time: runt,
-                               giant, TKEEP on first, middle and last beats,
-                               destination out of range, empty group, class, threshold,
-                               disabled input, disabled destination, and no buffer
-                               behind a stalled output
-top_occupancy_b2b_r8           back-to-back packets of whole cells behind a stalled
-                               output until a class threshold and then the buffer run
-                               out: every drop decided by the model alone
-top_multicast_r8               one packet to each of six groups on an idle fabric
-                               (single member, all ports, halves, empty group), then
-                               40% multicast mixed with unicast under backpressure
-top_port_disable_r8            disable at idle, FLUSH_DONE, traffic from and to the
-                               disabled port dropped, enable again
-top_port_disable_load_r8,      a port disabled under random mixed traffic (every
-top_port_disable_load_r16      class, 20% multicast to three groups with the port,
-                               64 to MAX_PKT_BYTES bytes, random TREADY) with cells
-                               queued for it at every input, FLUSH_DONE and
-                               IRQ_FLUSH_DONE within the poll limit, then enabled
-                               again and carrying traffic both ways
-top_port_disable_stalled_r8,   the same with the disabled port's sink stalled until
-top_port_disable_stalled_r16   the flush is done
-top_port_disable_two_r8,       the same with a second port disabled one round later
-top_port_disable_two_r16
-top_dw64, top_dw256            DATA_W 64 and 256
-top_cb4_it1,                   CELL_BEATS 4 with one and two iterations
-top_cb4_it2
-top_cb16_it1,                  CELL_BEATS 16 with one and eight iterations
-top_cb16_it8
+============================== =================================================top_cb16_it8
 top_nc1, top_nc8               one and eight classes
 top_layout                     the layout build (RADIX 8, ING_CELLS 64, EGR_CELLS 128,
                                MAX_PKT_BYTES 8192)
@@ -230,8 +196,9 @@ matcher, and end with the same checks.
 Test                      What it checks
 ========================= ====================================================
 top_mc_load_r8, _r16      40% multicast to eight random groups (one of them
-                          every port) mixed with unicast, every class, sources
-                          always backlogged, TREADY between 50% and 100%; at
+                          every port) mixed with unicast, every class, each
+                          source two packets ahead with 8 to 12 idle cycles
+                          between packets, TREADY between 50% and 100%; at
                           least one admission per class and at least one hold
                           set by an admission and reserved
 top_mc_split_r8           a multicast stream to outputs 1 to 4 against one
