@@ -507,8 +507,15 @@ pass. In one cycle:
 * holds owned by the port as input, and any hold at the port as output, are
   released, and reserved credit is returned with them;
 * the port's egress discards every stored packet except one whose first
-  beat has already been sent, which it finishes, and counts them in
-  ``EGR_DISCARD``.
+  beat is already on ``m_axis_tvalid``, which it finishes, and counts them
+  in ``EGR_DISCARD``.
+
+A packet is on the egress stream from the cycle ``tvalid`` rises with its
+first beat, taken or not. The stream rules hold at a disable too: ``tvalid``
+never falls before its beat is taken, so a packet presented to a stalled
+sink is finished once the sink takes it, and no packet starts on a disabled
+output after the disable takes effect. Packets discarded at a disable stay
+discarded when the port is enabled again.
 
 Then ``FLUSH_DONE`` of the port and ``IRQ_FLUSH_DONE`` are set. Setting
 ``PORT_EN`` again and applying brings the port back from the next round.
