@@ -141,6 +141,8 @@ def main():
             if match:
                 end, slack, start = match.group(1), float(match.group(2)), match.group(3)
                 failing.append((end, start, slack, levels_by_end.get(end)))
+            elif line.strip() == "no path is found" and worst >= 0:
+                continue
             elif line.strip():
                 raise ReportError(f"unparsed line in {ends_path}: {line[:80]}")
         if worst < 0 and not failing:
