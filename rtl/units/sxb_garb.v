@@ -22,12 +22,12 @@ module sxb_garb #(
     input wire garb_snap,
 
     // Snapshot being taken: the classes chosen with and without the tile's
-    // accept, and the lane 1 class after it
+    // accept, one-hot, and the lane 1 class after it
     input wire                     snap_acc,
-    input wire [              2:0] snap_el_class_base,
-    input wire [              2:0] snap_el_class_acc,
-    input wire [              2:0] snap_hc_class_base,
-    input wire [              2:0] snap_hc_class_acc,
+    input wire [  NUM_CLASSES-1:0] snap_el_base,
+    input wire [  NUM_CLASSES-1:0] snap_el_acc,
+    input wire [  NUM_CLASSES-1:0] snap_hc_base,
+    input wire [  NUM_CLASSES-1:0] snap_hc_acc,
     input wire                     snap_hc_best,
     input wire [NUM_CLASSES*3-1:0] snap_rank,
     input wire [              2:0] row_lane_next_class,
@@ -188,26 +188,10 @@ module sxb_garb #(
 
   // Request bits at the snapshot. The lookups are made for both outcomes of
   // the accept, which then selects, to keep them off the accept path.
-  wire snap_el_turn = snap_acc ? class_bit(
-      col_turn_uc, snap_el_class_acc
-  ) : class_bit(
-      col_turn_uc, snap_el_class_base
-  );
-  wire snap_el_ptr = snap_acc ? class_bit(
-      garb_gptr_q, snap_el_class_acc
-  ) : class_bit(
-      garb_gptr_q, snap_el_class_base
-  );
-  wire snap_hc_turn = snap_acc ? class_bit(
-      col_turn_uc, snap_hc_class_acc
-  ) : class_bit(
-      col_turn_uc, snap_hc_class_base
-  );
-  wire snap_hc_ptr = snap_acc ? class_bit(
-      garb_gptr_q, snap_hc_class_acc
-  ) : class_bit(
-      garb_gptr_q, snap_hc_class_base
-  );
+  wire snap_el_turn = snap_acc ? (|(col_turn_uc & snap_el_acc)) : (|(col_turn_uc & snap_el_base));
+  wire snap_el_ptr = snap_acc ? (|(garb_gptr_q & snap_el_acc)) : (|(garb_gptr_q & snap_el_base));
+  wire snap_hc_turn = snap_acc ? (|(col_turn_uc & snap_hc_acc)) : (|(col_turn_uc & snap_hc_base));
+  wire snap_hc_ptr = snap_acc ? (|(garb_gptr_q & snap_hc_acc)) : (|(garb_gptr_q & snap_hc_base));
   wire [2:0] snap_mc1_class = row_lane_promote ? row_lane_next_class : row_lane_class;
 
   // An iteration 1 accept after the snapshot (one iteration) moves a turn or

@@ -133,14 +133,16 @@ module sxb_tile #(
   wire                tile_acc_uc;
   wire [         1:0] tile_acc_mc;
 
-  // Best class of a flag vector by rank position; positions are distinct
-  function automatic [CLASS_W:0] best_class;
+  // Best class of a flag vector by rank position, one-hot; positions are
+  // distinct, so this is an AND-OR in two steps and needs no compare chain
+  function automatic [NC-1:0] best_class;
     input [NC-1:0] flags;
     input [NC*CLASS_W-1:0] ranks;
     integer cls;
     integer pos;
     reg [NC-1:0] hit;
-    reg found;
+    reg [NC-1:0] first;
+    reg above;
     begin
       hit = {NC{1'b0}};
       for (pos = 0; pos < NC; pos = pos + 1) begin
@@ -148,16 +150,28 @@ module sxb_tile #(
           if (flags[cls] && (ranks[cls*CLASS_W+:CLASS_W] == pos[CLASS_W-1:0])) hit[pos] = 1'b1;
         end
       end
-      best_class = {(CLASS_W + 1) {1'b0}};
-      found = 1'b0;
+      above = 1'b0;
       for (pos = 0; pos < NC; pos = pos + 1) begin
-        if (hit[pos] && !found) begin
-          found = 1'b1;
-          for (cls = NC - 1; cls >= 0; cls = cls - 1) begin
-            if (flags[cls] && (ranks[cls*CLASS_W+:CLASS_W] == pos[CLASS_W-1:0]))
-              best_class = {1'b1, cls[CLASS_W-1:0]};
-          end
+        first[pos] = hit[pos] && !above;
+        above = above | hit[pos];
+      end
+      best_class = {NC{1'b0}};
+      for (cls = 0; cls < NC; cls = cls + 1) begin
+        for (pos = 0; pos < NC; pos = pos + 1) begin
+          if (flags[cls] && first[pos] && (ranks[cls*CLASS_W+:CLASS_W] == pos[CLASS_W-1:0]))
+            best_class[cls] = 1'b1;
         end
+      end
+    end
+  endfunction
+
+  function automatic [CLASS_W-1:0] class_index;
+    input [NC-1:0] onehot;
+    integer cls;
+    begin
+      class_index = {CLASS_W{1'b0}};
+      for (cls = 0; cls < NC; cls = cls + 1) begin
+        if (onehot[cls]) class_index = class_index | cls[CLASS_W-1:0];
       end
     end
   endfunction
@@ -285,43 +299,48 @@ module sxb_tile #(
   wire [NC-1:0] snap_acc_elig_all = (snap_elig & ~snap_granted) | (snap_granted & {NC{snap_acc_elig}});
   wire [NC-1:0] snap_acc_hc_all = (snap_hc & ~snap_granted) | (snap_granted & {NC{snap_acc_hc}});
 
-  wire [CLASS_W:0] snap_uc_base = best_class(snap_elig, col_rank);
-  wire [CLASS_W:0] snap_hc_base = best_class(snap_hc, col_rank);
-  wire [CLASS_W:0] snap_uc_acc = best_class(snap_acc_elig_all, col_rank);
-  wire [CLASS_W:0] snap_hc_acc = best_class(snap_acc_hc_all, col_rank);
+  wire [NC-1:0] snap_uc_base_one = best_class(snap_elig, col_rank);
+  wire [NC-1:0] snap_hc_base_one = best_class(snap_hc, col_rank);
+  wire [NC-1:0] snap_uc_acc_one = best_class(snap_acc_elig_all, col_rank);
+  wire [NC-1:0] snap_hc_acc_one = best_class(snap_acc_hc_all, col_rank);
+
+  wire [CLASS_W:0] snap_uc_base = {|snap_uc_base_one, class_index(snap_uc_base_one)};
+  wire [CLASS_W:0] snap_hc_base = {|snap_hc_base_one, class_index(snap_hc_base_one)};
+  wire [CLASS_W:0] snap_uc_acc = {|snap_uc_acc_one, class_index(snap_uc_acc_one)};
+  wire [CLASS_W:0] snap_hc_acc = {|snap_hc_acc_one, class_index(snap_hc_acc_one)};
 
   // Position and length of a chosen class, the granted class as accepted
   function automatic [CLASS_W+LEN_W-1:0] class_fields;
-    input [CLASS_W-1:0] class_id;
+    input [NC-1:0] onehot;
     input use_acc;
     input [NC*LEN_W-1:0] lens;
     input [NC*CLASS_W-1:0] ranks;
-    input [CLASS_W-1:0] granted;
+    input [NC-1:0] granted;
     input [LEN_W-1:0] acc_len;
     integer k;
     begin
       class_fields = {(CLASS_W + LEN_W) {1'b0}};
       for (k = 0; k < NC; k = k + 1) begin
-        if (class_id == k[CLASS_W-1:0]) begin
-          if (use_acc && (granted == k[CLASS_W-1:0]))
-            class_fields = {ranks[k*CLASS_W+:CLASS_W], acc_len};
-          else class_fields = {ranks[k*CLASS_W+:CLASS_W], lens[k*LEN_W+:LEN_W]};
+        if (onehot[k]) begin
+          if (use_acc && granted[k])
+            class_fields = class_fields | {ranks[k*CLASS_W+:CLASS_W], acc_len};
+          else class_fields = class_fields | {ranks[k*CLASS_W+:CLASS_W], lens[k*LEN_W+:LEN_W]};
         end
       end
     end
   endfunction
 
   wire [CLASS_W+LEN_W-1:0] snap_uc_base_f = class_fields(
-      snap_uc_base[CLASS_W-1:0], 1'b0, snap_len, col_rank, tile_uc_class_q, snap_acc_len
+      snap_uc_base_one, 1'b0, snap_len, col_rank, snap_granted, snap_acc_len
   );
   wire [CLASS_W+LEN_W-1:0] snap_uc_acc_f = class_fields(
-      snap_uc_acc[CLASS_W-1:0], 1'b1, snap_len, col_rank, tile_uc_class_q, snap_acc_len
+      snap_uc_acc_one, 1'b1, snap_len, col_rank, snap_granted, snap_acc_len
   );
   wire [CLASS_W+LEN_W-1:0] snap_hc_base_f = class_fields(
-      snap_hc_base[CLASS_W-1:0], 1'b0, snap_len, col_rank, tile_uc_class_q, snap_acc_len
+      snap_hc_base_one, 1'b0, snap_len, col_rank, snap_granted, snap_acc_len
   );
   wire [CLASS_W+LEN_W-1:0] snap_hc_acc_f = class_fields(
-      snap_hc_acc[CLASS_W-1:0], 1'b1, snap_len, col_rank, tile_uc_class_q, snap_acc_len
+      snap_hc_acc_one, 1'b1, snap_len, col_rank, snap_granted, snap_acc_len
   );
 
   // Hold candidate ahead of the request, for both outcomes of the accept
@@ -334,35 +353,19 @@ module sxb_tile #(
   always @* begin
     for (c = 0; c < NC; c = c + 1) begin
       snap_first[c] = (snap_len[c*LEN_W+:LEN_W] != 0);
-      snap_acc_first[c] = (tile_uc_class_q == c[CLASS_W-1:0]) ? (snap_acc_len != 0) : snap_first[c];
+      snap_acc_first[c] = snap_granted[c] ? (snap_acc_len != 0) : snap_first[c];
     end
   end
-
-  function automatic class_flag;
-    input [NC-1:0] flags;
-    input [CLASS_W-1:0] class_id;
-    integer k;
-    begin
-      class_flag = 1'b0;
-      for (k = 0; k < NC; k = k + 1) begin
-        if (class_id == k[CLASS_W-1:0]) class_flag = flags[k];
-      end
-    end
-  endfunction
 
   // The accept arrives late in the cycle, so it only picks between the two
   wire [CLASS_W:0] snap_uc_sel = tile_acc_uc ? snap_uc_acc : snap_uc_base;
   wire [CLASS_W:0] snap_hc_sel = tile_acc_uc ? snap_hc_acc : snap_hc_base;
   wire [CLASS_W+LEN_W-1:0] snap_uc_f = tile_acc_uc ? snap_uc_acc_f : snap_uc_base_f;
   wire [CLASS_W+LEN_W-1:0] snap_hc_f = tile_acc_uc ? snap_hc_acc_f : snap_hc_base_f;
-  wire snap_uc_first = tile_acc_uc ? class_flag(
-      snap_acc_first, snap_uc_acc[CLASS_W-1:0]
-  ) : class_flag(
-      snap_first, snap_uc_base[CLASS_W-1:0]
-  );
+  wire snap_uc_first = tile_acc_uc ? (|(snap_acc_first & snap_uc_acc_one)) :
+      (|(snap_first & snap_uc_base_one));
   wire snap_hc_best = tile_acc_uc ? snap_hc_best_acc : snap_hc_best_base;
-  wire snap_uc_tier0 = tile_acc_uc ? (snap_uc_acc[CLASS_W-1:0] == {CLASS_W{1'b0}}) :
-      (snap_uc_base[CLASS_W-1:0] == {CLASS_W{1'b0}});
+  wire snap_uc_tier0 = tile_acc_uc ? snap_uc_acc_one[0] : snap_uc_base_one[0];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -518,10 +521,10 @@ module sxb_tile #(
       .garb_first_step(tile_first_grant),
       .garb_snap(tile_snap),
       .snap_acc(tile_acc_uc),
-      .snap_el_class_base(snap_uc_base[CLASS_W-1:0]),
-      .snap_el_class_acc(snap_uc_acc[CLASS_W-1:0]),
-      .snap_hc_class_base(snap_hc_base[CLASS_W-1:0]),
-      .snap_hc_class_acc(snap_hc_acc[CLASS_W-1:0]),
+      .snap_el_base(snap_uc_base_one),
+      .snap_el_acc(snap_uc_acc_one),
+      .snap_hc_base(snap_hc_base_one),
+      .snap_hc_acc(snap_hc_acc_one),
       .snap_hc_best(snap_hc_best),
       .snap_rank(col_rank),
       .row_lane_next_class(row_lane_next_class),
