@@ -60,15 +60,15 @@ module sxb_axis_sink #(
       // Output rules: a beat stays until taken, and a packet has no gaps
       if (held_valid && !tvalid) begin
         errors++;
-        $display("ERROR: sink %0d: TVALID fell before the beat was taken", port);
+        $display("ERROR: sink %0d: time %0t: TVALID fell before the beat was taken", port, $time);
       end else if (held_valid && (tdata !== held_data || tkeep !== held_keep
                    || tlast !== held_last || tdest !== held_dest || tuser !== held_user)) begin
         errors++;
-        $display("ERROR: sink %0d: beat changed while TREADY was low", port);
+        $display("ERROR: sink %0d: time %0t: beat changed while TREADY was low", port, $time);
       end
       if (in_packet && !tvalid) begin
         errors++;
-        $display("ERROR: sink %0d: gap inside a packet", port);
+        $display("ERROR: sink %0d: time %0t: gap inside a packet", port, $time);
       end
       if (tvalid && tready) in_packet = !tlast;
 

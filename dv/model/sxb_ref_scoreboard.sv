@@ -47,6 +47,7 @@ module sxb_ref_scoreboard #(
     input wire [RADIX*$clog2(RADIX)-1:0] seq_deq_out,
     input wire [RADIX-1:0] seq_xb_valid,
     input wire [RADIX*$clog2(RADIX)-1:0] seq_xb_src,
+    input wire [RADIX-1:0] voq_reinit_req,
     input wire [RADIX-1:0] seq_reinit,
     input wire seq_flush_valid,
     input wire [$clog2(RADIX)-1:0] seq_flush_port
@@ -127,6 +128,7 @@ module sxb_ref_scoreboard #(
   // arrival order, and ended packets not yet resolved
   int rx_packet[RADIX];
   int rx_beat[RADIX];
+  bit reinit_pending[RADIX];
   int report_q[RADIX][$];
   int open_list[RADIX][$];
 
@@ -298,7 +300,8 @@ module sxb_ref_scoreboard #(
     pk_fanout.delete();
     for (int p = 0; p < RADIX; p++) begin
       rx_packet[p] = -1;
-      rx_beat[p]   = 0;
+      rx_beat[p] = 0;
+      reinit_pending[p] = 0;
       report_q[p].delete();
       open_list[p].delete();
       tx_busy[p] = 0;
@@ -653,6 +656,13 @@ module sxb_ref_scoreboard #(
       pk_det[n] = RSN_THRESH;
       if (!pk_unsure[n]) pk_free(n, pk_hi[n], ABORT_LATE);
       return;
+    end
+    // While a reinitialization is pending the buffer hands out only cells
+    // never used, so room on the free list does not prove an allocation
+    if (reinit_pending[p] && !pk_unsure[n]) begin
+      pk_unsure[n] = 1;
+      occ_low_sub(p, cls, pk_lo[n]);
+      pk_lo[n] = 0;
     end
     class_over_low   = occ_low_class[p][cls] + 1 > thresh_of(cls);
     class_over_high  = occ_class[p][cls] + 1 > thresh_of(cls);
@@ -1054,7 +1064,12 @@ module sxb_ref_scoreboard #(
       end
       if (int'(seq_phase) == 1 % CELL_BEATS) count_crossing();
       for (int p = 0; p < RADIX; p++) begin
-        if (seq_reinit[p] === 1'b1) reinit_input(p);
+        if (seq_reinit[p] === 1'b1) begin
+          reinit_input(p);
+          reinit_pending[p] = 0;
+        end else if (voq_reinit_req[p] === 1'b1) begin
+          reinit_pending[p] = 1;
+        end
       end
       if (seq_flush_valid === 1'b1) flush_output(int'(seq_flush_port));
       while (release_time.size() != 0 && release_time[0] <= cycle) begin

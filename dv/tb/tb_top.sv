@@ -1,6 +1,19 @@
 // Whole-subsystem testbench of sxb_top
+// Memories of an input for error injection, below g_port[p] of the top
 `ifndef SXB_TB_DATA_RAM
 `define SXB_TB_DATA_RAM u_voq.u_read.u_data_ram
+`endif
+`ifndef SXB_TB_HDR_RAM
+`define SXB_TB_HDR_RAM u_voq.u_read.u_hdr_ram
+`endif
+`ifndef SXB_TB_LINK_MEM
+`define SXB_TB_LINK_MEM u_voq.link_mem
+`endif
+`ifndef SXB_TB_PKT_LEN_MEM
+`define SXB_TB_PKT_LEN_MEM u_voq.u_queue.pkt_len_mem
+`endif
+`ifndef SXB_TB_PKT_NEXT_MEM
+`define SXB_TB_PKT_NEXT_MEM u_voq.u_queue.pkt_next_mem
 `endif
 
 module tb_top;
@@ -220,46 +233,32 @@ module tb_top;
       end
     end
 
-    // The link, header, packet-link and multicast-record memories, each
-    // reached through a macro that names the wrapper instance or the flop array
+    // The link, header, packet-link and multicast-record memories. A flop
+    // array is written directly, a wrapper takes the flip through its helper.
     always @(mem_inject_ev) begin
       if (mem_inject_port == p) begin
         case (mem_inject_mem)
-`ifdef SXB_TB_LINK_RAM
-          1:
-          u_dut.g_port[p].`SXB_TB_LINK_RAM.u_inject.inject(mem_inject_addr, 1, 2,
-                                                           mem_inject_double);
-`elsif SXB_TB_LINK_ARRAY
           1: begin
-            u_dut.g_port[p].`SXB_TB_LINK_ARRAY[mem_inject_addr][1] ^= 1'b1;
-            if (mem_inject_double) u_dut.g_port[p].`SXB_TB_LINK_ARRAY[mem_inject_addr][2] ^= 1'b1;
+            u_dut.g_port[p].`SXB_TB_LINK_MEM[mem_inject_addr][1] ^= 1'b1;
+            if (mem_inject_double) u_dut.g_port[p].`SXB_TB_LINK_MEM[mem_inject_addr][2] ^= 1'b1;
           end
-`endif
-`ifdef SXB_TB_HDR_RAM
           2:
           u_dut.g_port[p].`SXB_TB_HDR_RAM.u_inject.inject(mem_inject_addr, 1, 2, mem_inject_double);
-`elsif SXB_TB_HDR_ARRAY
-          2: begin
-            u_dut.g_port[p].`SXB_TB_HDR_ARRAY[mem_inject_addr][1] ^= 1'b1;
-            if (mem_inject_double) u_dut.g_port[p].`SXB_TB_HDR_ARRAY[mem_inject_addr][2] ^= 1'b1;
-          end
-`endif
-`ifdef SXB_TB_PKT_RAM
-          3:
-          u_dut.g_port[p].`SXB_TB_PKT_RAM.u_inject.inject(mem_inject_addr, 1, 2, mem_inject_double);
-`elsif SXB_TB_PKT_ARRAY
           3: begin
-            u_dut.g_port[p].`SXB_TB_PKT_ARRAY[mem_inject_addr][1] ^= 1'b1;
-            if (mem_inject_double) u_dut.g_port[p].`SXB_TB_PKT_ARRAY[mem_inject_addr][2] ^= 1'b1;
+            u_dut.g_port[p].`SXB_TB_PKT_LEN_MEM[mem_inject_addr][1] ^= 1'b1;
+            u_dut.g_port[p].`SXB_TB_PKT_NEXT_MEM[mem_inject_addr][1] ^= 1'b1;
+            if (mem_inject_double) begin
+              u_dut.g_port[p].`SXB_TB_PKT_LEN_MEM[mem_inject_addr][2] ^= 1'b1;
+              u_dut.g_port[p].`SXB_TB_PKT_NEXT_MEM[mem_inject_addr][2] ^= 1'b1;
+            end
           end
-`endif
 `ifdef SXB_TB_MC_RAM
           4:
           u_dut.g_port[p].`SXB_TB_MC_RAM.u_inject.inject(mem_inject_addr, 1, 2, mem_inject_double);
-`elsif SXB_TB_MC_ARRAY
+`elsif SXB_TB_MC_MEM
           4: begin
-            u_dut.g_port[p].`SXB_TB_MC_ARRAY[mem_inject_addr][1] ^= 1'b1;
-            if (mem_inject_double) u_dut.g_port[p].`SXB_TB_MC_ARRAY[mem_inject_addr][2] ^= 1'b1;
+            u_dut.g_port[p].`SXB_TB_MC_MEM[mem_inject_addr][1] ^= 1'b1;
+            if (mem_inject_double) u_dut.g_port[p].`SXB_TB_MC_MEM[mem_inject_addr][2] ^= 1'b1;
           end
 `endif
           default: ;
@@ -270,30 +269,13 @@ module tb_top;
 
   // Memories the build can reach for error injection, by ECC_MEM code
   function automatic bit can_inject(input int mem);
-    case (mem)
-      0: return 1;
-`ifdef SXB_TB_LINK_RAM
-      1: return 1;
-`elsif SXB_TB_LINK_ARRAY
-      1: return 1;
-`endif
-`ifdef SXB_TB_HDR_RAM
-      2: return 1;
-`elsif SXB_TB_HDR_ARRAY
-      2: return 1;
-`endif
-`ifdef SXB_TB_PKT_RAM
-      3: return 1;
-`elsif SXB_TB_PKT_ARRAY
-      3: return 1;
-`endif
 `ifdef SXB_TB_MC_RAM
-      4: return 1;
-`elsif SXB_TB_MC_ARRAY
-      4: return 1;
+    return mem <= 4;
+`elsif SXB_TB_MC_MEM
+    return mem <= 4;
+`else
+    return mem <= 3;
 `endif
-      default: return 0;
-    endcase
   endfunction
 
   // APB master
@@ -350,6 +332,7 @@ module tb_top;
       .seq_deq_out(u_dut.seq_deq_out),
       .seq_xb_valid(u_dut.seq_xb_valid),
       .seq_xb_src(u_dut.seq_xb_src),
+      .voq_reinit_req(u_dut.voq_reinit_req),
       .seq_reinit(u_dut.seq_reinit),
       .seq_flush_valid(u_dut.seq_flush_valid),
       .seq_flush_port(u_dut.seq_flush_port)
@@ -1572,7 +1555,13 @@ module tb_top;
         flush_pulses[p]  = 0;
       end
     end else begin
-      for (int p = 0; p < RADIX; p++) if (u_dut.seq_reinit[p] === 1'b1) reinit_pulses[p]++;
+      for (int p = 0; p < RADIX; p++) begin
+        if (u_dut.seq_reinit[p] === 1'b1) begin
+          reinit_pulses[p]++;
+          $display("tb: cycle %0d: input %0d reinitialized (%s)", cycle, p,
+                   active_en[p] ? "after a memory error" : "disabled");
+        end
+      end
       if (u_dut.seq_flush_valid === 1'b1) flush_pulses[u_dut.seq_flush_port]++;
     end
   end
@@ -1601,6 +1590,15 @@ module tb_top;
   function automatic int memory_depth(input int mem);
     return mem == 0 ? ING_CELLS * CELL_BEATS / 2 : ING_CELLS;
   endfunction
+
+  // Fill an output's memory from one input behind its stalled sink, so that
+  // later cells for it stay queued at the input
+  task automatic fill_output(input int in, input int out);
+    sink_ready[out] = 0;
+    for (int k = 0; k < EGR_CELLS / 4 + 1; k++) send(in, 4 * CELL_BYTES, out, 0, -1, 0);
+    while (!sources_idle()) @(posedge clk);
+    repeat (EGR_CELLS * CELL_BEATS / 2) @(posedge clk);
+  endtask
 
   task automatic disable_ports(input logic [RADIX-1:0] ports);
     set_port_enables(active_en & ~ports);
@@ -1644,7 +1642,15 @@ module tb_top;
     reg_write(REG_FLUSH_DONE0 + 4 * (port / 32), 1 << (port % 32));
     reg_read(REG_FLUSH_DONE0 + 4 * (port / 32), data);
     if (data[port%32]) fail($sformatf("FLUSH_DONE of port %0d did not clear", port));
+  endtask
+
+  // The interrupt bit is shared by every port, so it is cleared once all
+  // expected flushes have been seen
+  task automatic clear_flush_irq();
+    logic [31:0] data;
     reg_write(REG_IRQ_RAW, 1 << IRQ_FLUSH_DONE);
+    reg_read(REG_IRQ_RAW, data);
+    if (data[IRQ_FLUSH_DONE]) fail("IRQ_RAW.FLUSH_DONE did not clear");
   endtask
 
   // Run the random generators until stop_background
@@ -1726,6 +1732,7 @@ module tb_top;
     end
     expect_flush_done(port);
     if (two) expect_flush_done(second);
+    clear_flush_irq();
     repeat (2000) @(posedge clk);
 
     // Back again, carrying traffic both ways
@@ -1901,7 +1908,7 @@ module tb_top;
     write_group(7, group);
 
     // Cells wait at the input behind a stalled output, and other inputs send too
-    sink_ready[out] = 0;
+    fill_output(in, out);
     for (int k = 0; k < 6; k++) begin
       send(in, 3 * CELL_BYTES, out, k % NUM_CLASSES, -1, 2);
       if (mem == 4) send(in, 2 * CELL_BYTES, 256 + 7, k % NUM_CLASSES, -1, 2);
@@ -1940,9 +1947,22 @@ module tb_top;
     if (!double_error && !data[0]) fail($sformatf("IRQ_RAW.ECC_CORR not set (0x%08h)", data));
     if (irq !== 1'b1) fail("irq low after a memory error");
     u_sb.expect_ecc(in, double_error, 1, 64 * ING_CELLS);
+
+    // Every word is broken, so a second error can be found in a cell already
+    // matched before the first reinitialization. Each one may reinitialize.
+    reg_read(REG_STATS + 16'h40 * in + 4 * 13, data);
     for (int p = 0; p < RADIX; p++) begin
-      if (reinit_pulses[p] != ((double_error && p == in) ? 1 : 0))
+      if (p == in && double_error) begin
+        if (reinit_pulses[p] < 1 || reinit_pulses[p] > data)
+          fail($sformatf(
+               "input %0d reinitialized %0d times after %0d double-bit errors",
+               p,
+               reinit_pulses[p],
+               data
+               ));
+      end else if (reinit_pulses[p] != 0) begin
         fail($sformatf("input %0d reinitialized %0d times", p, reinit_pulses[p]));
+      end
     end
 
     // The input carries traffic again
@@ -1955,7 +1975,6 @@ module tb_top;
   // Corrected errors in two memories found in one cycle are both counted
   int ecc_corr_sum [RADIX];
   int ecc_corr_peak[RADIX];
-`ifdef SXB_TB_ECC_COUNTS
   always @(posedge clk) begin
     if (!rst_n) begin
       for (int p = 0; p < RADIX; p++) begin
@@ -1971,21 +1990,20 @@ module tb_top;
       end
     end
   end
-`endif
 
   task automatic test_ecc_two();
     int in;
     int out;
+    int deq_before;
+    int sent;
     max_cycles = 400000;
     in = 1;
     out = 2;
-`ifndef SXB_TB_ECC_COUNTS
-    fail("the build reports one memory error per input and cycle, no count to compare");
-`endif
-    sink_ready[out] = 0;
+    fill_output(in, out);
     for (int k = 0; k < 10; k++) send(in, 4 * CELL_BYTES, out, k % NUM_CLASSES, -1, 2);
     while (!sources_idle()) @(posedge clk);
     repeat (50 * CELL_BEATS) @(posedge clk);
+    deq_before = deq_cells[in];
     inject_all(in, 0, memory_depth(0), 0);
     inject_all(in, 1, memory_depth(1), 0);
     inject_all(in, 2, memory_depth(2), 0);
@@ -1995,6 +2013,12 @@ module tb_top;
     $display("tb: input %0d reported %0d corrected errors, at most %0d in one cycle", in,
              ecc_corr_sum[in], ecc_corr_peak[in]);
     if (ecc_corr_peak[in] < 2) fail("no cycle found two corrected errors, the case is not reached");
+
+    // Each full cell sent reads four data words and its header at least
+    sent = deq_cells[in] - deq_before;
+    if (ecc_corr_sum[in] < sent * (CELL_BEATS / 2 + 1)) begin
+      fail($sformatf("%0d corrected errors reported for %0d cells sent", ecc_corr_sum[in], sent));
+    end
     u_sb.expect_ecc(in, 0, ecc_corr_sum[in], ecc_corr_sum[in]);
     finish_test();
   endtask
