@@ -22,22 +22,33 @@ Features not built
 Failing tests and scheduling limits
 -----------------------------------
 
-* ``top_port_disable_load_r8``, ``top_port_disable_load_r16``,
-  ``top_port_disable_stalled_r8``, ``top_port_disable_stalled_r16``,
-  ``top_port_disable_two_r8``, ``top_port_disable_two_r16``,
-  ``top_disable_jumbo_r8``, ``top_disable_mc_member_r8`` and
-  ``top_disable_mc_only_r8``: the buffer keeps the cells queued for a
-  disabled port and the egress keeps its stored packets, so packets reach
-  the port after its flush, ``FLUSH_CELLS`` stays 0 and the disabled
-  output's credit does not come back. Cells that the model freed are still
-  held, so later ``DROP_NOBUF`` drops look wrong to the model.
-* ``top_ecc_link_double_r8``, ``top_ecc_hdr_double_r8``,
-  ``top_ecc_pkt_double_r8``, ``top_ecc_mc_double_r8`` and the four
-  ``_single_r8`` tests: the testbench has no path into the cell-link,
-  header, packet-link and multicast-record memories yet, so no error is
-  injected.
-* ``top_ecc_two_r8``: the buffer reports one error event per input and
-  cycle, so there is no per-cycle count to compare with ``ECC_CORR``.
+* ``top_port_disable_load_r8`` and ``_r16``: after the disabled port is
+  enabled again its input buffer frees a cell twice and class 1 counts 255
+  cells (the buffer checker, from cycle 7995 at seed 8). Packets through that
+  input are then lost or corrupted.
+* ``top_port_disable_stalled_r8`` and ``_r16``: the egress of a port
+  disabled with its sink stalled keeps the packets it should discard and
+  sends them once the port is back, and one arrives cut short. The egress
+  checker reports a continuation cell with no packet.
+* ``top_port_disable_two_r8`` and ``_r16``: with two ports disabled one
+  round apart, other egresses see a first cell arrive over a partial packet
+  of the same context (egress checker, cycle 3634 at seed 24).
+* ``top_disable_jumbo_r8``: the egress of the disabled output lowers TVALID
+  on a packet whose first beat it presents to its stalled sink, where the
+  specification says a packet whose first beat was sent is finished.
+* ``top_disable_mc_member_r8``: at the flush of a member of the active
+  multicast packet, the egress of that port receives a continuation cell
+  with no packet and frees cells it does not hold (from cycle 738).
+* ``top_disable_mc_only_r8``: after the only member of a group is disabled
+  in the middle of a multicast packet, the input's later multicast packets
+  to another group never leave and 15 cells of credit stay reserved at their
+  output. The multicast side does not follow the flush yet.
+* ``top_ecc_pkt_double_r8``: after the packet-link errors reinitialize the
+  input twice, output 2 rests at 254 credits at idle. The matcher, which
+  follows the credit returns, also ends at 254, so a reservation of the
+  reinitialized input was returned by no unit.
+* ``top_ecc_mc_double_r8`` and ``top_ecc_mc_single_r8``: the multicast
+  records have no SECDED yet and no path is given for injection.
 
 * ``sched_back_to_back_it1``: with ITERATIONS 1, one VOQ of single-cell
   packets is matched in at most 2 of every 3 cell times. The buffer learns

@@ -120,7 +120,10 @@ have not all crossed is lost. The cells in use are added to the expected
 ``FLUSH_CELLS`` of i: the uncrossed cells of unicast packets, for each
 multicast packet its cells less those that every remaining member has, and
 the cells given to a packet still arriving. That packet is then consumed
-without a report and without a drop count.
+without a report and without a drop count. Between ``voq_reinit_req`` and
+the reinitialization the buffer hands out only cells never used, so a cell
+asked for in that time is not proven by the bounds, and a drop for buffer
+space is allowed.
 
 The matcher empties the unicast queues of column P at every input at a
 flush and counts the cells it held (``flush_cells``), which must equal the
@@ -210,8 +213,9 @@ top_ecc_double_r8              data memory while 64 cells wait behind a stalled
                                after the flips, plus the log and the interrupt
 top_ecc_*_double_r8            two flipped bits in every entry of the cell-link,
                                header, packet-link or multicast-record memory while
-                               cells wait and a jumbo arrives: exactly one
-                               reinitialization of that input, its loss in
+                               cells wait and a jumbo arrives: one
+                               reinitialization of that input per double-bit
+                               error counted, and at least one, its loss in
                                FLUSH_CELLS, the log and IRQ_REINIT, nothing lost at
                                other inputs, then traffic from and to the input
 top_ecc_*_single_r8            one flipped bit in the same places: no
@@ -419,15 +423,17 @@ with one and eight classes, and with 4 and 16 beats per cell.
 Not covered yet
 ---------------
 
-The injection reaches each memory by a hierarchical path that the
-specification does not give, so each is a macro in tb_top:
-``SXB_TB_DATA_RAM`` for the data memory, and for the cell-link, header,
-packet-link and multicast-record memories ``SXB_TB_LINK_*``, ``SXB_TB_HDR_*``,
-``SXB_TB_PKT_*`` and ``SXB_TB_MC_*``, each ending in ``_RAM`` for a wrapper
-instance or ``_ARRAY`` for a flop array. A test for a memory whose macro is
-not set fails. ``top_ecc_two_r8`` reads the per-cycle error counts of the
-buffer and needs ``SXB_TB_ECC_COUNTS``. Weighted class service at a shared
-output is checked only through the matcher.
+tb_top reaches the memories of an input by the paths given in Error
+injection. Each path is a macro (``SXB_TB_DATA_RAM``, ``SXB_TB_HDR_RAM``,
+``SXB_TB_LINK_MEM``, ``SXB_TB_PKT_LEN_MEM``, ``SXB_TB_PKT_NEXT_MEM``), so a
+changed build can set it on the command line. The multicast-record memory
+has no path yet (``SXB_TB_MC_RAM`` or ``SXB_TB_MC_MEM``), so its two tests
+fail. The top-level memory tests flip every entry, because the cells in use
+are not known to the testbench. A second broken entry can then be read by a
+cell already matched before the first reinitialization, so each such test
+accepts one reinitialization per double-bit error counted, and at least one.
+Weighted class service at a shared output is checked only through the
+matcher.
 
 Running
 -------
