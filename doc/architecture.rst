@@ -105,8 +105,9 @@ cycle ``s`` (phase ``S``) sees exactly:
   (``egr_cred_*``) stamped before ``s``, the reservations and class updates
   of accepts made at least two cycles before ``s`` (all iterations but the
   last), admissions (``seq_adm_*``) stamped at or before ``s`` for their
-  reservations and before ``s`` for their fanout, and hold changes made
-  before ``s``;
+  reservations and before ``s`` for their fanout, hold changes made
+  before ``s``, and the hold won in grant step 1 of the round that is
+  finishing;
 * for an output that granted a unicast first cell in the last iteration
   (grant registered in cycle ``s-1``), both rooms reduced by
   ``MAX_PKT_CELLS``, because that accept is not yet in the credit;
@@ -120,9 +121,14 @@ Sequencer timing rules that follow from this:
   (``xpt_col_acc_*``, ``xpt_row_acc_*``). Its reservation, hold release and
   class update are applied at the end of cycle ``a+1``.
 * A hold is won in grant step 1 (phase 0), reported in phase 1
-  (``xpt_col_hold_*``) and recorded at the end of phase 1. With ``K = 1``
-  the snapshot in phase 1 therefore does not see a hold won in the same
-  cycle time.
+  (``xpt_col_hold_*``) and recorded at the end of phase 1. The snapshot
+  that ends the same round sees it for every ``K``. With ``K >= 2`` the
+  record comes first. With ``K = 1`` the snapshot is in phase 1 itself, so
+  ``sxb_xpt`` applies the reported hold in its column as the sequencer is
+  about to record it: the hold is valid and not reserved, the owner's class
+  is not eligible, no tile of the column becomes a hold candidate, and the
+  rooms are reduced by the hold's length (``seq_col_room0`` only for a
+  class 0 hold).
 * A credit return stamped in cycle ``r`` is added at the end of ``r``.
 * Hold reservations and admissions are decided in every phase except ``S``
   and ``S+1`` (modulo ``CELL_BEATS``). In those two phases the last accept of
@@ -136,7 +142,7 @@ Sequencer timing rules that follow from this:
   accept at ``o`` in that round has been applied.
 * A hold won in grant step 1 is dropped when the output already has a hold
   by the time it is recorded, for example one set by an admission after the
-  snapshot.
+  snapshot. With ``K = 1`` the snapshot ignores a dropped win as well.
 * A tile requests for a class only while it holds the length of the head
   packet, that is while cells of the packet are left or its first length
   slot is filled.
@@ -181,13 +187,41 @@ Arbiters
 
 Each arbiter is a programmable-priority parallel-prefix priority encoder on a
 Brent-Kung network, with its pointer held as a thermometer mask, one bit per
-slice. In the grant step a tile's key is its inverted rank position, then
-the cast-turn bit of its request, then its pointer bit and a valid bit, and
-the output grants the first tile in port order with the largest key. That is a prefix maximum with leftmost tie-break, computed by one
-Brent-Kung tree along the column (``2 log2 RADIX - 1`` levels) and a compare
-in each tile. The accept arbiter does the same along the row with the tier,
-the cast and the accept pointer bit as key. Multicast accepts need only a row
-OR of the grants of the chosen lane.
+slice. In the grant step a request ranks by its class position (0 best),
+then by the cast-turn bit, then by its pointer bit, and the output grants
+the first tile in port order that holds the best key.
+
+No key is ever compared. A request sets one bit of a key vector of
+``4 * NUM_CLASSES`` bits, bit ``4 * (NUM_CLASSES - 1 - position) + 2 * turn
++ pointer``, so a better key is a higher bit. With four classes, a unicast
+request of position 1 whose turn bit is set and whose pointer bit is clear
+sets bit 10. A tile sends the OR of its requests (at most three, and they
+never share a key). One Brent-Kung prefix OR of these vectors runs along the
+column, ``2 log2 RADIX - 1`` levels of OR gates. Its last element holds
+every key of the column. A short prefix OR of that element from its top bit
+tells, for every key, whether the column holds a better one, and this vector
+is broadcast back to the column. Element ``i-1`` holds the keys of the tiles
+above tile ``i``, so the tile grants when it holds a key with no better key
+in the column and that key's bit is clear in element ``i-1``. A tile adds
+only an AND-OR of the vectors.
+
+The accept arbiter does the same along the row with a vector of four bits
+(tier 0 first, then the accept pointer bit) over the unicast grants of the
+row. Multicast accepts need only a row OR of the grants of the chosen lane.
+
+Every part of a key is held in flops when a grant step starts. Beside the
+snapshot, the grant slice keeps the turn and pointer bits of the eligible
+request and of the hold candidate, the position, turn and pointer bits of
+the lane 1 request, and whether the hold candidate is offered in grant
+step 1. They are loaded with the snapshot and follow an iteration 1 accept
+reported after it, which happens with ``K = 1``. The grant step then holds
+only the row and column open gating, the column reduction and prefix, and
+the tile's test. The accept slice keeps the tier of its request the same
+way.
+
+A tile's own unicast accept is known late in the accept step, so the tile
+forms its request-state update and its snapshot for both outcomes first and
+the accept only selects between them.
 
 Column and row signals
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -244,7 +278,97 @@ reference counts start from ``seq_adm_cnt``. A retirement comes with
 ``seq_adm_retire`` and an empty fanout, which the tiles ignore. The next
 packet of a lane can be admitted as soon as the last cell of the active one
 is accepted, before the buffer has read that cell, so ``sxb_voq`` keeps up
-to two admitted packets per lane behind the active one.
+to two admitted packets per lane behind the active one. A cell is freed when
+the outputs counted by its reads add up to the fanout count.
+
+Flush and reinitialization
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``sxb_seq_flush`` runs one pass at a time for a port that was disabled at an
+apply or whose buffer raised ``voq_reinit_req``, picking waiting ports
+round-robin. A pass goes through these states:
+
+========= ================ ================================================
+State     Cycles           What happens
+========= ================ ================================================
+SNAP      up to CELL_BEATS wait for the next snapshot, which no longer sees
+                           the port (a reinit request masks the row at once)
+DRAIN     2 CELL_BEATS+13  the cells of the last round with the port reach
+                           their egress and update its contexts
+WALK      RADIX            one tile row per cycle answers the reservation
+                           walk (below)
+ALIGN     up to CELL_BEATS wait for the next snapshot
+ACT       1                ``seq_reinit``, ``seq_purge_*``, ``seq_flush_*``,
+                           hold release, in the cycle after the snapshot
+========= ================ ================================================
+
+``seq_flush_done`` follows ACT by one cycle for a disable. The drain assumes
+the worst shape, ``ITERATIONS`` 1, where the last cell of the round before
+the masked snapshot leaves the crossbar ``2 CELL_BEATS + DEQ_LAT + XBAR_LAT -
+2`` cycles after that snapshot and needs three more cycles at the egress.
+The checker recomputes this for every legal ``CELL_BEATS`` and
+``ITERATIONS``.
+
+We raise ACT right after a snapshot because then the tiles hold the result
+of a whole round and nothing of the next one has been accepted yet. Every
+matching up to that round reaches the buffers in the following cell time,
+so a buffer that applies the flush after that cell time's dequeue sees the
+same lane position as the tiles did at ACT.
+
+**Reservation walk.** An admitted multicast packet has reserved its length
+at every member. An output that has received a cell of it holds a context at
+its egress, and the egress purge returns the whole reservation. The tiles
+know the rest: output ``o`` has never taken a cell of the lane's active
+packet exactly when the lane is still on the packet's first cell and ``o``
+is in the residue, and it has taken nothing of the admitted next packet
+when ``o`` is in its fanout. ``sxb_xpt`` keeps a first-cell flag per lane
+for this. During WALK, ``seq_walk_row`` selects one row, each column ORs
+that row's four bits (active and next of both lanes) onto ``xpt_walk_owed``,
+and ``xpt_walk_len`` carries the row's cells left and next lengths. A column
+adds the lengths of its set bits back to its credit when it is the disabled
+output or when the row is the reinitialized input. The state read is
+stable: the flushed column takes no accept, the reinitialized row takes
+none, and a promotion during the walk only moves a debt from the next packet
+to the active one. For example, with input 3's lane 1 on the first cell of
+a 5-cell packet whose residue holds outputs 2 and 6, and a 4-cell packet
+admitted behind it to output 6, a disable of output 6 returns 9 credits to
+output 6 at row 3 of the walk.
+
+**Multicast lanes at a flush.** At ACT the tiles of column ``P`` clear their
+fanout and residue bits. A lane whose current residue becomes empty reloads
+or promotes at the next snapshot as usual, and a lane whose active packet
+has no fanout bit left ends it at the next snapshot instead of stepping
+through its cells. At the same cycle ``sxb_xpt`` gives each buffer three
+bits per lane on ``xpt_row_flush_adj``: one less for the current cell's
+count, one less for the fanout of the active packet, and one less for the
+packet admitted behind it. With no active packet in the tiles, the bits name
+the admitted packet, which the buffer already holds as active.
+
+``sxb_voq_mc`` keeps its reference counts and applies the bits at the second
+dequeue slot (phase 1) after ACT, so after the dequeue of the round that ACT
+followed and before the next one, when its lane agrees with the tiles. The
+count of the current cell and the fanout drop by one where the bits say so.
+If the current cell's count reaches zero, the other outputs have all read
+it, and the buffer frees that one cell and moves to the link it kept from the
+last header. If the fanout reaches zero, the rest of the packet, from the
+current cell to its tail, goes back to the free list as one chain and is
+counted in ``MC_RETIRED``, and the lane takes its next admitted packet, which
+is retired the same way in the next cycle if it lost its last output too.
+These chains wait in a two-entry queue per lane for the retirement port of
+``sxb_voq``, behind any retirement of an admission.
+
+``seq_reinit`` clears the input's multicast queues, candidates, lanes and
+queued chains, and ``sxb_voq_mc`` reports the cells it held on
+``mc_flush_*``. The buffer owns the free list, so it restarts that itself.
+
+**Multicast records.** The record written at the first cell of a multicast
+packet (group, length and tail) and the packet link to the next packet of
+its class each carry SECDED. The records of both lane candidates are
+decoded every cycle for the admission request, and the packet link when the
+packet is admitted and another packet waits behind it. A corrected error is
+reported when the packet is admitted. An uncorrectable one is reported once
+on ``mc_ecc_uncorr`` with the first cell as address, stops further
+admission requests of the input and leads to its reinitialization.
 
 Input side
 ----------
@@ -258,11 +382,12 @@ come with the commit. Every packet is reported once, in arrival order, by
 ``ing_rx_pkt`` or by ``ing_drop`` with its reason. The one exception is a
 packet still arriving when its input is reinitialized (below).
 
-``sxb_voq`` is the buffer manager. It owns the cell links, the free list and
-the chain of the packet being received, and it instantiates the per-VOQ
-queue state (``sxb_voq_queue``), the read-out with the data and header
-memories (``sxb_voq_read``), the multicast side (``sxb_voq_mc``) and the
-ECC event collector (``sxb_voq_ecc``). The cells of the packet in progress
+``sxb_voq`` is the buffer manager. It holds the dequeue command and the
+flush count, and it instantiates the cell links with the free list and the
+chain of the packet being received (``sxb_voq_links``), the per-VOQ queue
+state (``sxb_voq_queue``), the read-out with the data and header memories
+(``sxb_voq_read``), the multicast side (``sxb_voq_mc``) and the ECC event
+collector (``sxb_voq_ecc``). The cells of the packet in progress
 are chained as they are allocated. A unicast commit then links the old tail
 of its VOQ to the packet's first cell, so the cells of every VOQ form one
 chain from head to tail, and each VOQ keeps its cell count, head and tail.
@@ -370,16 +495,67 @@ Crossbar and output side
 ``sxb_xbar`` registers its inputs, selects in two levels of at most 16:1
 with a register between them, and registers its outputs, so beat ``b``
 reaches ``sxb_egr`` in phase ``DEQ_LAT + 3 + b``. It delays the select
-internally to meet the data. Several outputs may select one input.
+internally to meet the data. Several outputs may select one input. For each
+bank, every output keeps its own copy of the select decoded to one hot, so a
+select flop feeds the AND-OR tree of one lane (171 bits at the defaults) and
+nothing else.
+
+Reassembly
+~~~~~~~~~~
 
 ``sxb_egr`` writes arriving words into its reassembly memory on even slots
 and links them per context (source, class and cast), with its own free list.
 A context knows the reserved length of its packet. When the last cell
-arrives the packet joins the completion queue. The AXI4-Stream master reads
-on odd slots through a small prefetch buffer, so ``tvalid`` has no gaps
-inside a packet, and every freed cell returns one credit on
-``egr_cred_valid`` and ``egr_cred_cnt``. A purge of a source returns the
-whole outstanding reservation of its partial packets.
+arrives the packet joins the completion queue. The sender (``sxb_egr_tx``)
+reads on odd slots through a small prefetch buffer, so ``tvalid`` has no gaps
+inside a packet. A cell goes back to the free list once its last word has
+been read, and every freed cell returns one credit on ``egr_cred_valid`` and
+``egr_cred_cnt``. A packet with ``ERR`` on any beat is dropped whole when its
+last cell has been written: its chain is spliced onto the free list in one
+link write and all its cells are credited in one return.
+
+Purge
+~~~~~
+
+On ``seq_purge_valid`` the egress walks the contexts of the named source,
+unicast and multicast in every class, that hold a partial packet. Each chain
+is spliced onto the free list, and the context's whole reserved length is
+returned in one credit return, cells not yet arrived included. For example,
+a jumbo of 72 cells with 10 arrived frees 10 cells and returns 72 credits.
+Purges of several sources are queued, and a context takes at least three
+cycles.
+
+The sequencer purges only after the cell times in flight have drained, so no
+cell of a purged context can arrive later. A checker asserts this, because
+such a cell would be linked behind a cell that is already free.
+
+Port disable
+~~~~~~~~~~~~
+
+A disable takes effect when ``csr_port_en`` falls at the apply. From then on
+the output starts no packet:
+
+* A packet whose first beat the sink has taken is finished, however long the
+  sink stalls.
+* A first beat that is shown but not taken is withdrawn, so ``tvalid`` falls
+  without a handshake. This is the only case in which the egress breaks the
+  AXI4-Stream rule that ``tvalid`` holds until the beat is taken.
+* Words already read for packets not started are dropped from the output
+  buffer, and later packets are walked without reads. Their cells are freed
+  and credited as they are walked.
+* After the drain the egress purges the partial packets of every source.
+
+The packets stored when the disable takes effect, and those completed while
+the port is disabled, stay marked for discard if the port is enabled again
+before they leave. This matters when the sink holds a started packet for a
+long time. For example, with the sink stalled in the middle of a packet and
+five packets stored behind it, a disable followed by an enable still
+discards those five, and only the started packet leaves when the sink
+moves. The purge of partial packets also runs after every disable.
+
+Each packet lost in these ways counts once in ``EGR_DISCARD``. The sender,
+its buffer and the purge can each report a discard in the same cycle, so the
+egress keeps a small count and reports one per cycle.
 
 Memories
 --------
@@ -393,6 +569,7 @@ cell headers                 input     128 x (42 + 7)                wrapper
 packet links                 input     128 x (9 + 5) and (7 + 5)     flops
 queue state                  input     256 VOQs: count, head, tail,  flops
                                        slots, undelivered
+multicast records, links     input     128 x (24 + 6), 128 x (7 + 5) flops
 reassembly data              output    1024 x 256                    macros
 egress links, contexts       output    256 x 8, 2 x RADIX x classes  flops, wrapper
 completion queue             output    256 x about 20                wrapper

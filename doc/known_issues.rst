@@ -22,6 +22,14 @@ Features not built
 Failing tests and scheduling limits
 -----------------------------------
 
+* ``sched_hold_round_it1`` and ``top_hold_round_it1``: with ITERATIONS 1 a
+  hold won in grant step 1 is recorded after the snapshot of its own round.
+  The owner's first cell is then judged by room for one round, and a second
+  candidate can win the next round at the held output (12 times in 2,500
+  cell times in the scheduler testbench, 5 times at the top). In the same
+  test the reference matcher and the array part at cell time 210: when the
+  owner's first cell is accepted in the snapshot cycle, the matcher lets the
+  next packet of the same VOQ use the reserved hold, and the array does not.
 * ``top_port_disable_load_r8`` and ``_r16``: after the disabled port is
   enabled again its input buffer frees a cell twice and class 1 counts 255
   cells (the buffer checker, from cycle 7995 at seed 8). Packets through that
@@ -114,6 +122,22 @@ Weaknesses
 * A continuation cell that reaches an egress after its context was purged
   would corrupt that egress's free list. Purges come only after the drain,
   and a checker asserts it.
+* The scoreboard keeps the expected copies of a packet that is dropped for
+  occupancy after its last beat until a later packet of the same flow passes
+  them, so its count of outstanding packets stays above 0 when no such
+  packet follows. ``drain`` then times out. The cases in tb_top_cases.svh
+  take such copies out while they drain.
+* The specification gives no bound on how long a group table write can be
+  deferred while the table's read port is busy. Under multicast load a write
+  took up to 500 cycles at RADIX 16 and 1,516 at RADIX 8
+  (``top_group_rewrite_*``), longer than the 64 polls of ``BUSY`` that
+  ``write_group`` in tb_top.sv waits.
+* The scoreboard attributes an occupancy drop (``DROP_THRESH``,
+  ``DROP_NOBUF``) to the newest started packet that could have it, which is
+  exact only with idle cycles between packets.
+* Not tested at the top level: port disable in mid-traffic, a destination
+  disabled while a packet to it is arriving (the last-beat recheck), errors
+  in the link, header and packet-link memories.
 * The scoreboard keeps the input buffer's occupancy as a lower and an
   upper bound that differ by the cells read in the last two cell times. A
   ``DROP_THRESH`` or ``DROP_NOBUF`` decided inside that window is taken from

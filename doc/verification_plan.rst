@@ -144,41 +144,7 @@ Tests
 The suite is dv/tests/suite_top.txt. Runs at RADIX 64 are kept short,
 because a RADIX 64 build takes minutes to elaborate and simulates slowly.
 
-============================== ========================================================
-Test                           What it checks
-============================== ========================================================
-top_random_r4 .. r64           mixed sizes from 64 bytes to MAX_PKT_BYTES, all classes,
-                               random destinations, random TREADY between 30% and
-                               100% per sink, 5% malformed packets (runt, giant, TKEEP,
-                               destination out of range, class out of range)
-top_drops_r8                   every ingress drop reason one packet at a time: runt,
-                               giant, TKEEP on first, middle and last beats,
-                               destination out of range, empty group, class, threshold,
-                               disabled input, disabled destination, and no buffer
-                               behind a stalled output
-top_occupancy_b2b_r8           back-to-back packets of whole cells behind a stalled
-                               output until a class threshold and then the buffer run
-                               out: every drop decided by the model alone
-top_multicast_r8               one packet to each of six groups on an idle fabric
-                               (single member, all ports, halves, empty group), then
-                               40% multicast mixed with unicast under backpressure
-top_port_disable_r8            disable at idle, FLUSH_DONE, traffic from and to the
-                               disabled port dropped, enable again
-top_port_disable_load_r8,      a port disabled under random mixed traffic (every
-top_port_disable_load_r16      class, 20% multicast to three groups with the port,
-                               64 to MAX_PKT_BYTES bytes, random TREADY) with cells
-                               queued for it at every input, FLUSH_DONE and
-                               IRQ_FLUSH_DONE within the poll limit, then enabled
-                               again and carrying traffic both ways
-top_port_disable_stalled_r8,   the same with the disabled port's sink stalled until
-top_port_disable_stalled_r16   the flush is done
-top_port_disable_two_r8,       the same with a second port disabled one round later
-top_port_disable_two_r16
-top_dw64, top_dw256            DATA_W 64 and 256
-top_cb4_it1,                   CELL_BEATS 4 with one and two iterations
-top_cb4_it2
-top_cb16_it1,                  CELL_BEATS 16 with one and eight iterations
-top_cb16_it8
+============================== =================================================top_cb16_it8
 top_nc1, top_nc8               one and eight classes
 top_layout                     the layout build (RADIX 8, ING_CELLS 64, EGR_CELLS 128,
                                MAX_PKT_BYTES 8192)
@@ -226,6 +192,86 @@ top_ecc_two_r8                 single-bit errors in every word of four memories 
                                ECC_CORR equals the sum of the buffer's counts
 ============================== ========================================================
 
+Further top-level cases are in dv/tests/suite_top_cases.txt, with their
+code in dv/tb/tb_top_cases.svh. They use the same testbench, scoreboard and
+matcher, and end with the same checks.
+
+========================= ====================================================
+Test                      What it checks
+========================= ====================================================
+top_mc_load_r8, _r16      40% multicast to eight random groups (one of them
+                          every port) mixed with unicast, every class, each
+                          source two packets ahead with 8 to 12 idle cycles
+                          between packets, TREADY between 50% and 100%; at
+                          least one admission per class and at least one hold
+                          set by an admission and reserved
+top_mc_split_r8           a multicast stream to outputs 1 to 4 against one
+                          unicast VOQ of the same class at each of them, with
+                          the cast turns of outputs 1 and 2 offset, so that
+                          every cell splits over two cell times
+top_mc_preempt_r8         a class 1 multicast cell whose residue is blocked by
+                          class 0 unicast, then a class 0 multicast packet
+                          from the same input, which must leave within 40 cell
+                          times while the class 1 copy still waits
+top_group_rewrite_r8,     group entries rewritten every 20 to 60 cell times
+top_group_rewrite_r16     under 70% multicast traffic
+top_occupancy_edges_r8    DROP_THRESH and DROP_NOBUF at exactly their limits
+top_room_edge_r8          a unicast first cell that needs exactly the room
+                          left, and one that needs one cell more, in class 0
+                          and class 1
+top_jumbo_stall_r8        a jumbo whose sink stalls after its first cell
+                          arrived, while single cells use up the credit
+top_b2b_flow_*            the single flow of ``top_b2b_flow_r8`` at CELL_BEATS
+                          4, 8 and 16 with ITERATIONS 1, 2 and CELL_BEATS/2
+top_hold_round_r8,        long packets from two inputs among single cells at a
+top_hold_round_it1        half-rate sink, with four iterations and with one
+========================= ====================================================
+
+Every multicast admission in these cases is checked against the group table
+as the test wrote it (``seq_adm_*``): the packet is the oldest accepted
+multicast packet of its input and class, the length is its cell count, the
+lane follows the class, and the fanout is the group's members masked with
+the port enables. While a group write is pending, that is from the
+``GRP_CTRL`` write until four cycles after ``BUSY`` is read clear, an
+admission may use the old or the new members. The new members must not be
+used before the first round boundary (``seq_cfg_apply``) after the write,
+and the old ones must not be used after the new ones were. The
+specification does not say in which cycle of a deferred write the entry
+changes, so the window is what we check. When an admission uses another
+member set than the scoreboard assumed at the packet's last beat, the
+expected copies move to the set used.
+
+The split case checks two bounds. With one unicast VOQ and one multicast
+lane of the same class at an output, both eligible and neither input
+holding other requests, the output grants by its cast turn in iteration 1,
+the grant is accepted, and the accept turns the cast. The two casts
+therefore alternate, so a residue missed in one cell time is served in the
+next (a cell is done in at most two cell times), and the unicast VOQ is
+granted at least every second cell time. The specification gives no bound
+for more competitors or other classes.
+
+In the edge cases the input's cells are held in its buffer by an output
+whose credit is used up by class 0 packets from another input behind a
+stalled sink. The threshold of class 1 is set to 10: 4 and then 6 cells are
+accepted, and 1 and 2 cells are dropped as ``DROP_THRESH``. The buffer is
+then filled to exactly ``ING_CELLS`` with accepted packets, and a packet of
+one cell of another class is dropped as ``DROP_NOBUF``. Each outcome is read
+from the ingress outcome wires one packet at a time. For the room case the
+output's credit is first reduced to 20 cells (class 0) or to 20 plus
+``MAX_PKT_CELLS`` (class 1). A 20-cell packet must cross within 60 cell
+times and a 21-cell packet must not. In the jumbo case the test counts the
+cells stored and committed at the output from the crossbar headers and the
+credit returns, and checks both never exceed ``EGR_CELLS``, that all 72
+jumbo cells arrive during the stall, that the matcher's credit reaches 0 and
+that both counts are 0 at idle. Class 0 ranks first, so the single cells of
+class 0 may delay the jumbo's continuations until the credit is gone, and
+the stall lasts ``EGR_CELLS + 2 MAX_PKT_CELLS + 100`` cell times.
+
+The hold cases count holds won in grant step 1 at an output that already
+has a hold. A hold won in grant step 1 must be seen by the snapshot of its
+own round, so with unicast traffic alone this never happens. With admission
+holds it can, because an admission may set a hold after the snapshot.
+
 The identity and configuration words (ID, CONFIG0 to CONFIG2) are read at
 the end of every test, so they are checked at every parameter set the suite
 runs, the defaults included.
@@ -262,6 +308,23 @@ the sources stay ahead of the offered load, because a packet of one cell
 takes exactly one cell time on its port, so the offered count is the load
 itself. In the fairness test each input keeps at most 6 cells outstanding (3 at
 RADIX 64), which keeps its queue busy without a drop.
+
+Scheduler testbench
+-------------------
+
+``tb_sched`` drives the sequencer and the tile array, wired together by
+``tb_sched_core`` as in ``sxb_top``, with a model of the buffers and the
+egress and the reference matcher (dv/tests/suite_sched.txt). The buffer
+model keeps per VOQ the packet lengths, the lengths given to the tile and
+the length slots used. It learns that a slot was used from the row accept
+report of a unicast first cell (``xpt_row_acc_first``) and sends the next
+length event from the cycle after that report. It also checks the first
+flag of every row report against its own count of accepted cells.
+
+``sched_back_to_back*`` commits 40 single-cell packets to one VOQ and
+requires them to take exactly 40 cell times, at CELL_BEATS 4, 8 and 16 with
+ITERATIONS 1, 2 and CELL_BEATS/2. ``sched_hold_round`` and
+``sched_hold_round_it1`` are the hold cases above at RADIX 4.
 
 Invariants
 ----------
@@ -337,7 +400,7 @@ Path below u_voq          Entry n                      Layout of an entry
                                                        at 2*DATA_W + 8l
 ``u_read.u_hdr_ram``      header of cell n             header in bits 0 to 41, check bits
                                                        42 to 48
-``link_mem``              link of cell n               next cell in bits 0 to W-1, check
+``u_links.link_mem``      link of cell n               next cell in bits 0 to W-1, check
                                                        bits W to LINK_W-1
 ``u_queue.pkt_len_mem``   packet starting at cell n    length in cells in bits 0 to 8, check
                                                        bits 9 to 13
@@ -359,24 +422,8 @@ so it holds a value only while that packet waits with no length slot free.
 at ING_CELLS 256, 8 at ING_CELLS 16). The two RAM wrappers take a flip
 through their bound helper, ``u_inject.inject(entry, bit_a, bit_b,
 double)``, and the three arrays are written directly, for example
-``u_voq.link_mem[n][0] = ~u_voq.link_mem[n][0]``. tb_voq uses each of these
+``u_voq.u_links.link_mem[n][0] ^= 1``. tb_voq uses each of these
 paths: a double-bit error in the cell link, header, packet length and packet
-link of a queued cell, each followed by the reinitialization, and
-single-bit errors in a data word and its header found in the same cycle.
-=======
-Register block
---------------
-
-``tb_csr`` drives ``sxb_csr`` on its own. It plays the sequencer, with an
-apply strobe in the snapshot phase of every cell time and group table reads
-in every other phase but the one after the snapshot, and it drives every
-event input directly. A model written from the Registers section of
-doc/interface.rst predicts every register, counter, log and interrupt bit.
-The active configuration, ``irq`` and the members returned to each
-sequencer read are compared with the model every cycle, and everything else
-is read back over APB.
-
-=================== =========================================================
 Check               Stimulus
 =================== =========================================================
 reset values        every register and 40 random counters, after reset and
@@ -419,7 +466,24 @@ The counters are brought near their wrap by a hierarchical deposit into the
 counter flops (``u_stats.g_port[p].g_cnt[k].cnt_q``), because counting to
 2^32 by events would take hours. The suite runs at RADIX 4, 8, 16 and 64,
 with one and eight classes, and with 4 and 16 beats per cell.
+=======
+link of a queued cell and in the link of the free-list head, each followed
+by the reinitialization, and single-bit errors in a data word and its header
+found in the same cycle.
 
+Register block
+--------------
+
+``tb_csr`` drives ``sxb_csr`` on its own. It plays the sequencer, with an
+apply strobe in the snapshot phase of every cell time and group table reads
+in every other phase but the one after the snapshot, and it drives every
+event input directly. A model written from the Registers section of
+doc/interface.rst predicts every register, counter, log and interrupt bit.
+The active configuration, ``irq`` and the members returned to each
+sequencer read are compared with the model every cycle, and everything else
+is read back over APB.
+
+=================== ==================================================
 Not covered yet
 ---------------
 
@@ -443,3 +507,8 @@ Running
 ``top_rand_init_r8`` needs a simulator option, so its file list
 (tools/top_rand_init.f) lives with the tool settings. Verilator takes
 ``+verilator+rand+reset+2`` from the test line instead.
+
+``make test-long`` runs the suites in dv/tests/long_*.txt, which CI does not
+run. ``top_mc_load_r64`` is there: the mixed multicast load of the default
+build with 12 packets per input took 768 s on a shared machine, more than a
+ten-minute CI allows beside the other tests.

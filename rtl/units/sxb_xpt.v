@@ -73,7 +73,15 @@ module sxb_xpt #(
     output wire [RADIX * ($clog2(RADIX))-1:0] xpt_row_acc_out,
     output wire [RADIX * ($clog2(RADIX + 1))-1:0] xpt_row_acc_cnt,
     output wire [2 * RADIX-1:0] xpt_row_adm_free,
-    output wire [RADIX-1:0] xpt_row_acc_first
+    output wire [RADIX-1:0] xpt_row_acc_first,
+
+    // Flush reports: the row walk for reservations owed, and per row the
+    // flushed column's multicast bits for the buffer
+    input wire seq_walk_valid,
+    input wire [$clog2(RADIX)-1:0] seq_walk_row,
+    output wire [RADIX * 4-1:0] xpt_walk_owed,
+    output wire [4 * (9)-1:0] xpt_walk_len,
+    output wire [RADIX * 6-1:0] xpt_row_flush_adj
 );
 
   // verilator lint_off UNUSEDPARAM
@@ -87,8 +95,8 @@ module sxb_xpt #(
   localparam [PHASE_W-1:0] PHASE_ACCEPT1 = 1;
   localparam [PHASE_W-1:0] PHASE_REPORT1 = 2;
   localparam [PHASE_W-1:0] PHASE_SNAP = SNAP_PHASE_I[PHASE_W-1:0];
-  localparam GKEY_W = 6;
-  localparam AKEY_W = 3;
+  localparam GVEC_W = NC * 4;
+  localparam AVEC_W = 4;
   localparam TILES = RADIX * RADIX;
   localparam integer ROOM_RESERVE_I = MAX_PKT_CELLS;
   localparam [CRED_W-1:0] ROOM_RESERVE = ROOM_RESERVE_I[CRED_W-1:0];
@@ -133,10 +141,12 @@ module sxb_xpt #(
 
   // Tile signals, column-major (o * RADIX + i) for column logic and
   // row-major (i * RADIX + o) for row logic
-  wire [TILES*GKEY_W-1:0] xpt_gkey_cm;
-  wire [TILES*GKEY_W-1:0] xpt_gprefix_cm;
-  wire [TILES*AKEY_W-1:0] xpt_akey_rm;
-  wire [TILES*AKEY_W-1:0] xpt_aprefix_rm;
+  wire [TILES*GVEC_W-1:0] xpt_gvec_cm;
+  wire [TILES*GVEC_W-1:0] xpt_gprefix_cm;
+  wire [RADIX*GVEC_W-1:0] xpt_col_above;
+  wire [TILES*AVEC_W-1:0] xpt_avec_rm;
+  wire [TILES*AVEC_W-1:0] xpt_aprefix_rm;
+  wire [RADIX*AVEC_W-1:0] xpt_row_above;
 
   // Unicast grants are read only by the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
@@ -154,6 +164,8 @@ module sxb_xpt #(
   wire [TILES-1:0] xpt_first_pend;
   wire [TILES*2-1:0] xpt_mc_res;
   wire [TILES*2-1:0] xpt_mc_res_left;
+  wire [TILES*2-1:0] xpt_mc_fan;
+  wire [TILES*2-1:0] xpt_mc_fan_next;
 
   // Column state, indexed by output
   reg [RADIX*NC*CLASS_W-1:0] xpt_col_rank_q;
@@ -165,6 +177,10 @@ module sxb_xpt #(
   wire [RADIX-1:0] xpt_col_open;
   wire [RADIX*CRED_W-1:0] xpt_col_room0_adj;
   wire [RADIX*CRED_W-1:0] xpt_col_roomn_adj;
+  wire [RADIX-1:0] xpt_col_hold_valid_snap;
+  wire [RADIX-1:0] xpt_col_hold_mc_snap;
+  wire [RADIX*PORT_W-1:0] xpt_col_hold_in_snap;
+  wire [RADIX*CLASS_W-1:0] xpt_col_hold_class_snap;
   wire [RADIX-1:0] xpt_col_flush;
   wire [RADIX-1:0] xpt_col_upd_valid;
 
@@ -189,6 +205,7 @@ module sxb_xpt #(
   wire [RADIX*2-1:0] xpt_lane_adm;
   wire [RADIX*2-1:0] xpt_lane_promote;
   wire [RADIX*2-1:0] xpt_lane_reload;
+  wire [RADIX*2-1:0] xpt_lane_empty;
 
   wire xpt_adm_nonempty = |seq_adm_fanout;
 
@@ -215,6 +232,7 @@ module sxb_xpt #(
 
   genvar row;
   genvar col;
+  genvar bit_index;
 
   // Tiles
   generate
@@ -225,23 +243,18 @@ module sxb_xpt #(
         localparam [PORT_W-1:0] ROW_ID = row;
         localparam [PORT_W-1:0] COL_ID = col;
 
-        wire [GKEY_W-1:0] tile_gkey;
-        wire [AKEY_W-1:0] tile_akey;
-        wire [GKEY_W-1:0] tile_gprefix_prev;
-        wire [AKEY_W-1:0] tile_aprefix_prev;
-
-        assign xpt_gkey_cm[CM*GKEY_W+:GKEY_W] = tile_gkey;
-        assign xpt_akey_rm[RM*AKEY_W+:AKEY_W] = tile_akey;
+        wire [GVEC_W-1:0] tile_gprev;
+        wire [AVEC_W-1:0] tile_aprev;
 
         if (row == 0) begin : g_gfirst
-          assign tile_gprefix_prev = {GKEY_W{1'b0}};
+          assign tile_gprev = {GVEC_W{1'b0}};
         end else begin : g_gnext
-          assign tile_gprefix_prev = xpt_gprefix_cm[(CM-1)*GKEY_W+:GKEY_W];
+          assign tile_gprev = xpt_gprefix_cm[(CM-1)*GVEC_W+:GVEC_W];
         end
         if (col == 0) begin : g_afirst
-          assign tile_aprefix_prev = {AKEY_W{1'b0}};
+          assign tile_aprev = {AVEC_W{1'b0}};
         end else begin : g_anext
-          assign tile_aprefix_prev = xpt_aprefix_rm[(RM-1)*AKEY_W+:AKEY_W];
+          assign tile_aprev = xpt_aprefix_rm[(RM-1)*AVEC_W+:AVEC_W];
         end
 
         sxb_tile #(
@@ -268,29 +281,30 @@ module sxb_xpt #(
             .col_en(seq_col_en[col]),
             .col_room0(xpt_col_room0_adj[col*CRED_W+:CRED_W]),
             .col_roomn(xpt_col_roomn_adj[col*CRED_W+:CRED_W]),
-            .col_hold_valid(seq_col_hold_valid[col]),
+            .col_hold_valid(xpt_col_hold_valid_snap[col]),
             .col_hold_rsv(seq_col_hold_rsv[col]),
-            .col_hold_mc(seq_col_hold_mc[col]),
-            .col_hold_in(seq_col_hold_in[col*PORT_W+:PORT_W]),
-            .col_hold_class(seq_col_hold_class[col*CLASS_W+:CLASS_W]),
+            .col_hold_mc(xpt_col_hold_mc_snap[col]),
+            .col_hold_in(xpt_col_hold_in_snap[col*PORT_W+:PORT_W]),
+            .col_hold_class(xpt_col_hold_class_snap[col*CLASS_W+:CLASS_W]),
             .col_rank(seq_col_rank[col*NC*CLASS_W+:NC*CLASS_W]),
             .row_lane_class(xpt_lane_class_q[row*CLASS_W+:CLASS_W]),
+            .row_lane_next_class(xpt_lane_next_class_q[row*CLASS_W+:CLASS_W]),
             .row_open_uc(xpt_row_open_uc[row]),
             .row_open_mc(xpt_row_open_mc[row*2+:2]),
             .row_mc_en(xpt_row_en_q[row]),
             .col_rank_q(xpt_col_rank_q[col*NC*CLASS_W+:NC*CLASS_W]),
             .col_turn_uc(xpt_col_turn_uc_q[col*NC+:NC]),
-            .tile_gkey(tile_gkey),
-            .col_prefix_prev(tile_gprefix_prev),
-            .col_total(xpt_gprefix_cm[(col*RADIX+RADIX-1)*GKEY_W+:GKEY_W]),
+            .tile_gvec(xpt_gvec_cm[CM*GVEC_W+:GVEC_W]),
+            .col_above(xpt_col_above[col*GVEC_W+:GVEC_W]),
+            .col_prev(tile_gprev),
             .col_open(xpt_col_open[col]),
             .col_upd_valid(xpt_col_upd_valid[col]),
             .col_upd_mc(xpt_col_acc_mc[col]),
             .col_upd_class(xpt_col_acc_class[col*CLASS_W+:CLASS_W]),
             .col_upd_in(xpt_col_acc_in[col*PORT_W+:PORT_W]),
-            .tile_akey(tile_akey),
-            .row_prefix_prev(tile_aprefix_prev),
-            .row_total(xpt_aprefix_rm[(row*RADIX+RADIX-1)*AKEY_W+:AKEY_W]),
+            .tile_avec(xpt_avec_rm[RM*AVEC_W+:AVEC_W]),
+            .row_above(xpt_row_above[row*AVEC_W+:AVEC_W]),
+            .row_prev(tile_aprev),
             .row_take_uc(xpt_row_take_uc[row]),
             .row_take_mc(xpt_row_take_mc[row*2+:2]),
             .row_upd_valid(xpt_row_upd_valid[row]),
@@ -314,7 +328,9 @@ module sxb_xpt #(
             .tile_hold_len(xpt_hold_len[RM*LEN_W+:LEN_W]),
             .tile_first_pend(xpt_first_pend[RM]),
             .tile_mc_res(xpt_mc_res[RM*2+:2]),
-            .tile_mc_res_left(xpt_mc_res_left[RM*2+:2])
+            .tile_mc_res_left(xpt_mc_res_left[RM*2+:2]),
+            .tile_mc_fan(xpt_mc_fan[RM*2+:2]),
+            .tile_mc_fan_next(xpt_mc_fan_next[RM*2+:2])
         );
       end
     end
@@ -323,13 +339,37 @@ module sxb_xpt #(
   // Columns
   generate
     for (col = 0; col < RADIX; col = col + 1) begin : g_col
+      // Keys held at or above each tile; the last element is the column's
+
       sxb_bk_prefix #(
           .COUNT(RADIX),
-          .KEY_W(GKEY_W)
-      ) u_tree (
-          .bk_key(xpt_gkey_cm[col*RADIX*GKEY_W+:RADIX*GKEY_W]),
-          .bk_prefix(xpt_gprefix_cm[col*RADIX*GKEY_W+:RADIX*GKEY_W])
+          .KEY_W(GVEC_W)
+      ) u_keys (
+          .bk_key(xpt_gvec_cm[col*RADIX*GVEC_W+:RADIX*GVEC_W]),
+          .bk_prefix(xpt_gprefix_cm[col*RADIX*GVEC_W+:RADIX*GVEC_W])
       );
+
+      // Keys of the column that rank above each key, a prefix OR from the top
+      wire [GVEC_W-1:0] col_total = xpt_gprefix_cm[(col*RADIX+RADIX-1)*GVEC_W+:GVEC_W];
+      wire [GVEC_W-1:0] col_total_down;
+      wire [GVEC_W-1:0] col_above_down;
+
+      for (bit_index = 0; bit_index < GVEC_W; bit_index = bit_index + 1) begin : g_down
+        assign col_total_down[bit_index] = col_total[GVEC_W-1-bit_index];
+      end
+
+      sxb_bk_prefix #(
+          .COUNT(GVEC_W),
+          .KEY_W(1)
+      ) u_above (
+          .bk_key(col_total_down),
+          .bk_prefix(col_above_down)
+      );
+
+      assign xpt_col_above[col*GVEC_W+GVEC_W-1] = 1'b0;
+      for (bit_index = 0; bit_index < GVEC_W - 1; bit_index = bit_index + 1) begin : g_above
+        assign xpt_col_above[col*GVEC_W+bit_index] = col_above_down[GVEC_W-2-bit_index];
+      end
 
       // Column slices of the tile signals
       reg [RADIX-1:0] col_acc_any;
@@ -388,10 +428,43 @@ module sxb_xpt #(
       wire col_last_first = |col_gnt_first;
       wire [CRED_W-1:0] col_room0 = seq_col_room0[col*CRED_W+:CRED_W];
       wire [CRED_W-1:0] col_roomn = seq_col_roomn[col*CRED_W+:CRED_W];
-      assign xpt_col_room0_adj[col*CRED_W+:CRED_W] = !col_last_first ? col_room0 :
+      wire [CRED_W-1:0] col_room0_left = !col_last_first ? col_room0 :
           ((col_room0 > ROOM_RESERVE) ? col_room0 - ROOM_RESERVE : {CRED_W{1'b0}});
-      assign xpt_col_roomn_adj[col*CRED_W+:CRED_W] = !col_last_first ? col_roomn :
+      wire [CRED_W-1:0] col_roomn_left = !col_last_first ? col_roomn :
           ((col_roomn > ROOM_RESERVE) ? col_roomn - ROOM_RESERVE : {CRED_W{1'b0}});
+
+      // With one iteration the hold won in grant step 1 is reported in the
+      // snapshot cycle and recorded by the sequencer only at its end. We apply
+      // it here as the sequencer will, so the snapshot of the same round sees it.
+      if (ITERATIONS == 1) begin : g_hold_now
+        localparam SUB_W = (CRED_W > LEN_W) ? CRED_W + 1 : LEN_W + 1;
+        wire col_hold_new = xpt_col_hold_set[col] && !seq_col_hold_valid[col];
+        wire [SUB_W-1:0] col_held_all = col_hold_new ? {{(SUB_W - LEN_W) {1'b0}}, col_hold_len} :
+            {SUB_W{1'b0}};
+        wire [SUB_W-1:0] col_held_top = (col_hold_class == {CLASS_W{1'b0}}) ? col_held_all :
+            {SUB_W{1'b0}};
+        wire [SUB_W-1:0] col_room0_calc = {{(SUB_W - CRED_W) {1'b0}}, col_room0_left} - col_held_top;
+        wire [SUB_W-1:0] col_roomn_calc = {{(SUB_W - CRED_W) {1'b0}}, col_roomn_left} - col_held_all;
+
+        assign xpt_col_room0_adj[col*CRED_W+:CRED_W] =
+            col_room0_calc[SUB_W-1] ? {CRED_W{1'b0}} : col_room0_calc[CRED_W-1:0];
+        assign xpt_col_roomn_adj[col*CRED_W+:CRED_W] =
+            col_roomn_calc[SUB_W-1] ? {CRED_W{1'b0}} : col_roomn_calc[CRED_W-1:0];
+        assign xpt_col_hold_valid_snap[col] = seq_col_hold_valid[col] || col_hold_new;
+        assign xpt_col_hold_mc_snap[col] = seq_col_hold_mc[col] && !col_hold_new;
+        assign xpt_col_hold_in_snap[col*PORT_W+:PORT_W] = col_hold_new ?
+            xpt_col_hold_in[col*PORT_W+:PORT_W] : seq_col_hold_in[col*PORT_W+:PORT_W];
+        assign xpt_col_hold_class_snap[col*CLASS_W+:CLASS_W] = col_hold_new ?
+            col_hold_class : seq_col_hold_class[col*CLASS_W+:CLASS_W];
+      end else begin : g_hold_before
+        assign xpt_col_room0_adj[col*CRED_W+:CRED_W] = col_room0_left;
+        assign xpt_col_roomn_adj[col*CRED_W+:CRED_W] = col_roomn_left;
+        assign xpt_col_hold_valid_snap[col] = seq_col_hold_valid[col];
+        assign xpt_col_hold_mc_snap[col] = seq_col_hold_mc[col];
+        assign xpt_col_hold_in_snap[col*PORT_W+:PORT_W] = seq_col_hold_in[col*PORT_W+:PORT_W];
+        assign xpt_col_hold_class_snap[col*CLASS_W+:CLASS_W] =
+            seq_col_hold_class[col*CLASS_W+:CLASS_W];
+      end
 
       assign xpt_col_flush[col] = seq_flush_valid && (seq_flush_port == col);
       assign xpt_col_upd_valid[col] = xpt_first_report && col_acc_valid;
@@ -430,13 +503,20 @@ module sxb_xpt #(
   // Rows
   generate
     for (row = 0; row < RADIX; row = row + 1) begin : g_row
+      // Unicast keys held left of each tile; the last element is the row's
       sxb_bk_prefix #(
           .COUNT(RADIX),
-          .KEY_W(AKEY_W)
-      ) u_tree (
-          .bk_key(xpt_akey_rm[row*RADIX*AKEY_W+:RADIX*AKEY_W]),
-          .bk_prefix(xpt_aprefix_rm[row*RADIX*AKEY_W+:RADIX*AKEY_W])
+          .KEY_W(AVEC_W)
+      ) u_keys (
+          .bk_key(xpt_avec_rm[row*RADIX*AVEC_W+:RADIX*AVEC_W]),
+          .bk_prefix(xpt_aprefix_rm[row*RADIX*AVEC_W+:RADIX*AVEC_W])
       );
+
+      // Unicast keys of the row that rank above each key
+      wire [AVEC_W-1:0] row_total = xpt_aprefix_rm[(row*RADIX+RADIX-1)*AVEC_W+:AVEC_W];
+      assign xpt_row_above[row*AVEC_W+:AVEC_W] = {
+        1'b0, row_total[3], |row_total[3:2], |row_total[3:1]
+      };
 
       wire [RADIX-1:0] row_gnt_mc0;
       wire [RADIX-1:0] row_gnt_mc1;
@@ -470,8 +550,8 @@ module sxb_xpt #(
       end
 
       // Accept decision: tier, then cast by the tier's turn
-      wire row_total_valid = xpt_aprefix_rm[(row*RADIX+RADIX-1)*AKEY_W];
-      wire row_total_tier0 = xpt_aprefix_rm[(row*RADIX+RADIX-1)*AKEY_W+2];
+      wire row_total_valid = |row_total;
+      wire row_total_tier0 = |row_total[3:2];
       wire row_has_mc0 = |row_gnt_mc0;
       wire row_has_mc1 = |row_gnt_mc1;
       wire row_uc0 = row_total_valid && row_total_tier0;
@@ -545,9 +625,9 @@ module sxb_xpt #(
 
         // Cell done when the residue after this step's accept is empty
         wire lane_done = lane_valid && !(lane_acc ? lane_res_left : lane_res);
-        wire lane_end = !lane_valid || (lane_done && (lane_left <= 1));
+        wire lane_end = !lane_valid || xpt_lane_empty[LN] || (lane_done && (lane_left <= 1));
 
-        assign xpt_lane_reload[LN] = xpt_snap && lane_done && (lane_left > 1);
+        assign xpt_lane_reload[LN] = xpt_snap && lane_done && (lane_left > 1) && !xpt_lane_empty[LN];
         assign xpt_lane_promote[LN] = xpt_snap && lane_end && lane_next;
         assign xpt_lane_adm[LN] = lane_adm && xpt_adm_nonempty;
         assign xpt_row_adm_free[LN] = !lane_next && !lane_adm;
@@ -592,5 +672,121 @@ module sxb_xpt #(
       end
     end
   endgenerate
+
+  // Flush reports
+  //
+  // A flush can leave a lane's active packet with no output at all. The lane
+  // then ends it at the next snapshot instead of stepping through its cells.
+  // Output o never took a cell of the active packet while the lane is on its
+  // first cell and o is still in the residue, so we keep a first-cell flag.
+  reg  [RADIX*2-1:0] xpt_lane_first_q;
+  reg  [RADIX*4-1:0] xpt_walk_owed_q;
+  reg  [4*LEN_W-1:0] xpt_walk_len_q;
+  wire [RADIX*4-1:0] xpt_walk_gate;
+
+  generate
+    for (row = 0; row < RADIX; row = row + 1) begin : g_flush_row
+      localparam [PORT_W-1:0] ROW_ID = row;
+      reg [1:0] row_fan;
+      wire [5:0] row_adj;
+      integer o;
+
+      // Bits of the flushed column, empty unless a flush strobe is up
+      reg [1:0] col_res;
+      reg [1:0] col_fan;
+      reg [1:0] col_next;
+
+      always @* begin
+        row_fan  = 2'b00;
+        col_res  = 2'b00;
+        col_fan  = 2'b00;
+        col_next = 2'b00;
+        for (o = 0; o < RADIX; o = o + 1) begin
+          row_fan = row_fan | xpt_mc_fan[(row*RADIX+o)*2+:2];
+          if (seq_flush_valid && (seq_flush_port == o[PORT_W-1:0])) begin
+            col_res  = col_res | xpt_mc_res[(row*RADIX+o)*2+:2];
+            col_fan  = col_fan | xpt_mc_fan[(row*RADIX+o)*2+:2];
+            col_next = col_next | xpt_mc_fan_next[(row*RADIX+o)*2+:2];
+          end
+        end
+      end
+
+      // Per lane, {left, fanout, next packet} to take off the buffer's counts.
+      // With no active packet the admitted one is the buffer's active packet.
+      genvar lane;
+      for (lane = 0; lane < 2; lane = lane + 1) begin : g_adj
+        localparam integer LN = row * 2 + lane;
+        wire active = xpt_lane_valid_q[LN];
+        wire next = xpt_lane_next_valid_q[LN] && col_next[lane];
+        assign xpt_lane_empty[LN] = active && !row_fan[lane];
+        assign row_adj[lane*3+2] = active ? col_res[lane] : next;
+        assign row_adj[lane*3+1] = active ? col_fan[lane] : next;
+        assign row_adj[lane*3] = active && next;
+
+        always @(posedge clk or negedge rst_n) begin
+          if (!rst_n) xpt_lane_first_q[LN] <= 1'b0;
+          else if (seq_reinit[row]) xpt_lane_first_q[LN] <= 1'b0;
+          else if (xpt_lane_promote[LN]) xpt_lane_first_q[LN] <= 1'b1;
+          else if (xpt_lane_reload[LN]) xpt_lane_first_q[LN] <= 1'b0;
+        end
+      end
+
+      assign xpt_row_flush_adj[row*6+:6] = row_adj;
+
+      wire walk_sel = seq_walk_valid && (seq_walk_row == ROW_ID);
+      assign xpt_walk_gate[row*4] = walk_sel && xpt_lane_valid_q[row*2] && xpt_lane_first_q[row*2];
+      assign xpt_walk_gate[row*4+1] = walk_sel && xpt_lane_next_valid_q[row*2];
+      assign xpt_walk_gate[row*4+2] = walk_sel && xpt_lane_valid_q[row*2+1] &&
+          xpt_lane_first_q[row*2+1];
+      assign xpt_walk_gate[row*4+3] = walk_sel && xpt_lane_next_valid_q[row*2+1];
+    end
+
+    // Column bus of the selected row: the outputs that hold a reservation of
+    // a packet they never took a cell of
+    for (col = 0; col < RADIX; col = col + 1) begin : g_walk_col
+      reg [3:0] col_owed;
+      integer i;
+      always @* begin
+        col_owed = 4'b0000;
+        for (i = 0; i < RADIX; i = i + 1) begin
+          col_owed[0] = col_owed[0] || (xpt_walk_gate[i*4] && xpt_mc_res[(i*RADIX+col)*2]);
+          col_owed[1] = col_owed[1] || (xpt_walk_gate[i*4+1] && xpt_mc_fan_next[(i*RADIX+col)*2]);
+          col_owed[2] = col_owed[2] || (xpt_walk_gate[i*4+2] && xpt_mc_res[(i*RADIX+col)*2+1]);
+          col_owed[3] = col_owed[3] || (xpt_walk_gate[i*4+3] && xpt_mc_fan_next[(i*RADIX+col)*2+1]);
+        end
+      end
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) xpt_walk_owed_q[col*4+:4] <= 4'b0000;
+        else xpt_walk_owed_q[col*4+:4] <= col_owed;
+      end
+    end
+  endgenerate
+
+  // Lengths of the selected row
+  reg [4*LEN_W-1:0] walk_len_sel;
+  integer walk_index;
+
+  always @* begin
+    walk_len_sel = {4 * LEN_W{1'b0}};
+    for (walk_index = 0; walk_index < RADIX; walk_index = walk_index + 1) begin
+      if (seq_walk_row == walk_index[PORT_W-1:0]) begin
+        walk_len_sel = {
+          xpt_lane_next_len_q[(walk_index*2+1)*LEN_W+:LEN_W],
+          xpt_lane_left_q[(walk_index*2+1)*LEN_W+:LEN_W],
+          xpt_lane_next_len_q[(walk_index*2)*LEN_W+:LEN_W],
+          xpt_lane_left_q[(walk_index*2)*LEN_W+:LEN_W]
+        };
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) xpt_walk_len_q <= {4 * LEN_W{1'b0}};
+    else xpt_walk_len_q <= walk_len_sel;
+  end
+
+  assign xpt_walk_owed = xpt_walk_owed_q;
+  assign xpt_walk_len  = xpt_walk_len_q;
 
 endmodule
