@@ -22,14 +22,6 @@ Features not built
 Failing tests and scheduling limits
 -----------------------------------
 
-* ``sched_hold_round_it1`` and ``top_hold_round_it1``: with ITERATIONS 1 a
-  hold won in grant step 1 is recorded after the snapshot of its own round.
-  The owner's first cell is then judged by room for one round, and a second
-  candidate can win the next round at the held output (12 times in 2,500
-  cell times in the scheduler testbench, 5 times at the top). In the same
-  test the reference matcher and the array part at cell time 210: when the
-  owner's first cell is accepted in the snapshot cycle, the matcher lets the
-  next packet of the same VOQ use the reserved hold, and the array does not.
 * No test retires a multicast packet whose group has no enabled member.
 * ``top_port_disable_load_r8``, ``top_port_disable_load_r16``,
   ``top_port_disable_stalled_r8``, ``top_port_disable_stalled_r16``,
@@ -47,20 +39,6 @@ Failing tests and scheduling limits
   injected.
 * ``top_ecc_two_r8``: the buffer reports one error event per input and
   cycle, so there is no per-cycle count to compare with ``ECC_CORR``.
-
-* ``sched_back_to_back_it1``: with ITERATIONS 1, one VOQ of single-cell
-  packets is matched in at most 2 of every 3 cell times. The buffer learns
-  that a length slot was used from the dequeue command in phase 1, which is
-  the snapshot phase when ITERATIONS is 1, so the refill misses the next
-  snapshot. Earlier notice of the accept, or a third slot, would fix it.
-* With ITERATIONS 1 a hold won in grant step 1 is recorded after the next
-  snapshot. The owner's first cell is then judged by room for one round, and
-  a second candidate that wins the next round is dropped, which costs the
-  output a round without a grant.
-* The multicast tests run below the load at which admissions set holds,
-  and no test retires a packet whose group has no enabled member. The
-  reference matcher follows admission holds through ``seq_adm_hold``, but no
-  test has been written for them.
 
 Targets and runs
 ----------------
