@@ -64,9 +64,15 @@ module sxb_egr_chk #(
 
   // Packet state of the master
   logic in_packet;
+  logic held;
   always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) in_packet <= 1'b0;
-    else if (m_tvalid && m_tready) in_packet <= !m_tlast;
+    if (!rst_n) begin
+      in_packet <= 1'b0;
+      held <= 1'b0;
+    end else begin
+      if (m_tvalid && m_tready) in_packet <= !m_tlast;
+      held <= m_tvalid && !m_tready;
+    end
   end
 
   // AXI4-Stream master rules
@@ -74,9 +80,8 @@ module sxb_egr_chk #(
   assert property (@(posedge clk) !rst_n |-> !m_tvalid)
   else $error("tvalid high in reset");
 
-  // A first beat not taken when the port is disabled is withdrawn
   a_valid_held :
-  assert property (m_tvalid && !m_tready |=> m_tvalid || (!csr_port_en && !in_packet))
+  assert property (m_tvalid && !m_tready |=> m_tvalid)
   else $error("tvalid dropped before tready");
 
   a_payload_stable :
@@ -105,8 +110,9 @@ module sxb_egr_chk #(
   assert property (m_tvalid && m_tlast |-> m_tkeep[0] && ((m_tkeep & (m_tkeep + 1'b1)) == '0))
   else $error("tkeep of the last beat is not a run from byte 0");
 
+  // A first beat shown before the disable stays until it is taken
   a_no_start_disabled :
-  assert property (m_tvalid && !in_packet |-> csr_port_en)
+  assert property (m_tvalid && !in_packet && !held |-> csr_port_en)
   else $error("packet started on a disabled port");
 
   a_discard_count :

@@ -3,7 +3,7 @@
 // a packet leaves without gaps at one beat per cycle. Each cell is handed back
 // to the free list after its last read. A packet that was waiting or arrives
 // while the port is disabled is doomed: it is walked without reads, or its
-// words are dropped from the buffer, unless its first beat was already taken.
+// words are dropped from the buffer, unless its first beat is already shown.
 module sxb_egr_tx #(
     parameter RADIX = 64,
     parameter DATA_W = 128,
@@ -300,14 +300,15 @@ module sxb_egr_tx #(
   reg tx_half;
 
   // A disabled port starts no packet. Outside a packet a doomed head word is
-  // dropped instead of shown, which also withdraws a first beat that the sink
-  // has not taken by the time the disable is applied. Every word in flight is
-  // doomed while the port is disabled, so a packet is dropped to its end even
-  // if the port comes back meanwhile.
+  // dropped instead of shown, but never once tvalid is up: a first beat shown
+  // to a stalled sink stays until it is taken and its packet is finished.
+  // Every word in flight is doomed while the port is disabled, so a packet is
+  // dropped to its end even if the port comes back meanwhile.
   reg [1:0] tx_doomed;
+  reg tx_shown;
 
   wire tx_any = (tx_count != 2'd0);
-  wire tx_drop = tx_any && !tx_in_pkt && (tx_doomed[0] || !csr_port_en);
+  wire tx_drop = tx_any && !tx_in_pkt && !tx_shown && (tx_doomed[0] || !csr_port_en);
 
   wire tx_word_end = tx_half || !tx_two[0];
   wire tx_beat = m_tvalid && m_tready;
@@ -323,8 +324,10 @@ module sxb_egr_tx #(
       tx_half   <= 1'b0;
       tx_in_pkt <= 1'b0;
       tx_doomed <= 2'b00;
+      tx_shown  <= 1'b0;
     end else begin
       tx_count <= tx_count + {1'b0, tx_push} - {1'b0, tx_pop};
+      tx_shown <= m_tvalid && !m_tready;
       if (tx_pop) begin
         tx_half <= 1'b0;
       end else if (tx_beat) begin
