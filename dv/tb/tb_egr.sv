@@ -337,16 +337,15 @@ module tb_egr;
       in_packet = 1'b0;
       held = 1'b0;
     end else begin
-      // A disabled port withdraws a first beat that was not taken
       if (held) begin
-        if (!m_tvalid) begin
-          if (csr_port_en || in_packet) fail("tvalid dropped before tready");
-        end else if (m_tdata !== held_data || m_tkeep !== held_keep || m_tlast !== held_last ||
+        if (!m_tvalid) fail("tvalid dropped before tready");
+        else if (m_tdata !== held_data || m_tkeep !== held_keep || m_tlast !== held_last ||
                  m_tdest !== held_dest || m_tuser !== held_user)
           fail("payload changed while tvalid && !tready");
       end
       if (in_packet && !m_tvalid) fail("tvalid gap inside a packet");
-      if (m_tvalid && !in_packet && !csr_port_en) fail("packet started on a disabled port");
+      if (m_tvalid && !in_packet && !held && !csr_port_en)
+        fail("packet started on a disabled port");
       // A packet complete for some cycles must be on its way
       if (full_cells && !m_tvalid && expected.size() > 0 &&
           cycles - pkts[expected[0]].done_cycle > START_CYCLES) begin
@@ -577,15 +576,20 @@ module tb_egr;
   endtask
 
   // Partial packets are purged whole and every stored packet is discarded,
-  // except one whose first beat the sink has taken
-  task automatic disable_now();
+  // except one whose first beat is already up. Called at a falling edge, where
+  // a beat shown and not taken at the last rising edge is still on the wires.
+  task automatic disable_now(output bit presented);
     int partial;
-    traffic_on  = 1'b0;
+    int kept[$];
+    traffic_on = 1'b0;
     csr_port_en = 1'b0;
+    presented = held && rx_id < 0;
+    if (presented) kept.push_back(expected.pop_front());
     while (expected.size() > 0) begin
       void'(expected.pop_front());
       discards_expected++;
     end
+    expected = kept;
 
     // The scheduler stops at once, so only the cell on the wires completes
     wait_cycles(CELL_BEATS);
@@ -602,6 +606,7 @@ module tb_egr;
   task automatic scenario_disable();
     int delivered_before;
     int discards_before;
+    bit presented;
     $display("scenario: port disable with the sink stalled and a packet waiting");
     ready_percent = 0;
     idle_percent = 0;
@@ -613,15 +618,18 @@ module tb_egr;
 
     delivered_before = delivered;
     discards_before  = discards_seen;
-    disable_now();
+    disable_now(presented);
+    if (!presented) fail("no first beat presented at the disable");
     wait_cycles(8 * CELL_BEATS);
-    if (m_tvalid) fail("tvalid still high after the disable");
+    if (!m_tvalid) fail("the presented packet was not kept");
     ready_percent = 70;
     drain(200000);
     wait_cycles(8 * CELL_BEATS + 4 * RADIX);
     if (credit != EGR_CELLS)
       fail($sformatf("credit %0d after the disable, expected %0d", credit, EGR_CELLS));
-    if (delivered != delivered_before) fail("a packet left the disabled port");
+    if (delivered != delivered_before + 1)
+      fail($sformatf("%0d packets left the disabled port, expected the presented one",
+                     delivered - delivered_before));
     if (discards_seen == discards_before) fail("no packet was discarded");
     $display("disable: %0d discarded", discards_seen - discards_before);
     csr_port_en = 1'b1;
@@ -633,6 +641,7 @@ module tb_egr;
     int delivered_before;
     int discards_before;
     int started;
+    bit presented;
     $display("scenario: port disable inside a packet with the sink stalled");
     ready_percent = 100;
     idle_percent = 0;
@@ -654,7 +663,7 @@ module tb_egr;
 
     delivered_before = delivered;
     discards_before  = discards_seen;
-    disable_now();
+    disable_now(presented);
     wait_cycles(20 * CELL_BEATS);
     if (!m_tvalid) fail("the started packet was not kept");
 
@@ -677,6 +686,67 @@ module tb_egr;
     run_to_end(200);
   endtask
 
+  // One packet presented to the stalled sink, the next one already taken by
+  // the sender, one more stored and one partly arrived. The port comes back
+  // before the sink moves: only the presented packet leaves.
+  task automatic scenario_disable_presented();
+    int delivered_before;
+    int discards_before;
+    int first;
+    int next;
+    int stored;
+    int partial;
+    bit presented;
+    $display("scenario: port disable with a first beat presented and the next packet prefetched");
+    ready_percent = 0;
+    idle_percent = 0;
+    traffic_on = 1'b0;
+    wait_cycles(2);
+
+    first = new_packet(0, 0, 1'b0, 64);
+    force_cells.push_back(first);
+    next = new_packet(1 % RADIX, 0, 1'b1, CELL_BYTES + 16);
+    repeat (2) force_cells.push_back(next);
+    stored = new_packet(2 % RADIX, NUM_CLASSES - 1, 1'b0, 3 * CELL_BYTES - 7);
+    repeat (3) force_cells.push_back(stored);
+    partial = new_packet(3 % RADIX, 0, 1'b0, 3 * CELL_BYTES);
+    repeat (2) force_cells.push_back(partial);
+    while (force_cells.size() > 0) @(negedge clk);
+    wait_cycles(4 * CELL_BEATS);
+
+    if (!m_tvalid || rx_id >= 0 || expected.size() != 3 || expected[0] != first)
+      fail("the first packet is not waiting alone at the stalled sink");
+    // At DATA_W 64 a 64-byte packet fills the output buffer and the memory
+    // output, so the sender cannot move on to the next packet
+    if (4 * BEAT_BYTES >= 64 && !(dut.u_tx.rd_busy && dut.u_tx.rd_src == PORT_W'(pkts[next].src)))
+      fail("the sender has not taken the packet behind the presented one");
+
+    delivered_before = delivered;
+    discards_before  = discards_seen;
+    disable_now(presented);
+    if (!presented) fail("no first beat presented at the disable");
+    wait_cycles(2 * CELL_BEATS);
+    csr_port_en = 1'b1;
+    wait_cycles(12 * CELL_BEATS);
+    if (!m_tvalid || rx_id >= 0) fail("the presented first beat was not kept");
+    if (discards_seen - discards_before != 1)
+      fail($sformatf("%0d discards before the sink moved, expected the partial packet",
+                     discards_seen - discards_before));
+
+    ready_percent = 100;
+    drain(200000);
+    wait_cycles(8 * CELL_BEATS + 4 * RADIX);
+    if (delivered != delivered_before + 1)
+      fail($sformatf("%0d packets left after the disable, expected 1",
+                     delivered - delivered_before));
+    if (discards_seen - discards_before != 3)
+      fail($sformatf("%0d discards after the disable, expected 3",
+                     discards_seen - discards_before));
+    if (credit != EGR_CELLS)
+      fail($sformatf("credit %0d after the disable, expected %0d", credit, EGR_CELLS));
+    run_to_end(100);
+  endtask
+
   initial begin
     int seed;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -693,6 +763,7 @@ module tb_egr;
     scenario_purge_stalled();
     scenario_disable();
     scenario_disable_started();
+    scenario_disable_presented();
 
     // Final accounting
     wait_cycles(20 * CELL_BEATS);
