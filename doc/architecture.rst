@@ -533,25 +533,33 @@ Port disable
 ~~~~~~~~~~~~
 
 A disable takes effect when ``csr_port_en`` falls at the apply. From then on
-the output starts no packet:
+the output starts no packet, and the stream rules still hold:
 
-* A packet whose first beat the sink has taken is finished, however long the
-  sink stalls.
-* A first beat that is shown but not taken is withdrawn, so ``tvalid`` falls
-  without a handshake. This is the only case in which the egress breaks the
-  AXI4-Stream rule that ``tvalid`` holds until the beat is taken.
-* Words already read for packets not started are dropped from the output
-  buffer, and later packets are walked without reads. Their cells are freed
-  and credited as they are walked.
+* A packet whose first beat is already on ``tvalid`` is finished, whether the
+  sink has taken that beat or not. The sender keeps a flag (``tx_shown``)
+  that is set when ``tvalid`` was up without ``tready`` in the cycle before,
+  and never drops a head word while it is set, so a first beat held by a
+  stalled sink stays until the sink takes it.
+* Words already read for packets whose first beat is not shown are dropped
+  from the output buffer without raising ``tvalid``, and later packets are
+  walked without reads. Their cells are freed and credited as they are
+  walked.
 * After the drain the egress purges the partial packets of every source.
+
+The drop is decided from ``csr_port_en`` in the same cycle, so a head word
+that would have been shown for the first time in the cycle the disable takes
+effect is dropped instead. This includes a packet that the sender has
+already taken from the completion queue, so its prefetch never lets one more
+packet through.
 
 The packets stored when the disable takes effect, and those completed while
 the port is disabled, stay marked for discard if the port is enabled again
-before they leave. This matters when the sink holds a started packet for a
-long time. For example, with the sink stalled in the middle of a packet and
-five packets stored behind it, a disable followed by an enable still
-discards those five, and only the started packet leaves when the sink
-moves. The purge of partial packets also runs after every disable.
+before they leave. This matters when the sink holds a packet for a long
+time. For example, take a stalled sink with the first beat of packet A on
+``tvalid``, packet B already read into the output buffer, packet C stored
+and packet D partly arrived. A disable followed by an enable before the sink
+moves lets only A leave. B and C are discarded when the sink has taken A,
+and D by the purge. The purge of partial packets runs after every disable.
 
 Each packet lost in these ways counts once in ``EGR_DISCARD``. The sender,
 its buffer and the purge can each report a discard in the same cycle, so the
