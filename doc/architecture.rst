@@ -358,17 +358,21 @@ These chains wait in a two-entry queue per lane for the retirement port of
 ``sxb_voq``, behind any retirement of an admission.
 
 ``seq_reinit`` clears the input's multicast queues, candidates, lanes and
-queued chains, and ``sxb_voq_mc`` reports the cells it held on
-``mc_flush_*``. The buffer owns the free list, so it restarts that itself.
+queued chains. The buffer owns the free list, so it restarts that itself,
+and its count of the cells in use already takes in the multicast cells.
+``sxb_voq_mc`` only tells it how many cells wait in its queued chains
+(``mc_return_cells``), which that count leaves out.
 
 **Multicast records.** The record written at the first cell of a multicast
 packet (group, length and tail) and the packet link to the next packet of
 its class each carry SECDED. The records of both lane candidates are
 decoded every cycle for the admission request, and the packet link when the
 packet is admitted and another packet waits behind it. A corrected error is
-reported when the packet is admitted. An uncorrectable one is reported once
-on ``mc_ecc_uncorr`` with the first cell as address, stops further
-admission requests of the input and leads to its reinitialization.
+reported when the packet is admitted, and a record and a packet link both
+corrected at one admission count 2. An uncorrectable one is reported once
+as memory 4 (``ECC_MEM_MC``) with the first cell as address, stops further
+admission requests of the input and raises ``voq_reinit_req``. Both reports
+leave ``sxb_voq`` one cycle later than those of the other memories.
 
 Input side
 ----------
@@ -423,9 +427,12 @@ drained, so no cell of P is being read.
 
 ``seq_reinit`` empties the input in the cycle it is raised. The free list
 and the never-used counter start again from zero, every queue and class
-count is cleared, and ``voq_flush_cells`` reports every cell in use: queued,
-being received, or waiting in a queue of the multicast side. Cells already on
-their way back to the free list are not counted. Whatever else happens in
+count is cleared, and ``voq_flush_cells`` reports every cell in use once: queued for
+a unicast or a multicast packet, being received, or held by a multicast lane.
+Cells already on their way back to the free list are not counted. These are a
+cell just read out and a multicast chain given up by a flush or retired at its
+admission. A flushed queue not yet spliced is counted here instead of at its
+splice. Whatever else happens in
 that cycle is dropped with the buffer. ``sxb_ing`` consumes a packet still
 arriving up to its last beat without allocating, and ends it with
 ``ing_abort`` and ``ing_abort_keep``, which is neither a commit nor a drop.
@@ -443,7 +450,8 @@ ECC events
 Every word read that carries SECDED is checked when its contents are used,
 and a cycle can find several errors: a data word and its cell's header, the
 link of the cell read and the free-list head, two packet-link words on the
-delivery side and one on the dequeue side. ``voq_ecc_corr_cnt`` and
+delivery side and one on the dequeue side, and the record and packet link of
+a multicast packet at its admission. ``voq_ecc_corr_cnt`` and
 ``voq_ecc_uncorr_cnt`` count them (saturating at 7), and the mem and addr
 of each kind name one of them, the first in the order data, cell links,
 cell headers, packet links, multicast records. Data addresses are

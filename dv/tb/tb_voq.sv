@@ -248,6 +248,7 @@ module tb_voq #(
       .seq_reinit(seq_reinit),
       .seq_flush_valid(seq_flush_valid),
       .seq_flush_port(seq_flush_port),
+      .xpt_row_flush_adj(6'd0),
       .voq_reinit_req(voq_reinit_req),
       .voq_ecc_corr_cnt(voq_ecc_corr_cnt),
       .voq_ecc_corr_mem(voq_ecc_corr_mem),
@@ -314,6 +315,8 @@ module tb_voq #(
   int retire_expected;
   int retire_seen;
   int adm_gap;
+  bit adm_enable;
+  int adm_fanout;
   longint release_at[int];
 
   // Expected beats on the crossbar side, keyed by cycle
@@ -608,7 +611,7 @@ module tb_voq #(
         end
       end
       if (adm_gap > 0) adm_gap--;
-      else if (lanes.size() > 0) begin
+      else if (lanes.size() > 0 && adm_enable) begin
         int lane;
         int c;
         int id;
@@ -616,7 +619,8 @@ module tb_voq #(
         lane = lanes[$urandom_range(lanes.size() - 1)];
         c = int'(voq_adm_class[lane*3+:3]);
         id = mc_waiting[c].pop_front();
-        fanout = ($urandom_range(4) == 0) ? 0 : $urandom_range(1, (RADIX < 4) ? RADIX : 4);
+        if (adm_fanout >= 0) fanout = adm_fanout;
+        else fanout = ($urandom_range(4) == 0) ? 0 : $urandom_range(1, (RADIX < 4) ? RADIX : 4);
         seq_adm_valid <= 1'b1;
         seq_adm_in <= PORT_W'(PORT_ID);
         seq_adm_lane <= lane[0];
@@ -902,6 +906,8 @@ module tb_voq #(
     release_at.delete();
     retire_expected = 0;
     retire_seen = 0;
+    adm_enable = 1'b1;
+    adm_fanout = -1;
     tile_pkt.delete();
     tile_cell.delete();
     deq_next_pkt.delete();
@@ -1468,6 +1474,205 @@ module tb_voq #(
   endtask
 
   // ------------------------------------------------------------------
+  // Multicast at a reinitialization and multicast record errors
+  // ------------------------------------------------------------------
+
+  // Forget every packet the buffer holds, unicast and multicast
+  function automatic void model_forget_all();
+    model_drop_queues(-1);
+    mc_waiting.delete();
+    lane_pkts[0].delete();
+    lane_pkts[1].delete();
+    release_at.delete();
+    beat_expected.delete();
+    held_total = 0;
+    held_class.delete();
+  endfunction
+
+  // Cells of the multicast packets not yet admitted or admitted and unread
+  function automatic int model_mc_cells();
+    int total;
+    total = 0;
+    foreach (mc_waiting[c]) foreach (mc_waiting[c][i]) total += pkts[mc_waiting[c][i]].cells;
+    for (int lane = 0; lane < 2; lane++)
+      foreach (lane_pkts[lane][i]) total += pkts[lane_pkts[lane][i].id].cells;
+    return total;
+  endfunction
+
+  // Admissions stop and the last one settles before a reinitialization
+  task automatic stop_admissions();
+    adm_enable = 1'b0;
+    wait_cycles(8);
+  endtask
+
+  // Unicast and multicast packets queued, some admitted, and one arriving
+  // when the input is reinitialized. Every cell in use is counted once.
+  task automatic step_reinit_mc();
+    int cells;
+    int beats;
+    int start_count;
+    int allocated;
+    int expected;
+    int mc_cells;
+    reset_all();
+    csr_grp_live[15:0] = '1;
+    adm_fanout = 2;
+    for (int i = 0; i < 10; i++) begin
+      int bytes;
+      bit mc;
+      bytes = random_bytes(min_int(MAX_PKT_CELLS, 2));
+      mc = (i % 3 != 0);
+      if (held_total + ceil_div(bytes, CELL_BYTES) > ING_CELLS - 2) break;
+      send_packet(mc, mc ? i % 16 : (PORT_ID + i) % RADIX, i % NUM_CLASSES, bytes);
+    end
+    wait_cycles(8);
+    if (lane_pkts[0].size() + lane_pkts[1].size() == 0)
+      fail("multicast reinit: no packet admitted");
+    mc_cells = model_mc_cells();
+    if (mc_cells == 0) fail("multicast reinit: no multicast cell held");
+    stop_admissions();
+
+    cells = min_int(MAX_PKT_CELLS, 4);
+    if (cells < 2 || held_total + cells > ING_CELLS) cells = 1;
+    beats = cells * CELL_BEATS;
+    start_count = alloc_log.size();
+    fork
+      for (int b = 0; b < beats; b++) begin
+        s_tvalid = 1'b1;
+        s_tdata = random_beat();
+        s_tlast = (b == beats - 1);
+        s_tdest = 9'((PORT_ID + 1) % RADIX);
+        s_tuser = 3'(0);
+        s_tkeep = '1;
+        do @(posedge clk); while (!s_tready);
+        @(negedge clk);
+        s_tvalid = 1'b0;
+      end
+      begin
+        while (alloc_log.size() < start_count + (cells + 1) / 2) @(negedge clk);
+        allocated = alloc_log.size() - start_count;
+        expected = held_total + allocated;
+        pulse_reinit();
+        model_forget_all();
+      end
+    join
+    wait_cycles(8);
+    if (flush_seen != expected)
+      fail($sformatf("multicast reinit: counted %0d cells, expected %0d (%0d multicast)",
+                     flush_seen, expected, mc_cells));
+    $display("tb_voq: reinitialization with %0d multicast cells held counted %0d cells", mc_cells,
+             flush_seen);
+    check_outcomes("multicast reinit");
+    check_empty("multicast reinit");
+    if (u_voq.u_mc.q_count_q[0] != 0 || u_voq.u_mc.act_valid_q != 0)
+      fail("multicast reinit: multicast queues or lanes not cleared");
+    adm_enable = 1'b1;
+    step_traffic_after("multicast reinit");
+  endtask
+
+  // A retired multicast chain reaches the links in the cycle of a
+  // reinitialization. The chain is dropped with the free list and not counted.
+  task automatic step_reinit_retire();
+    int expected;
+    int waited;
+    reset_all();
+    csr_grp_live[15:0] = '1;
+    adm_enable = 1'b0;
+    adm_fanout = 0;
+    for (int i = 0; i < 3; i++)
+      send_packet(0, (PORT_ID + 1 + i) % RADIX, i % NUM_CLASSES, min_int(MAX_PKT_CELLS, 2) *
+                  CELL_BYTES);
+    send_packet(1, 3, 0, min_int(MAX_PKT_CELLS, 3) * CELL_BYTES);
+    wait_cycles(8);
+    check_outcomes("retire reinit");
+    expected = model_unsent(-1);
+    adm_enable = 1'b1;
+    waited = 0;
+    while (u_voq.mc_retire !== 1'b1 && waited < 1000) begin
+      @(negedge clk);
+      waited++;
+    end
+    if (u_voq.mc_retire !== 1'b1) fail("retire reinit: no retirement reached the links");
+    adm_enable = 1'b0;
+    pulse_reinit();
+    model_forget_all();
+    if (u_voq.u_links.ret_pend_q !== 1'b0) fail("retire reinit: chain still waiting for return");
+    wait_cycles(8);
+    if (flush_seen != expected)
+      fail($sformatf("retire reinit: counted %0d cells, expected %0d", flush_seen, expected));
+    check_empty("retire reinit");
+    adm_enable = 1'b1;
+    adm_fanout = -1;
+    step_traffic_after("retire reinit");
+  endtask
+
+  // Double-bit error in the record of a multicast packet waiting for
+  // admission: no request, one report as memory 4, and a reinitialization
+  task automatic step_mc_record_error();
+    int first;
+    int expected;
+    reset_all();
+    csr_grp_live[15:0] = '1;
+    adm_enable = 1'b0;
+    send_packet(0, (PORT_ID + 1) % RADIX, 0, CELL_BYTES);
+    send_packet(1, 5, 0, min_int(MAX_PKT_CELLS, 2) * CELL_BYTES);
+    send_packet(0, (PORT_ID + 2) % RADIX, 0, CELL_BYTES);
+    wait_cycles(8);
+    check_outcomes("record error");
+    first = alloc_log[1];
+    u_voq.u_mc.rec_mem[first][0] = ~u_voq.u_mc.rec_mem[first][0];
+    u_voq.u_mc.rec_mem[first][1] = ~u_voq.u_mc.rec_mem[first][1];
+    ecc_allowed = 1'b1;
+    adm_enable = 1'b1;
+    wait_cycles(16);
+    if (lane_pkts[0].size() != 0) fail("record error: packet with a broken record admitted");
+    check_ecc("record error", 1'b1, 1, ECC_MEM_MC, first);
+    if (reinit_requests() != 1)
+      fail($sformatf("record error: %0d reinitialization requests", reinit_requests()));
+    if (u_voq.u_links.broken_q !== 1'b1) fail("record error: free list still in use");
+    stop_admissions();
+    expected = held_total;
+    pulse_reinit();
+    model_forget_all();
+    wait_cycles(4);
+    if (flush_seen != expected)
+      fail($sformatf("record error: reinitialization counted %0d cells, expected %0d", flush_seen,
+                     expected));
+    $display("tb_voq: multicast record error at cell %0d reported, %0d cells lost", first,
+             flush_seen);
+    check_empty("record error");
+    ecc_seen.delete();
+    ecc_allowed = 1'b0;
+    adm_enable = 1'b1;
+    step_traffic_after("record error");
+  endtask
+
+  // Single-bit errors in the record and the packet link of one multicast
+  // packet, both read at its admission, count 2
+  task automatic step_mc_two_errors();
+    int cls;
+    int first;
+    reset_all();
+    csr_grp_live[15:0] = '1;
+    adm_enable = 1'b0;
+    cls = (NUM_CLASSES > 1) ? 1 : 0;
+    send_packet(0, (PORT_ID + 1) % RADIX, 0, CELL_BYTES);
+    send_packet(1, 9, cls, min_int(MAX_PKT_CELLS, 2) * CELL_BYTES);
+    send_packet(1, 10, cls, CELL_BYTES);
+    wait_cycles(8);
+    check_outcomes("record and link errors");
+    first = alloc_log[1];
+    u_voq.u_mc.rec_mem[first][2] = ~u_voq.u_mc.rec_mem[first][2];
+    u_voq.u_mc.next_mem[first][0] = ~u_voq.u_mc.next_mem[first][0];
+    ecc_allowed = 1'b1;
+    adm_enable = 1'b1;
+    drain();
+    check_ecc("record and link errors", 1'b0, 2, ECC_MEM_MC, first);
+    if (reinit_requests() != 0) fail("record and link errors: reinitialization requested");
+    check_empty("record and link errors");
+  endtask
+
+  // ------------------------------------------------------------------
   // Main
   // ------------------------------------------------------------------
 
@@ -1509,6 +1714,10 @@ module tb_voq #(
     step_link_error(MEM_PKT_NEXT);
     step_free_error();
     step_two_errors();
+    step_reinit_mc();
+    step_reinit_retire();
+    step_mc_record_error();
+    step_mc_two_errors();
 
     $display("tb_voq: %0d cells dequeued, %0d errors", cells_sent, errors);
     if (errors == 0) begin

@@ -426,12 +426,12 @@ module sxb_voq #(
   // ECC events
   // ------------------------------------------------------------------
 
-  // Multicast record errors and flushed cells
-  wire mc_ecc_corr;
-  wire mc_ecc_uncorr;
-  wire [ING_CELL_W-1:0] mc_ecc_addr;
-  wire mc_flush_valid;
-  wire [ING_CNT_W-1:0] mc_flush_cells;
+  // Multicast record errors and cells on their way back
+  wire [1:0] mc_ecc_corr_cnt;
+  wire [ING_CELL_W-1:0] mc_ecc_corr_addr;
+  wire [1:0] mc_ecc_uncorr_cnt;
+  wire [ING_CELL_W-1:0] mc_ecc_uncorr_addr;
+  wire [ING_CNT_W-1:0] mc_return_cells;
 
   // Only words whose contents are used are checked. The link of the free
   // list tail, the link of a last cell with nothing queued behind it and the
@@ -463,9 +463,10 @@ module sxb_voq #(
       .deq_len_single(deq_len_single),
       .deq_len_double(deq_len_double),
       .deq_len_addr(deq_cell),
-      .mc_single(mc_ecc_corr),
-      .mc_double(mc_ecc_uncorr),
-      .mc_addr(mc_ecc_addr),
+      .mc_single_cnt(mc_ecc_corr_cnt),
+      .mc_single_addr(mc_ecc_corr_addr),
+      .mc_double_cnt(mc_ecc_uncorr_cnt),
+      .mc_double_addr(mc_ecc_uncorr_addr),
       .broken(ecc_broken),
       .corr_cnt(voq_ecc_corr_cnt),
       .corr_mem(voq_ecc_corr_mem),
@@ -534,11 +535,11 @@ module sxb_voq #(
       .seq_reinit(seq_reinit),
       .seq_flush_valid(seq_flush_valid),
       .xpt_row_flush_adj(xpt_row_flush_adj),
-      .flush_valid(mc_flush_valid),
-      .flush_cells(mc_flush_cells),
-      .ecc_corr(mc_ecc_corr),
-      .ecc_uncorr(mc_ecc_uncorr),
-      .ecc_addr(mc_ecc_addr)
+      .return_cells(mc_return_cells),
+      .ecc_corr_cnt(mc_ecc_corr_cnt),
+      .ecc_corr_addr(mc_ecc_corr_addr),
+      .ecc_uncorr_cnt(mc_ecc_uncorr_cnt),
+      .ecc_uncorr_addr(mc_ecc_uncorr_addr)
   );
 
   assign voq_mc_retire = mc_retire_count;
@@ -546,6 +547,11 @@ module sxb_voq #(
   // ------------------------------------------------------------------
   // Flushed cells
   // ------------------------------------------------------------------
+
+  // The links count every cell that is not free, multicast cells included.
+  // Like the chain the links hold for return, the multicast chains still
+  // queued for it are left out.
+  wire [ING_CNT_W-1:0] reinit_cells = in_use - mc_return_cells;
 
   reg flush_valid_q;
   reg [ING_CNT_W-1:0] flush_cells_q;
@@ -555,14 +561,13 @@ module sxb_voq #(
       flush_valid_q <= 1'b0;
       flush_cells_q <= CELL_NONE;
     end else begin
-      flush_valid_q <= reinit ? (in_use != CELL_NONE) : splice_take;
-      flush_cells_q <= reinit ? in_use : splice_cells;
+      flush_valid_q <= reinit ? (reinit_cells != CELL_NONE) : splice_take;
+      flush_cells_q <= reinit ? reinit_cells : splice_cells;
     end
   end
 
-  assign voq_flush_valid = flush_valid_q || mc_flush_valid;
-  assign voq_flush_cells = (flush_valid_q ? flush_cells_q : CELL_NONE) +
-      (mc_flush_valid ? mc_flush_cells : CELL_NONE);
+  assign voq_flush_valid = flush_valid_q;
+  assign voq_flush_cells = flush_cells_q;
 
   wire unused_ok = &{
     1'b0,

@@ -36,10 +36,11 @@ module sxb_voq_ecc #(
     input wire deq_len_double,
     input wire [$clog2(ING_CELLS)-1:0] deq_len_addr,
 
-    // Multicast records
-    input wire mc_single,
-    input wire mc_double,
-    input wire [$clog2(ING_CELLS)-1:0] mc_addr,
+    // Multicast records and packet links
+    input wire [1:0] mc_single_cnt,
+    input wire [$clog2(ING_CELLS)-1:0] mc_single_addr,
+    input wire [1:0] mc_double_cnt,
+    input wire [$clog2(ING_CELLS)-1:0] mc_double_addr,
 
     // Events
     output wire broken,
@@ -73,10 +74,10 @@ module sxb_voq_ecc #(
 
   // Counts, held at the top value
   wire [3:0] corr_sum = {3'd0, data_single} + {3'd0, deq_link_single} + {3'd0, fl_link_single} +
-      {3'd0, hdr_single} + {2'd0, pend_single_cnt} + {3'd0, deq_len_single} + {3'd0, mc_single};
+      {3'd0, hdr_single} + {2'd0, pend_single_cnt} + {3'd0, deq_len_single} + {2'd0, mc_single_cnt};
   wire [3:0] uncorr_sum = {3'd0, data_double} + {3'd0, deq_link_double} +
       {3'd0, fl_link_double} + {3'd0, hdr_double} + {2'd0, pend_double_cnt} +
-      {3'd0, deq_len_double} + {3'd0, mc_double};
+      {3'd0, deq_len_double} + {2'd0, mc_double_cnt};
   wire [ECC_CNT_W-1:0] corr_now = corr_sum[3] ? CNT_MAX : corr_sum[ECC_CNT_W-1:0];
   wire [ECC_CNT_W-1:0] uncorr_now = uncorr_sum[3] ? CNT_MAX : uncorr_sum[ECC_CNT_W-1:0];
 
@@ -88,7 +89,7 @@ module sxb_voq_ecc #(
   reg [ECC_ADDR_W-1:0] corr_addr_now;
   always @(*) begin
     corr_mem_now  = ECC_MEM_MC;
-    corr_addr_now = cell_addr(mc_addr);
+    corr_addr_now = cell_addr(mc_single_addr);
     if (data_single) begin
       corr_mem_now  = ECC_MEM_DATA;
       corr_addr_now = data_wide[ECC_ADDR_W-1:0];
@@ -114,7 +115,7 @@ module sxb_voq_ecc #(
   reg [ECC_ADDR_W-1:0] uncorr_addr_now;
   always @(*) begin
     uncorr_mem_now  = ECC_MEM_MC;
-    uncorr_addr_now = cell_addr(mc_addr);
+    uncorr_addr_now = cell_addr(mc_double_addr);
     if (data_double) begin
       uncorr_mem_now  = ECC_MEM_DATA;
       uncorr_addr_now = data_wide[ECC_ADDR_W-1:0];
@@ -137,7 +138,7 @@ module sxb_voq_ecc #(
   end
 
   assign broken = deq_link_double || fl_link_double || hdr_double || pend_double ||
-      deq_len_double || mc_double;
+      deq_len_double || (mc_double_cnt != 2'd0);
 
   reg [ECC_CNT_W-1:0] corr_cnt_q;
   reg [ECC_MEM_W-1:0] corr_mem_q;

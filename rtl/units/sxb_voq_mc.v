@@ -69,13 +69,13 @@ module sxb_voq_mc #(
     input wire seq_reinit,
     input wire seq_flush_valid,
     input wire [5:0] xpt_row_flush_adj,
-    output wire flush_valid,
-    output wire [$clog2(ING_CELLS + 1)-1:0] flush_cells,
+    output wire [$clog2(ING_CELLS + 1)-1:0] return_cells,
 
-    // Record errors
-    output wire ecc_corr,
-    output wire ecc_uncorr,
-    output wire [$clog2(ING_CELLS)-1:0] ecc_addr
+    // Record and packet-link errors
+    output wire [1:0] ecc_corr_cnt,
+    output wire [$clog2(ING_CELLS)-1:0] ecc_corr_addr,
+    output wire [1:0] ecc_uncorr_cnt,
+    output wire [$clog2(ING_CELLS)-1:0] ecc_uncorr_addr
 );
 
   `include "sxb_consts.vh"
@@ -275,32 +275,42 @@ module sxb_voq_mc #(
   // Record errors, reported once a word is used
   // ------------------------------------------------------------------
 
-  wire uncorr_now = !ecc_stop_q && (cand0_bad || cand1_bad || (next_check && next_double));
-  wire corr_now = (adm_take && adm_rec_single) || (next_check && next_single);
+  // The record and the packet link read at an admission are two words, so
+  // two corrected errors in one cycle count 2
+  wire next_single_now = next_check && next_single;
+  wire next_double_now = next_check && next_double;
+  wire rec_single_now = adm_take && adm_rec_single;
+  wire [1:0] corr_now = {1'b0, rec_single_now} + {1'b0, next_single_now};
+  wire [1:0] uncorr_sum = {1'b0, cand0_bad} + {1'b0, cand1_bad} + {1'b0, next_double_now};
+  wire [1:0] uncorr_now = ecc_stop_q ? 2'd0 : uncorr_sum;
 
-  reg ecc_corr_q;
-  reg ecc_uncorr_q;
-  reg [ING_CELL_W-1:0] ecc_addr_q;
+  reg [1:0] ecc_corr_cnt_q;
+  reg [ING_CELL_W-1:0] ecc_corr_addr_q;
+  reg [1:0] ecc_uncorr_cnt_q;
+  reg [ING_CELL_W-1:0] ecc_uncorr_addr_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ecc_stop_q   <= 1'b0;
-      ecc_corr_q   <= 1'b0;
-      ecc_uncorr_q <= 1'b0;
-      ecc_addr_q   <= {ING_CELL_W{1'b0}};
+      ecc_stop_q <= 1'b0;
+      ecc_corr_cnt_q <= 2'd0;
+      ecc_corr_addr_q <= {ING_CELL_W{1'b0}};
+      ecc_uncorr_cnt_q <= 2'd0;
+      ecc_uncorr_addr_q <= {ING_CELL_W{1'b0}};
     end else begin
-      ecc_stop_q   <= !seq_reinit && (ecc_stop_q || uncorr_now);
-      ecc_corr_q   <= corr_now && !uncorr_now;
-      ecc_uncorr_q <= uncorr_now;
-      if (cand0_bad) ecc_addr_q <= cand0_first;
-      else if (cand1_bad) ecc_addr_q <= cand1_first;
-      else if (corr_now || next_check) ecc_addr_q <= adm_first;
+      ecc_stop_q <= !seq_reinit && (ecc_stop_q || (uncorr_now != 2'd0));
+      ecc_corr_cnt_q <= corr_now;
+      ecc_uncorr_cnt_q <= uncorr_now;
+      if (corr_now != 2'd0) ecc_corr_addr_q <= adm_first;
+      if (cand0_bad) ecc_uncorr_addr_q <= cand0_first;
+      else if (cand1_bad) ecc_uncorr_addr_q <= cand1_first;
+      else if (next_double_now) ecc_uncorr_addr_q <= adm_first;
     end
   end
 
-  assign ecc_corr   = ecc_corr_q;
-  assign ecc_uncorr = ecc_uncorr_q;
-  assign ecc_addr   = ecc_addr_q;
+  assign ecc_corr_cnt = ecc_corr_cnt_q;
+  assign ecc_corr_addr = ecc_corr_addr_q;
+  assign ecc_uncorr_cnt = ecc_uncorr_cnt_q;
+  assign ecc_uncorr_addr = ecc_uncorr_addr_q;
 
   // ------------------------------------------------------------------
   // Queue updates: commit appends, admission pops
@@ -432,6 +442,7 @@ module sxb_voq_mc #(
   reg [ING_CELL_W-1:0] job_tail_q[0:2*NUM_LANES-1];
   reg [LEN_W-1:0] job_cells_q[0:2*NUM_LANES-1];
   reg [CLASS_W-1:0] job_class_q[0:2*NUM_LANES-1];
+  wire [LEN_W-1:0] job_in_cells[0:NUM_LANES-1];
 
   // Admission retirements go first; a job waits for the free list port
   wire adm_retire = adm_take && seq_adm_retire;
@@ -482,6 +493,8 @@ module sxb_voq_mc #(
       wire job_head = job_head_q[lane];
       wire job_second = job_second_q[lane];
       wire job_out = job_pop[lane];
+
+      assign job_in_cells[lane] = !job_push ? {LEN_W{1'b0}} : dead ? dead_cells : LEN_ONE;
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
@@ -665,41 +678,40 @@ module sxb_voq_mc #(
   assign retire_class = retire_class_q;
 
   // ------------------------------------------------------------------
-  // Cells held, reported as flushed at a reinitialization
+  // Cells on their way back to the free list
   // ------------------------------------------------------------------
 
-  reg [ING_CNT_W-1:0] held_q;
-  reg flush_valid_q;
-  reg [ING_CNT_W-1:0] flush_cells_q;
+  // Chains in the job queues and the one handed over in this cycle. A
+  // reinitialization leaves them out of its count, as it leaves out the chain
+  // the links hold for return.
+  reg [ING_CNT_W-1:0] return_cells_q;
 
   // Packet lengths never exceed ING_CELLS, so they fit the count width
-  wire [LEN_W+ING_CNT_W-1:0] commit_wide = {{ING_CNT_W{1'b0}}, commit_cells};
-  wire [LEN_W+ING_CNT_W-1:0] retire_wide = {{ING_CNT_W{1'b0}}, retire_cells_q};
-  wire [ING_CNT_W-1:0] held_in = commit ? commit_wide[ING_CNT_W-1:0] : COUNT_NONE;
-  wire [ING_CNT_W-1:0] held_read = (deq_take && deq_done) ? COUNT_ONE : COUNT_NONE;
-  wire [ING_CNT_W-1:0] held_out = retire_q ? retire_wide[ING_CNT_W-1:0] : COUNT_NONE;
+  wire [LEN_W+ING_CNT_W-1:0] return_in = {{ING_CNT_W{1'b0}}, job_in_cells[0]} +
+      {{ING_CNT_W{1'b0}}, job_in_cells[1]} +
+      (adm_retire ? {{ING_CNT_W{1'b0}}, adm_len_now} : {(LEN_W + ING_CNT_W) {1'b0}});
+  wire [LEN_W+ING_CNT_W-1:0] return_out = {
+    {ING_CNT_W{1'b0}}, retire_q ? retire_cells_q : {LEN_W{1'b0}}
+  };
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      held_q <= {ING_CNT_W{1'b0}};
-      flush_valid_q <= 1'b0;
-      flush_cells_q <= {ING_CNT_W{1'b0}};
+      return_cells_q <= {ING_CNT_W{1'b0}};
+    end else if (seq_reinit) begin
+      return_cells_q <= {ING_CNT_W{1'b0}};
     end else begin
-      flush_valid_q <= seq_reinit && (held_q != COUNT_NONE);
-      flush_cells_q <= held_q;
-      held_q <= seq_reinit ? COUNT_NONE : held_q + held_in - held_read - held_out;
+      return_cells_q <= return_cells_q + return_in[ING_CNT_W-1:0] - return_out[ING_CNT_W-1:0];
     end
   end
 
-  assign flush_valid = flush_valid_q;
-  assign flush_cells = flush_cells_q;
+  assign return_cells = return_cells_q;
 
   wire unused_ok = &{
     1'b0,
     commit_class,
     adm_rec[REC_GROUP_LSB+:GROUP_W],
-    commit_wide[LEN_W+ING_CNT_W-1:ING_CNT_W],
-    retire_wide[LEN_W+ING_CNT_W-1:ING_CNT_W],
+    return_in[LEN_W+ING_CNT_W-1:ING_CNT_W],
+    return_out[LEN_W+ING_CNT_W-1:ING_CNT_W],
     DATA_W[0],
     CELL_BEATS[0],
     ITERATIONS[0],
