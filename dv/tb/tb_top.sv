@@ -7,7 +7,7 @@
 `define SXB_TB_HDR_RAM u_voq.u_read.u_hdr_ram
 `endif
 `ifndef SXB_TB_LINK_MEM
-`define SXB_TB_LINK_MEM u_voq.link_mem
+`define SXB_TB_LINK_MEM u_voq.u_links.link_mem
 `endif
 `ifndef SXB_TB_PKT_LEN_MEM
 `define SXB_TB_PKT_LEN_MEM u_voq.u_queue.pkt_len_mem

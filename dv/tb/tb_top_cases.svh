@@ -577,7 +577,7 @@ task automatic send_expect(input int port, input int cells, input int dest, inpu
 endtask
 
 // Class 0 packets from one input that reserve exactly this many cells at out
-task automatic fill_output(input int in, input int out, input int cells);
+task automatic reserve_output(input int in, input int out, input int cells);
   int left;
   left = cells;
   while (left > 0) begin
@@ -605,7 +605,7 @@ task automatic test_occupancy_edges();
   c1 = 1 % NUM_CLASSES;
   c2 = 2 % NUM_CLASSES;
   sink_ready[out] = 0;
-  fill_output(3, out, EGR_CELLS);
+  reserve_output(3, out, EGR_CELLS);
   if (u_matcher.credit_of(out) != 0)
     fail($sformatf("output %0d kept %0d credits after the fill", out, u_matcher.credit_of(out)));
 
@@ -688,7 +688,7 @@ task automatic test_room_edge();
       longint start;
       room = need + (cls == 0 ? 0 : MAX_PKT_CELLS);
       sink_ready[out] = 0;
-      fill_output(3, out, EGR_CELLS - room);
+      reserve_output(3, out, EGR_CELLS - room);
       if (u_matcher.credit_of(out) != room) begin
         fail($sformatf(
              "output %0d has %0d credits after the fill, expected %0d",
