@@ -111,10 +111,17 @@ module sxb_garb #(
     begin
       key_bit = {VEC_W{1'b0}};
       for (idx = 0; idx < NC; idx = idx + 1) begin
-        if (request && (pos == idx[2:0])) key_bit[(NC-1-idx)*4+{turn, ptr}] = 1'b1;
+        if (request && (pos == idx[2:0])) key_bit[(NC-1-idx)*4+(turn?2 : 0)+(ptr?1 : 0)] = 1'b1;
       end
     end
   endfunction
+
+  // Only class 0's position is read here, the others come with the snapshot
+  generate
+    if (NC > 1) begin : g_rank_rest
+      wire unused_rank = &{1'b0, col_rank[NC*3-1:3]};
+    end
+  endgenerate
 
   // Turn and pointer bits of the requests, and whether the hold candidate
   // is offered in the next grant step 1

@@ -305,9 +305,9 @@ module sxb_tile #(
   wire [NC-1:0] snap_hc_acc_one = best_class(snap_acc_hc_all, col_rank);
 
   wire [CLASS_W:0] snap_uc_base = {|snap_uc_base_one, class_index(snap_uc_base_one)};
-  wire [CLASS_W:0] snap_hc_base = {|snap_hc_base_one, class_index(snap_hc_base_one)};
+  wire [CLASS_W-1:0] snap_hc_base = class_index(snap_hc_base_one);
   wire [CLASS_W:0] snap_uc_acc = {|snap_uc_acc_one, class_index(snap_uc_acc_one)};
-  wire [CLASS_W:0] snap_hc_acc = {|snap_hc_acc_one, class_index(snap_hc_acc_one)};
+  wire [CLASS_W-1:0] snap_hc_acc = class_index(snap_hc_acc_one);
 
   // Position and length of a chosen class, the granted class as accepted
   function automatic [CLASS_W+LEN_W-1:0] class_fields;
@@ -359,7 +359,7 @@ module sxb_tile #(
 
   // The accept arrives late in the cycle, so it only picks between the two
   wire [CLASS_W:0] snap_uc_sel = tile_acc_uc ? snap_uc_acc : snap_uc_base;
-  wire [CLASS_W:0] snap_hc_sel = tile_acc_uc ? snap_hc_acc : snap_hc_base;
+  wire [CLASS_W-1:0] snap_hc_sel = tile_acc_uc ? snap_hc_acc : snap_hc_base;
   wire [CLASS_W+LEN_W-1:0] snap_uc_f = tile_acc_uc ? snap_uc_acc_f : snap_uc_base_f;
   wire [CLASS_W+LEN_W-1:0] snap_hc_f = tile_acc_uc ? snap_hc_acc_f : snap_hc_base_f;
   wire snap_uc_first = tile_acc_uc ? (|(snap_acc_first & snap_uc_acc_one)) :
@@ -384,7 +384,7 @@ module sxb_tile #(
       tile_uc_pos_q   <= snap_uc_f[CLASS_W+LEN_W-1:LEN_W];
       tile_uc_first_q <= snap_uc_first;
       tile_uc_len_q   <= snap_uc_f[LEN_W-1:0];
-      tile_hc_class_q <= snap_hc_sel[CLASS_W-1:0];
+      tile_hc_class_q <= snap_hc_sel;
       tile_hc_pos_q   <= snap_hc_f[CLASS_W+LEN_W-1:LEN_W];
       tile_hc_len_q   <= snap_hc_f[LEN_W-1:0];
       tile_uc_tier0_q <= snap_uc_tier0;
