@@ -126,7 +126,7 @@ module sxb_tile #(
   reg  [ CLASS_W-1:0] tile_hc_class_q;
   reg  [ CLASS_W-1:0] tile_hc_pos_q;
   reg  [   LEN_W-1:0] tile_hc_len_q;
-  reg                 tile_uc_tier0_q;
+  reg  [      NC-1:0] tile_uc_one_q;
 
   reg  [ CLASS_W-1:0] tile_acc_class_q;
 
@@ -261,7 +261,7 @@ module sxb_tile #(
       end
 
       // The granted class after its accept
-      if (tile_uc_class_q == c[CLASS_W-1:0]) begin
+      if (tile_uc_one_q[c]) begin
         gnt_pend  = cls_pend;
         gnt_left  = cls_left;
         gnt_slot0 = cls_slot0;
@@ -288,13 +288,7 @@ module sxb_tile #(
   end
 
   // Replace the granted class with its accepted version
-  reg [NC-1:0] snap_granted;
-  always @* begin
-    snap_granted = {NC{1'b0}};
-    for (c = 0; c < NC; c = c + 1) begin
-      if (tile_uc_class_q == c[CLASS_W-1:0]) snap_granted[c] = 1'b1;
-    end
-  end
+  wire [NC-1:0] snap_granted = tile_uc_one_q;
 
   wire [NC-1:0] snap_acc_elig_all = (snap_elig & ~snap_granted) | (snap_granted & {NC{snap_acc_elig}});
   wire [NC-1:0] snap_acc_hc_all = (snap_hc & ~snap_granted) | (snap_granted & {NC{snap_acc_hc}});
@@ -365,7 +359,7 @@ module sxb_tile #(
   wire snap_uc_first = tile_acc_uc ? (|(snap_acc_first & snap_uc_acc_one)) :
       (|(snap_first & snap_uc_base_one));
   wire snap_hc_best = tile_acc_uc ? snap_hc_best_acc : snap_hc_best_base;
-  wire snap_uc_tier0 = tile_acc_uc ? snap_uc_acc_one[0] : snap_uc_base_one[0];
+  wire [NC-1:0] snap_uc_one = tile_acc_uc ? snap_uc_acc_one : snap_uc_base_one;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -377,7 +371,7 @@ module sxb_tile #(
       tile_hc_class_q <= {CLASS_W{1'b0}};
       tile_hc_pos_q   <= {CLASS_W{1'b0}};
       tile_hc_len_q   <= {LEN_W{1'b0}};
-      tile_uc_tier0_q <= 1'b0;
+      tile_uc_one_q   <= {NC{1'b0}};
     end else if (tile_snap) begin
       tile_uc_valid_q <= snap_uc_sel[CLASS_W];
       tile_uc_class_q <= snap_uc_sel[CLASS_W-1:0];
@@ -387,7 +381,7 @@ module sxb_tile #(
       tile_hc_class_q <= snap_hc_sel;
       tile_hc_pos_q   <= snap_hc_f[CLASS_W+LEN_W-1:LEN_W];
       tile_hc_len_q   <= snap_hc_f[LEN_W-1:0];
-      tile_uc_tier0_q <= snap_uc_tier0;
+      tile_uc_one_q   <= snap_uc_one;
     end
   end
 
@@ -415,7 +409,7 @@ module sxb_tile #(
   // Both outcomes of the accept are formed first and the accept selects
   always @* begin
     for (c = 0; c < NC; c = c + 1) begin
-      upd_acc   = tile_acc_uc && (tile_uc_class_q == c[CLASS_W-1:0]);
+      upd_acc   = tile_acc_uc && tile_uc_one_q[c];
       upd_evt   = tile_evt_hit && (row_evt_class == c[CLASS_W-1:0]);
       upd_left  = tile_left_q[c*LEN_W+:LEN_W];
       upd_shift = (upd_left == 0);
@@ -562,7 +556,7 @@ module sxb_tile #(
       .aarb_step(tile_accept_step),
       .garb_uc_q(tile_gnt_uc_q),
       .garb_mc_q(tile_gnt_mc_q),
-      .tile_uc_tier0(tile_uc_tier0_q),
+      .tile_uc_tier0(tile_uc_one_q[0]),
       .aarb_vec(tile_avec),
       .row_above(row_above),
       .row_prev(row_prev),
