@@ -280,6 +280,40 @@ packet of a lane can be admitted as soon as the last cell of the active one
 is accepted, before the buffer has read that cell, so ``sxb_voq`` keeps up
 to two admitted packets per lane behind the active one.
 
+Timing
+~~~~~~
+
+Each grant step and each accept step takes exactly one cycle, and no path is
+declared multicycle. The table gives the worst slack in ps into each group
+of endpoints after synthesis at the ASAP7 slow corner with ``syn/sxb.sdc``
+(1739 ps, 50 ps uncertainty, inputs and outputs at 580 ps), as timed on the
+synthesized netlist. The first figure counts every path and the second only
+the paths that start at a register. A path from a port of ``sxb_xpt``
+starts 580 ps into the cycle, which stands for the sequencer's or the
+buffer's own logic in front of it. The tile alone has its row and column
+signals at ports. ``tools/`` holds the script that reports these groups.
+
+=============== ======================= ======================= =======================
+Endpoints       Array, RADIX 8          Array, RADIX 16         Tile alone, RADIX 64
+=============== ======================= ======================= =======================
+Grant step      +38 / +38               -44 / -44               +739 / +1091
+Accept step     +622 / +622             +581 / +581             +840 / +1060
+Snapshot        -238 / -186             -378 / -197             -7 / -6
+Request state   -120 / +33              -155 / -51              +162 / +443
+=============== ======================= ======================= =======================
+
+The synthesis run's own estimate of the layout meets the clock in all three
+runs (by 21 ps, 32 ps and 0 ps). Synthesis stops speeding up a path once
+that estimate meets it, and the estimate is more lenient than the netlist
+timing above, which is why negative figures remain. The worst of them is
+the snapshot of the last accept step, from the column's rooms and the
+tile's own granted class through the class choice to the snapshot
+registers.
+
+The RADIX 64 array has not been synthesized. Compared with RADIX 16, its
+column and row prefix adds four levels of OR gates and its broadcasts reach
+four times as many tiles, while the tile's own logic is the same.
+
 Input side
 ----------
 
