@@ -1,12 +1,14 @@
 # Synthesis of one block at the slow corner
 lassign $argv top filelist outdir threads
 set params {}
+set keep_modules {}
 set models {}
 set units {}
 set groups {}
 foreach {option value} [lrange $argv 4 end] {
   switch -- $option {
     -param { lappend params $value }
+    -keep { lappend keep_modules $value }
     -model { lappend models {*}[split $value =] }
     -unit { lappend units {*}[split $value =] }
     -group { lappend groups {*}[split $value =] }
@@ -16,7 +18,7 @@ foreach {option value} [lrange $argv 4 end] {
 
 source tools/libs.tcl
 set path_count 20
-set pair_count 500
+set pair_count 100
 
 # File list, with nested lists and include folders
 proc read_list {path files_var incdirs_var} {
@@ -55,6 +57,11 @@ set_thread_count $threads
 
 # Registers keep their written polarity, for equivalence checking
 set_design_rules -same_polarity
+
+# Modules built once for all their places; the parent is timed flat
+if {[llength $keep_modules] > 0} {
+  set_keep_hierarchy -ports {*}$keep_modules
+}
 
 set options [list -top $top]
 foreach dir $incdirs { lappend options -include $dir }

@@ -11,7 +11,8 @@ SIM_PARAM_poppy := -G{name}={value}
 ELAB_CMD = gatesyn lint --rules chip --no-latches $(addprefix --blackbox ,$(MACROS))
 
 # Synthesis at the slow corner: $(call SYNTH_CMD,top,file list,output folder),
-# with the SYNTH_PARAMS_, SYNTH_MODELS_ and SYNTH_GROUPS_ lists of that top
+# with the SYNTH_PARAMS_, SYNTH_KEEP_, SYNTH_MODELS_ and SYNTH_GROUPS_ lists
+# of that top
 # from the Makefile. A model is the Liberty file that SYNTH_MODEL_CMD writes
 # from a unit's netlist, reading the models of the units inside it:
 # $(call SYNTH_MODEL_CMD,top,netlist,Liberty file,inner models).
@@ -20,7 +21,7 @@ ELAB_CMD = gatesyn lint --rules chip --no-latches $(addprefix --blackbox ,$(MACR
 FLOW_HOME ?= /opt/orfs/flow
 synth_words = $(foreach word,$(2),$(1) '$(word)')
 SYNTH_CMD = env FLOW_HOME=$(FLOW_HOME) gatesyn tools/synth.tcl $(1) $(2) $(3) $(SYNTH_THREADS) \
-  $(call synth_words,-param,$(SYNTH_PARAMS_$(1))) \
+  $(call synth_words,-param,$(SYNTH_PARAMS_$(1))) $(call synth_words,-keep,$(SYNTH_KEEP_$(1))) \
   $(foreach model,$(SYNTH_MODELS_$(1)),-model $(model)=$(3)/$(model).lib) \
   -unit '$(1)=*' $(call synth_words,-group,$(SYNTH_GROUPS_$(1)))
 SYNTH_MODEL_CMD = env FLOW_HOME=$(FLOW_HOME) MODEL_TOP=$(1) MODEL_NETLIST=$(2) MODEL_LIB=$(3) \
