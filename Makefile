@@ -228,25 +228,28 @@ SYNTH_THREADS ?= $(JOBS)
 SYNTH_MAX_GB ?= 10
 SYNTH_MAX_MINUTES ?= 120
 
-# Bottom-up: the repeated units, the crossbar and then the tile array are
-# synthesized once and stand in their parents as timed black boxes, written
-# from their netlists. The sequencer and the register block are synthesized
-# alone for their own figures and flattened into the default build.
-SYNTH_BLOCKS := sxb_tile sxb_ing sxb_voq sxb_egr sxb_xbar sxb_xpt
-SYNTH_RUNS := $(SYNTH_BLOCKS) sxb_seq sxb_csr sxb_top
+# Bottom-up: the per-port units and the crossbar are synthesized once and
+# stand in the default build as timed black boxes, written from their
+# netlists. The tile is built once inside each run that holds the array and
+# timed there in place, because nets into black boxes get no buffers and the
+# row and column broadcasts would not be timed as layout builds them. The
+# sequencer and the register block are synthesized alone for their own
+# figures and flattened into the default build.
+SYNTH_BLOCKS := sxb_ing sxb_voq sxb_egr sxb_xbar
+SYNTH_RUNS := sxb_tile $(SYNTH_BLOCKS) sxb_seq sxb_csr sxb_xpt sxb_top
 SYNTH_FILES_sxb_tile := $(SCHED_F)
 SYNTH_FILES_sxb_xpt := $(SCHED_F)
 SYNTH_PARAMS_sxb_xpt := RADIX=64
-SYNTH_MODELS_sxb_xpt := sxb_tile
-SYNTH_MODELS_sxb_top := sxb_ing sxb_voq sxb_egr sxb_xbar sxb_xpt
+SYNTH_KEEP_sxb_xpt := sxb_tile
+SYNTH_KEEP_sxb_top := sxb_tile
+SYNTH_MODELS_sxb_top := $(SYNTH_BLOCKS)
 
-# Registers of the grant and accept steps in a tile, or the input pins of a
-# tile that stands as a black box through which these steps end
-SYNTH_GROUPS := \
-  grant=*u_garb*garb_uc_q*,*u_garb*garb_mc_q*,*u_garb*garb_hold_q*,*u_tile/col_total*,*u_tile/col_prefix_prev* \
-  accept=*u_aarb*aarb_acc_uc_q*,*u_aarb*aarb_acc_mc_q*,*u_tile/row_total*,*u_tile/row_prefix_prev*
+# Registers of the grant and accept steps in a tile
+SYNTH_GROUPS := grant=*u_garb*garb_uc_q*,*u_garb*garb_mc_q*,*u_garb*garb_hold_q* \
+  accept=*u_aarb*aarb_acc_uc_q*,*u_aarb*aarb_acc_mc_q*
 SYNTH_GROUPS_sxb_tile := $(SYNTH_GROUPS)
 SYNTH_GROUPS_sxb_xpt := $(SYNTH_GROUPS)
+SYNTH_GROUPS_sxb_top := $(SYNTH_GROUPS)
 
 synth:
 	@rm -rf $(SYNTH_DIR)
