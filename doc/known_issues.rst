@@ -53,6 +53,8 @@ Targets and runs
   completed here.
 * CI took 10.4 minutes on 8 cores from a fresh clone, just over its
   ten-minute aim. On a 2-core machine it will take several times as long.
+  The Verilator subset has since gained the eleven tests that share its
+  builds, which run in seconds each there, and CI has not been timed again.
 * Verilator does not lint ``sxb_xpt`` at RADIX 128 (slang does), because it
   would take hours. The array's RADIX 128 test runs on the simulator only.
 * ``make pnr``, coverage and formal proofs are not part of this release.
@@ -65,6 +67,33 @@ Targets and runs
 * One row of the first draw (an admission hold condition in ``sxb_seq_adm``)
   left the table because its line was changed, and one row from a second
   draw took its place.
+
+Verilator
+---------
+
+Every testbench is meant to run on Verilator 5.052 at RADIX 4 to 16, and
+doc/verification_plan.rst lists the results of the last sweep. CI does not
+run the tests named here on Verilator.
+
+* ``top_rand_init_r8`` does not build. Its file list, tools/top_rand_init.f,
+  carries the simulator's random-start options, and Verilator stops with
+  ``%Error: Invalid option: --two-state=random:7``. ``top_rand_init_r8_vl``
+  runs the same traffic on Verilator with ``+verilator+rand+reset+2``.
+* ``make test SIM=verilator`` counts a test's build in its time-out (600 s
+  unless the suite line sets ``+timeout_s``), and every test of that build
+  then fails with it. On the shared machine, with a load average of 30 to 85
+  on 8 cores, the builds of tb_sched and tb_top took 4 to 11 minutes at
+  RADIX 4 and 4 to 24 minutes at RADIX 8, nearly all of it in C++
+  compilation, so several of those tests were reported as ``build timed
+  out``. For the sweep we made each build first without a time-out and then
+  ran its tests. A build step of its own in dv/run_tests.py would remove the
+  problem.
+* 21 tests at RADIX 4 to 16, nine of tb_sched and twelve of tb_top with
+  parameters other than the defaults or at RADIX 16, have not been run on
+  Verilator, because their builds had not finished when the sweep was
+  stopped.
+* ``sched_back_to_back_it1`` fails on Verilator as it does on the simulator
+  (40 single-cell packets take 59 cell times, see above).
 
 Weaknesses
 ----------

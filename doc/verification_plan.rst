@@ -267,7 +267,85 @@ Running
 -------
 
 ``make test T='top_*'`` runs this suite on the simulator and
-``make test T='top_*' SIM=verilator`` on Verilator. The random start of
-``top_rand_init_r8`` needs a simulator option, so its file list
-(tools/top_rand_init.f) lives with the tool settings. Verilator takes
-``+verilator+rand+reset+2`` from the test line instead.
+``make test T='top_*' SIM=verilator`` on Verilator. Every testbench builds
+on Verilator at RADIX 4 to 16, which is where line and branch coverage will
+be measured. The random start of ``top_rand_init_r8`` needs a simulator
+option, so its file list (tools/top_rand_init.f) lives with the tool
+settings and Verilator cannot read it. ``top_rand_init_r8_vl`` runs the same
+test from dv/tb/top.f and takes its random start from
+``+verilator+rand+reset+2``. On the simulator it is an ordinary random test.
+
+Verilator in CI
+~~~~~~~~~~~~~~~
+
+CI runs every suite on the simulator and a subset on Verilator. The subset
+builds each testbench once, at its smallest RADIX, and runs every test that
+shares one of those builds:
+
+============== ==============================================================
+Testbench      Tests on Verilator in CI
+============== ==============================================================
+tb_ram_secded  ram_secded, ram_secded_seed7
+tb_csr         csr_radix4
+tb_egr         egr_r4
+tb_voq         voq_radix4
+tb_seq_smoke   seq_smoke_r4
+tb_xpt_smoke   xpt_smoke_r4
+tb_sched       sched_r4_random, sched_r4_random_seed7, sched_pointers,
+               sched_back_to_back, sched_jumbo_hold, sched_class_weights,
+               sched_class_weights_311, sched_class0_reserve, sched_mc_turns,
+               sched_mc_class0
+tb_top         top_random_r4, top_fairness_r4
+============== ==============================================================
+
+The other Verilator runs stay outside CI because of their builds, not their
+run times. A testbench that holds the tile array spends minutes compiling
+C++ for every parameter set, and the RADIX 4 to 16 tests of the suites need
+39 builds besides the subset's, 30 of them with the array. Tests that share a build cost seconds,
+so they are in the subset. The rest are run with ``make test SIM=verilator``
+before a release.
+
+Verilator sweep
+~~~~~~~~~~~~~~~
+
+The last sweep ran every test at RADIX 4 to 16 (and the RAM tests, which
+have no RADIX) on Verilator 5.052, 79 tests in all. Each build was made
+before its tests, for the reason given in doc/known_issues.rst. 56 passed,
+one failed, one did not build, and 21 were not run because their builds had
+not finished on the shared machine when the sweep was stopped.
+
+============== ===================================================== ===========
+Testbench      Tests                                                 Result
+============== ===================================================== ===========
+tb_ram_secded  ram_secded, ram_secded_seed7                          pass
+tb_csr         csr_radix4, csr_radix8, csr_radix16                   pass
+tb_egr         egr_r4, egr_layout, egr_r16_vl                        pass
+tb_voq         voq_radix4, voq_layout, voq_r16_vl                    pass
+tb_seq_smoke   seq_smoke_r4, seq_smoke_r8, seq_smoke_r16,            pass
+               seq_smoke_layout
+tb_xpt_smoke   xpt_smoke_r4, xpt_smoke_r8, xpt_smoke_nc1,            pass
+               xpt_smoke_nc8, xpt_smoke_it1, xpt_smoke_cb4,
+               xpt_smoke_cb16
+tb_sched       the 18 tests at RADIX 4 and 8 with the default        pass
+               parameters, 8 classes or one iteration, except the
+               one below
+tb_sched       sched_back_to_back_it1                                fails, as
+                                                                     on the
+                                                                     simulator
+tb_sched       sched_r16_random, sched_r16_maximal,                  not run
+               sched_overcommit_k2, sched_it1, sched_nc1,
+               sched_cb4_it1, sched_cb4_it2, sched_cb16_it1,
+               sched_cb16_it8
+tb_top         top_random_r4, top_fairness_r4, top_small, and the    pass
+               13 tests at RADIX 8 with the default parameters,
+               top_rand_init_r8_vl included
+tb_top         top_rand_init_r8                                      does not
+                                                                     build
+tb_top         top_random_r16, top_fairness_r16, top_throughput_r16, not run
+               top_layout, top_nc1, top_nc8, top_dw64, top_dw256,
+               top_cb4_it1, top_cb4_it2, top_cb16_it1, top_cb16_it8
+============== ===================================================== ===========
+
+The sweep ran before the register block's checker gained its two
+assertions on events that meet a clear. The simulator runs include them.
+
