@@ -504,5 +504,5 @@ Running
 
 ``make test-long`` runs the suites in dv/tests/long_*.txt, which CI does not
 run. ``top_mc_load_r64`` is there: the mixed multicast load of the default
-build with 12 packets per input took 768 s on a shared machine, more than a
-ten-minute CI allows beside the other tests.
+build with 12 packets per input took 768 s and 1,105 s in two runs on a
+shared machine, more than a ten-minute CI allows beside the other tests.
