@@ -386,6 +386,15 @@ come with the commit. Every packet is reported once, in arrival order, by
 ``ing_rx_pkt`` or by ``ing_drop`` with its reason. The one exception is a
 packet still arriving when its input is reinitialized (below).
 
+The checks run on the registered beat, one cycle after it was taken, so
+``sxb_ing`` keeps its own copy of the port enables one cycle behind
+``csr_port_en``. A beat taken at the apply edge is then checked against the
+enables that were in force when it was taken. For example, a first beat taken
+at the edge that enables the port again is still dropped as
+``DROP_DISABLED``. A disable also drops the packet in progress in the cycle
+it is seen, without waiting for the next beat, so a packet stalled at its
+source across the disable is reported before the input is reinitialized.
+
 ``sxb_voq`` is the buffer manager. It holds the dequeue command and the
 flush count, and it instantiates the cell links with the free list and the
 chain of the packet being received (``sxb_voq_links``), the per-VOQ queue

@@ -945,6 +945,60 @@ module tb_voq #(
     endcase
   endfunction
 
+  // Drive the beats of one unicast packet by hand, from beat first to last
+  task automatic drive_beats(input int dest, input int beats, input int first, input int last);
+    for (int b = first; b <= last; b++) begin
+      s_tvalid = 1'b1;
+      s_tdata = random_beat();
+      s_tlast = (b == beats - 1);
+      s_tdest = 9'(dest);
+      s_tuser = 3'(0);
+      s_tkeep = '1;
+      do @(posedge clk); while (!s_tready);
+      @(negedge clk);
+      s_tvalid = 1'b0;
+    end
+  endtask
+
+  // The input's own enable at its edges. The active enables change on a
+  // clock edge, and a first beat taken at that edge sees the old value. A
+  // disable drops the packet in progress at once, even between beats.
+  task automatic step_disable_edge();
+    int dest;
+    int drops;
+    dest = (PORT_ID + 1) % RADIX;
+    reset_all();
+    deq_enable = 1'b1;
+
+    // First beat at the edge that enables the input
+    csr_port_en[PORT_ID] = 1'b0;
+    outcome_expected.push_back(DROP_DISABLED);
+    fork
+      drive_beats(dest, 2 * CELL_BEATS, 0, 2 * CELL_BEATS - 1);
+      begin
+        @(posedge clk);
+        #1 csr_port_en[PORT_ID] = 1'b1;
+      end
+    join
+    wait_cycles(4);
+    check_outcomes("enable edge");
+
+    // Disable while the packet waits between its second and third cell
+    drive_beats(dest, 3 * CELL_BEATS, 0, 2 * CELL_BEATS - 1);
+    outcome_expected.push_back(DROP_DISABLED);
+    drops = outcome_seen.size();
+    csr_port_en[PORT_ID] = 1'b0;
+    wait_cycles(4);
+    if (outcome_seen.size() != drops + 1) fail("disable edge: packet in progress not dropped");
+    drive_beats(dest, 3 * CELL_BEATS, 2 * CELL_BEATS, 3 * CELL_BEATS - 1);
+    csr_port_en[PORT_ID] = 1'b1;
+    send_packet(0, dest, 0, 2 * CELL_BYTES);
+    wait_cycles(8);
+    check_outcomes("disable edge");
+    drain();
+    check_empty("disable edge");
+  endtask
+
   // Every drop reason once, with accepted packets between
   task automatic step_drops();
     int dest;
@@ -1701,6 +1755,7 @@ module tb_voq #(
     deq_budget = -1;
 
     step_drops();
+    step_disable_edge();
     step_buffer();
     step_thresh();
     step_random(packets, (RADIX < 4) ? RADIX : 4);

@@ -165,9 +165,21 @@ module sxb_ing #(
   wire [BYTE_CNT_W-1:0] beat_bytes = beat_last_q ? count_ones(beat_keep_q) : FULL_BEAT_BYTES;
   wire [BYTE_CNT_W:0] pkt_bytes = {1'b0, byte_cnt_q} + {1'b0, beat_bytes};
 
+  // Enables as they were when the beat in the register was taken. The
+  // active enables change at the apply edge, and a beat taken at that edge
+  // is checked against the old ones.
+  reg [RADIX-1:0] port_en_q;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      port_en_q <= {RADIX{1'b1}};
+    end else begin
+      port_en_q <= csr_port_en;
+    end
+  end
+
   // Destination state
   wire dest_port_range = (beat_dest >> PORT_W) == {GROUP_W{1'b0}};
-  wire dest_port_on = csr_port_en[beat_dest[PORT_W-1:0]];
+  wire dest_port_on = port_en_q[beat_dest[PORT_W-1:0]];
   wire dest_group_live = csr_grp_live[beat_dest];
   wire dest_ok = beat_mc ? dest_group_live : (dest_port_range && dest_port_on);
 
@@ -179,7 +191,7 @@ module sxb_ing #(
   wire keep_ok = beat_last_q ?
       ((beat_keep_q != {BEAT_BYTES{1'b0}}) && ((beat_keep_q & (beat_keep_q + 1'b1)) == {BEAT_BYTES{1'b0}})) :
       (&beat_keep_q);
-  wire chk_disabled = !csr_port_en[PORT_ID];
+  wire chk_disabled = !port_en_q[PORT_ID];
   wire chk_dest_first = beat_first && !dest_ok;
   wire chk_class = beat_first && !class_ok;
   wire chk_keep = !keep_ok;
@@ -214,14 +226,17 @@ module sxb_ing #(
     end
   end
 
+  // A disable drops the packet in progress at once, even between its beats
   wire beat_live = beat_valid_q && !(pkt_drop_q && !beat_first);
-  wire drop_now = beat_live && (drop_rsn != DROP_NONE);
+  wire idle_drop = !beat_valid_q && pkt_active_q && !pkt_drop_q && chk_disabled;
+  wire drop_now = (beat_live && (drop_rsn != DROP_NONE)) || idle_drop;
   wire beat_keep = beat_live && (drop_rsn == DROP_NONE);
 
   // A packet still arriving when the buffer is reinitialized is consumed up
   // to its last beat without allocating or being counted. Its cells are
   // already counted as flushed, so the abort keeps its chain.
-  wire pkt_open_kept = beat_valid_q ? (beat_keep && !beat_last_q) : (pkt_active_q && !pkt_drop_q);
+  wire pkt_open_kept = beat_valid_q ? (beat_keep && !beat_last_q) :
+      (pkt_active_q && !pkt_drop_q && !idle_drop);
   wire discard_now = seq_reinit && pkt_open_kept;
 
   // Cell and word of this beat
@@ -290,7 +305,7 @@ module sxb_ing #(
           cell_first_q <= beat_first;
         end
       end
-      if (discard_now) begin
+      if (discard_now || idle_drop) begin
         pkt_drop_q <= 1'b1;
       end
     end
