@@ -447,8 +447,11 @@ arriving up to its last beat without allocating, and ends it with
 ``ing_abort`` and ``ing_abort_keep``, which is neither a commit nor a drop.
 Its cells are part of the count.
 
-A double-bit error in a cell-link, header or packet-link word raises
-``voq_reinit_req`` for one cycle. From then until ``seq_reinit`` the buffer
+A double-bit error in a cell-link, header, packet-link or multicast-record
+word raises ``voq_reinit_req`` for one cycle. Cells read while the input
+drains can find more broken words. They are counted and logged but raise no
+second request, because a second reinitialization would empty the input again
+after it had taken new packets. From then until ``seq_reinit`` the buffer
 allocates only never-used cells, because a broken link could put a cell in
 use onto the free list. Returns still go onto the list, which nothing takes
 from, so no cell is handed out twice.

@@ -1506,6 +1506,51 @@ module tb_voq #(
     step_traffic_after("free list");
   endtask
 
+  // Double-bit errors in the headers of two queued cells, both read before
+  // the reinitialization: each is counted, and one reinitialization is asked for
+  task automatic step_two_broken_headers();
+    int dest;
+    int hits;
+    int expected;
+    reset_all();
+    dest = (PORT_ID + 1) % RADIX;
+    for (int i = 0; i < 3; i++) send_packet(0, dest, 0, CELL_BYTES);
+    wait_cycles(8);
+    check_outcomes("two broken headers");
+    // The injection helper takes one request per time step
+    u_voq.u_read.u_hdr_ram.u_inject.inject(alloc_log[0], 0, 1, 1'b1);
+    wait_cycles(1);
+    u_voq.u_read.u_hdr_ram.u_inject.inject(alloc_log[1], 0, 1, 1'b1);
+    ecc_allowed = 1'b1;
+    xb_check = 1'b0;
+    deq_budget = 2;
+    deq_enable = 1'b1;
+    wait_drain();
+    deq_enable = 1'b0;
+    hits = 0;
+    foreach (ecc_seen[i]) begin
+      if (ecc_seen[i].uncorr_cnt != 0) hits++;
+      if (ecc_seen[i].corr_cnt != 0) fail("two broken headers: corrected error reported");
+    end
+    if (hits != 2) fail($sformatf("two broken headers: %0d uncorrectable reports, expected 2", hits));
+    if (reinit_requests() != 1)
+      fail($sformatf("two broken headers: %0d reinitialization requests", reinit_requests()));
+    expected = model_unsent(-1);
+    model_drop_queues(-1);
+    beat_expected.delete();
+    pulse_reinit();
+    wait_cycles(4);
+    if (flush_seen != expected)
+      fail($sformatf("two broken headers: reinitialization counted %0d cells, expected %0d",
+                     flush_seen, expected));
+    check_empty("two broken headers");
+    ecc_seen.delete();
+    ecc_allowed = 1'b0;
+    xb_check = 1'b1;
+    deq_budget = -1;
+    step_traffic_after("two broken headers");
+  endtask
+
   // Single-bit errors in the data word and the header of one cell, found in
   // the same cycle
   task automatic step_two_errors();
@@ -1768,6 +1813,7 @@ module tb_voq #(
     step_link_error(MEM_PKT_LEN);
     step_link_error(MEM_PKT_NEXT);
     step_free_error();
+    step_two_broken_headers();
     step_two_errors();
     step_reinit_mc();
     step_reinit_retire();

@@ -445,6 +445,7 @@ module sxb_voq #(
   ) u_ecc (
       .clk(clk),
       .rst_n(rst_n),
+      .reinit(reinit),
       .data_single(data_single),
       .data_double(data_double),
       .data_addr(rdata_addr_q),

@@ -1,14 +1,15 @@
 // ECC events of one input: counts the words read in a cycle with a corrected
 // and with an uncorrectable error, and names one of each kind for the logs,
 // taking the memories in the order data, cell links, cell headers, packet
-// links, multicast records. An uncorrectable error in any memory but the data
-// asks for a reinitialization.
+// links, multicast records. The first uncorrectable error in any memory but
+// the data asks for a reinitialization.
 module sxb_voq_ecc #(
     parameter ING_CELLS   = 128,
     parameter DATA_ADDR_W = 9
 ) (
     input wire clk,
     input wire rst_n,
+    input wire reinit,
 
     // Data word
     input wire data_single,
@@ -147,6 +148,7 @@ module sxb_voq_ecc #(
   reg [ECC_MEM_W-1:0] uncorr_mem_q;
   reg [ECC_ADDR_W-1:0] uncorr_addr_q;
   reg reinit_req_q;
+  reg reinit_asked_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -157,10 +159,15 @@ module sxb_voq_ecc #(
       uncorr_mem_q <= ECC_MEM_DATA;
       uncorr_addr_q <= {ECC_ADDR_W{1'b0}};
       reinit_req_q <= 1'b0;
+      reinit_asked_q <= 1'b0;
     end else begin
-      corr_cnt_q   <= corr_now;
+      corr_cnt_q <= corr_now;
       uncorr_cnt_q <= uncorr_now;
-      reinit_req_q <= broken;
+      // One request until the reinitialization. Cells read during the drain
+      // can find more broken words, and a second request would empty the
+      // input again after it has taken new packets.
+      reinit_req_q <= broken && !reinit_asked_q && !reinit;
+      reinit_asked_q <= !reinit && (reinit_asked_q || broken);
       if (corr_now != {ECC_CNT_W{1'b0}}) begin
         corr_mem_q  <= corr_mem_now;
         corr_addr_q <= corr_addr_now;
