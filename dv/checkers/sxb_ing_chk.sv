@@ -17,6 +17,7 @@ module sxb_ing_chk #(
     input wire seq_reinit,
     input wire ing_drop,
     input wire [3:0] ing_drop_rsn,
+    input wire beat_valid,
     input wire [WQ_CNT_W-1:0] wq_count
 );
 
@@ -56,6 +57,9 @@ module sxb_ing_chk #(
   a_drop_reason :
   assert property (ing_drop |-> ing_drop_rsn >= DROP_RUNT && ing_drop_rsn <= DROP_DISABLED)
   else $error("drop reason %0d", ing_drop_rsn);
+  a_idle_drop :
+  assert property (ing_drop && !beat_valid |-> ing_drop_rsn == DROP_DISABLED)
+  else $error("packet dropped between beats for reason %0d", ing_drop_rsn);
   a_queue_depth :
   assert property (wq_count <= WQ_DEPTH)
   else $error("word queue past its depth");
@@ -80,5 +84,6 @@ bind sxb_ing sxb_ing_chk #(
     .seq_reinit(seq_reinit),
     .ing_drop(ing_drop),
     .ing_drop_rsn(ing_drop_rsn),
+    .beat_valid(beat_valid_q),
     .wq_count(wq_count_q)
 );

@@ -43,6 +43,7 @@ module sxb_voq_chk #(
     input wire xb_sop,
     input wire [NUM_VOQ*$clog2(ING_CELLS+1)-1:0] queue_cells,
     input wire reinit,
+    input wire reinit_req,
     input wire broken,
     input wire flush_start,
     input wire flush_busy,
@@ -174,6 +175,15 @@ module sxb_voq_chk #(
   a_reinit_drained :
   assert property (reinit |-> !deq_take && !dq_valid && !rd_busy && !xb_valid)
   else $error("reinitialization with a cell in flight");
+  // One request per broken episode
+  bit reinit_asked;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n || reinit) reinit_asked <= 1'b0;
+    else if (reinit_req) reinit_asked <= 1'b1;
+  end
+  a_reinit_once :
+  assert property (reinit_req |-> !reinit_asked)
+  else $error("second reinitialization request before the reinitialization");
   a_flush_bound :
   assert property (flush_start |-> ##[1:FLUSH_BOUND] !flush_busy)
   else $error("flush longer than %0d cycles", FLUSH_BOUND);
@@ -321,6 +331,7 @@ bind sxb_voq sxb_voq_chk #(
     .xb_sop(voq_xb_sop),
     .queue_cells(u_queue.cells_q),
     .reinit(reinit),
+    .reinit_req(voq_reinit_req),
     .broken(u_links.broken_q),
     .flush_start(u_queue.flush_start),
     .flush_busy(u_queue.flush_busy_q),
