@@ -9,15 +9,9 @@ as known failures.
 Features not built
 ------------------
 
-* Port disable and input reinitialization. ``sxb_voq`` ignores
-  ``seq_reinit`` and ``seq_flush_*``, so queued cells are not flushed, a port
-  disable never completes (``FLUSH_DONE`` stays clear) and a double-bit error
-  in a link, header or packet-link memory raises ``voq_reinit_req`` with no
-  recovery. Tests ``top_port_disable_r8`` and ``top_regs_r8`` fail on it.
 * Reservations of admitted multicast packets are not returned when an input
   is reinitialized or an output disabled, because no unit tracks the unsent
   part of a lane's fanout.
-* The multicast record arrays in ``sxb_voq_mc`` have no SECDED.
 
 Failing tests and scheduling limits
 -----------------------------------
@@ -33,20 +27,27 @@ Failing tests and scheduling limits
 * No test retires a multicast packet whose group has no enabled member.
 * ``top_port_disable_load_r8``, ``top_port_disable_load_r16``,
   ``top_port_disable_stalled_r8``, ``top_port_disable_stalled_r16``,
-  ``top_port_disable_two_r8``, ``top_port_disable_two_r16``,
-  ``top_disable_jumbo_r8``, ``top_disable_mc_member_r8`` and
-  ``top_disable_mc_only_r8``: the buffer keeps the cells queued for a
-  disabled port and the egress keeps its stored packets, so packets reach
-  the port after its flush, ``FLUSH_CELLS`` stays 0 and the disabled
-  output's credit does not come back. Cells that the model freed are still
-  held, so later ``DROP_NOBUF`` drops look wrong to the model.
+  ``top_port_disable_two_r8`` and ``top_port_disable_two_r16``: the egress
+  of the disabled port keeps packets it had stored and sends them once the
+  port is enabled again (up to 20 in one run), and with the sink stalled its
+  credit is not all back at idle (246 of 256 at RADIX 8). A multicast packet
+  committed while the port was disabled and admitted after it came back
+  includes the port, because the member set is taken at admission, but the
+  model fixes the fanout at the packet's last beat and reports the copy as
+  unexpected or as a corrupted packet.
+* ``top_disable_jumbo_r8``: the disabled output lowers ``tvalid`` before its
+  beat is taken.
+* ``top_disable_mc_member_r8`` and ``top_disable_mc_only_r8`` pass and are
+  still listed.
 * ``top_ecc_link_double_r8``, ``top_ecc_hdr_double_r8``,
-  ``top_ecc_pkt_double_r8``, ``top_ecc_mc_double_r8`` and the four
-  ``_single_r8`` tests: the testbench has no path into the cell-link,
-  header, packet-link and multicast-record memories yet, so no error is
-  injected.
-* ``top_ecc_two_r8``: the buffer reports one error event per input and
-  cycle, so there is no per-cycle count to compare with ``ECC_CORR``.
+  ``top_ecc_pkt_double_r8``, ``top_ecc_mc_double_r8``, the four
+  ``_single_r8`` tests and ``top_ecc_two_r8``: the build sets none of the
+  testbench's paths into the cell-link, header, packet-link and
+  multicast-record memories, nor the per-cycle count hook, so nothing is
+  injected. With the paths set, the link and header tests pass. The
+  packet-link, multicast-record and two-memory tests still find no error,
+  because the stalled output's egress takes every queued cell before the
+  injection, so no packet link or record of the input is read after it.
 
 * ``sched_back_to_back_it1``: with ITERATIONS 1, one VOQ of single-cell
   packets is matched in at most 2 of every 3 cell times. The buffer learns
