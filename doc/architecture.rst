@@ -436,25 +436,25 @@ drained, so no cell of P is being read.
 
 ``seq_reinit`` empties the input in the cycle it is raised. The free list
 and the never-used counter start again from zero, every queue and class
-count is cleared, and ``voq_flush_cells`` reports every cell in use once: queued for
-a unicast or a multicast packet, being received, or held by a multicast lane.
-Cells already on their way back to the free list are not counted. These are a
-cell just read out and a multicast chain given up by a flush or retired at its
-admission. A flushed queue not yet spliced is counted here instead of at its
-splice. Whatever else happens in
-that cycle is dropped with the buffer. ``sxb_ing`` consumes a packet still
+count is cleared, and ``voq_flush_cells`` reports every cell in use once:
+queued for a unicast or a multicast packet, being received, or held by a
+multicast lane. Cells already on their way back to the free list are not
+counted. These are a cell just read out and a multicast chain given up by a
+flush or retired at its admission. A flushed queue not yet spliced is counted
+here instead of at its splice. Whatever else happens in that cycle is dropped
+with the buffer. ``sxb_ing`` consumes a packet still
 arriving up to its last beat without allocating, and ends it with
 ``ing_abort`` and ``ing_abort_keep``, which is neither a commit nor a drop.
 Its cells are part of the count.
 
 A double-bit error in a cell-link, header, packet-link or multicast-record
-word raises ``voq_reinit_req`` for one cycle. Cells read while the input
-drains can find more broken words. They are counted and logged but raise no
-second request, because a second reinitialization would empty the input again
-after it had taken new packets. From then until ``seq_reinit`` the buffer
-allocates only never-used cells, because a broken link could put a cell in
-use onto the free list. Returns still go onto the list, which nothing takes
-from, so no cell is handed out twice.
+word raises ``voq_reinit_req`` for one cycle. From then until ``seq_reinit``
+the buffer allocates only never-used cells, because a broken link could put
+a cell in use onto the free list. Returns still go onto the list, which
+nothing takes from, so no cell is handed out twice. Cells read while the
+input drains can find more broken words. They are counted and logged but
+raise no second request, because a second reinitialization would empty the
+input again after it had taken new packets.
 
 ECC events
 ~~~~~~~~~~
