@@ -420,6 +420,15 @@ come with the commit. Every packet is reported once, in arrival order, by
 ``ing_rx_pkt`` or by ``ing_drop`` with its reason. The one exception is a
 packet still arriving when its input is reinitialized (below).
 
+The checks run on the registered beat, one cycle after it was taken, so
+``sxb_ing`` keeps its own copy of the port enables one cycle behind
+``csr_port_en``. A beat taken at the apply edge is then checked against the
+enables that were in force when it was taken. For example, a first beat taken
+at the edge that enables the port again is still dropped as
+``DROP_DISABLED``. A disable also drops the packet in progress in the cycle
+it is seen, without waiting for the next beat, so a packet stalled at its
+source across the disable is reported before the input is reinitialized.
+
 ``sxb_voq`` is the buffer manager. It holds the dequeue command and the
 flush count, and it instantiates the cell links with the free list and the
 chain of the packet being received (``sxb_voq_links``), the per-VOQ queue
@@ -461,22 +470,25 @@ drained, so no cell of P is being read.
 
 ``seq_reinit`` empties the input in the cycle it is raised. The free list
 and the never-used counter start again from zero, every queue and class
-count is cleared, and ``voq_flush_cells`` reports every cell in use once: queued for
-a unicast or a multicast packet, being received, or held by a multicast lane.
-Cells already on their way back to the free list are not counted. These are a
-cell just read out and a multicast chain given up by a flush or retired at its
-admission. A flushed queue not yet spliced is counted here instead of at its
-splice. Whatever else happens in
-that cycle is dropped with the buffer. ``sxb_ing`` consumes a packet still
+count is cleared, and ``voq_flush_cells`` reports every cell in use once:
+queued for a unicast or a multicast packet, being received, or held by a
+multicast lane. Cells already on their way back to the free list are not
+counted. These are a cell just read out and a multicast chain given up by a
+flush or retired at its admission. A flushed queue not yet spliced is counted
+here instead of at its splice. Whatever else happens in that cycle is dropped
+with the buffer. ``sxb_ing`` consumes a packet still
 arriving up to its last beat without allocating, and ends it with
 ``ing_abort`` and ``ing_abort_keep``, which is neither a commit nor a drop.
 Its cells are part of the count.
 
-A double-bit error in a cell-link, header or packet-link word raises
-``voq_reinit_req`` for one cycle. From then until ``seq_reinit`` the buffer
-allocates only never-used cells, because a broken link could put a cell in
-use onto the free list. Returns still go onto the list, which nothing takes
-from, so no cell is handed out twice.
+A double-bit error in a cell-link, header, packet-link or multicast-record
+word raises ``voq_reinit_req`` for one cycle. From then until ``seq_reinit``
+the buffer allocates only never-used cells, because a broken link could put
+a cell in use onto the free list. Returns still go onto the list, which
+nothing takes from, so no cell is handed out twice. Cells read while the
+input drains can find more broken words. They are counted and logged but
+raise no second request, because a second reinitialization would empty the
+input again after it had taken new packets.
 
 ECC events
 ~~~~~~~~~~

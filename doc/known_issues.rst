@@ -9,15 +9,9 @@ as known failures.
 Features not built
 ------------------
 
-* Port disable and input reinitialization. ``sxb_voq`` ignores
-  ``seq_reinit`` and ``seq_flush_*``, so queued cells are not flushed, a port
-  disable never completes (``FLUSH_DONE`` stays clear) and a double-bit error
-  in a link, header or packet-link memory raises ``voq_reinit_req`` with no
-  recovery. Tests ``top_port_disable_r8`` and ``top_regs_r8`` fail on it.
 * Reservations of admitted multicast packets are not returned when an input
   is reinitialized or an output disabled, because no unit tracks the unsent
   part of a lane's fanout.
-* The multicast record arrays in ``sxb_voq_mc`` have no SECDED.
 
 Failing tests and scheduling limits
 -----------------------------------

@@ -945,6 +945,60 @@ module tb_voq #(
     endcase
   endfunction
 
+  // Drive the beats of one unicast packet by hand, from beat first to last
+  task automatic drive_beats(input int dest, input int beats, input int first, input int last);
+    for (int b = first; b <= last; b++) begin
+      s_tvalid = 1'b1;
+      s_tdata = random_beat();
+      s_tlast = (b == beats - 1);
+      s_tdest = 9'(dest);
+      s_tuser = 3'(0);
+      s_tkeep = '1;
+      do @(posedge clk); while (!s_tready);
+      @(negedge clk);
+      s_tvalid = 1'b0;
+    end
+  endtask
+
+  // The input's own enable at its edges. The active enables change on a
+  // clock edge, and a first beat taken at that edge sees the old value. A
+  // disable drops the packet in progress at once, even between beats.
+  task automatic step_disable_edge();
+    int dest;
+    int drops;
+    dest = (PORT_ID + 1) % RADIX;
+    reset_all();
+    deq_enable = 1'b1;
+
+    // First beat at the edge that enables the input
+    csr_port_en[PORT_ID] = 1'b0;
+    outcome_expected.push_back(DROP_DISABLED);
+    fork
+      drive_beats(dest, 2 * CELL_BEATS, 0, 2 * CELL_BEATS - 1);
+      begin
+        @(posedge clk);
+        #1 csr_port_en[PORT_ID] = 1'b1;
+      end
+    join
+    wait_cycles(4);
+    check_outcomes("enable edge");
+
+    // Disable while the packet waits between its second and third cell
+    drive_beats(dest, 3 * CELL_BEATS, 0, 2 * CELL_BEATS - 1);
+    outcome_expected.push_back(DROP_DISABLED);
+    drops = outcome_seen.size();
+    csr_port_en[PORT_ID] = 1'b0;
+    wait_cycles(4);
+    if (outcome_seen.size() != drops + 1) fail("disable edge: packet in progress not dropped");
+    drive_beats(dest, 3 * CELL_BEATS, 2 * CELL_BEATS, 3 * CELL_BEATS - 1);
+    csr_port_en[PORT_ID] = 1'b1;
+    send_packet(0, dest, 0, 2 * CELL_BYTES);
+    wait_cycles(8);
+    check_outcomes("disable edge");
+    drain();
+    check_empty("disable edge");
+  endtask
+
   // Every drop reason once, with accepted packets between
   task automatic step_drops();
     int dest;
@@ -1452,6 +1506,51 @@ module tb_voq #(
     step_traffic_after("free list");
   endtask
 
+  // Double-bit errors in the headers of two queued cells, both read before
+  // the reinitialization: each is counted, and one reinitialization is asked for
+  task automatic step_two_broken_headers();
+    int dest;
+    int hits;
+    int expected;
+    reset_all();
+    dest = (PORT_ID + 1) % RADIX;
+    for (int i = 0; i < 3; i++) send_packet(0, dest, 0, CELL_BYTES);
+    wait_cycles(8);
+    check_outcomes("two broken headers");
+    // The injection helper takes one request per time step
+    u_voq.u_read.u_hdr_ram.u_inject.inject(alloc_log[0], 0, 1, 1'b1);
+    wait_cycles(1);
+    u_voq.u_read.u_hdr_ram.u_inject.inject(alloc_log[1], 0, 1, 1'b1);
+    ecc_allowed = 1'b1;
+    xb_check = 1'b0;
+    deq_budget = 2;
+    deq_enable = 1'b1;
+    wait_drain();
+    deq_enable = 1'b0;
+    hits = 0;
+    foreach (ecc_seen[i]) begin
+      if (ecc_seen[i].uncorr_cnt != 0) hits++;
+      if (ecc_seen[i].corr_cnt != 0) fail("two broken headers: corrected error reported");
+    end
+    if (hits != 2) fail($sformatf("two broken headers: %0d uncorrectable reports, expected 2", hits));
+    if (reinit_requests() != 1)
+      fail($sformatf("two broken headers: %0d reinitialization requests", reinit_requests()));
+    expected = model_unsent(-1);
+    model_drop_queues(-1);
+    beat_expected.delete();
+    pulse_reinit();
+    wait_cycles(4);
+    if (flush_seen != expected)
+      fail($sformatf("two broken headers: reinitialization counted %0d cells, expected %0d",
+                     flush_seen, expected));
+    check_empty("two broken headers");
+    ecc_seen.delete();
+    ecc_allowed = 1'b0;
+    xb_check = 1'b1;
+    deq_budget = -1;
+    step_traffic_after("two broken headers");
+  endtask
+
   // Single-bit errors in the data word and the header of one cell, found in
   // the same cycle
   task automatic step_two_errors();
@@ -1701,6 +1800,7 @@ module tb_voq #(
     deq_budget = -1;
 
     step_drops();
+    step_disable_edge();
     step_buffer();
     step_thresh();
     step_random(packets, (RADIX < 4) ? RADIX : 4);
@@ -1713,6 +1813,7 @@ module tb_voq #(
     step_link_error(MEM_PKT_LEN);
     step_link_error(MEM_PKT_NEXT);
     step_free_error();
+    step_two_broken_headers();
     step_two_errors();
     step_reinit_mc();
     step_reinit_retire();
