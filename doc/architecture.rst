@@ -216,8 +216,9 @@ the lane 1 request, and whether the hold candidate is offered in grant
 step 1. They are loaded with the snapshot and follow an iteration 1 accept
 reported after it, which happens with ``K = 1``. The grant step then holds
 only the row and column open gating, the column reduction and prefix, and
-the tile's test. The accept slice keeps the tier of its request the same
-way.
+the tile's test. The tile also keeps its request's class one-hot, which
+gives the accept slice its tier and the accept paths the class without a
+decoder.
 
 A tile's own unicast accept is known late in the accept step, so the tile
 forms its request-state update and its snapshot for both outcomes first and
