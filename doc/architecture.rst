@@ -311,9 +311,12 @@ the snapshot of the last accept step, from the column's rooms and the
 tile's own granted class through the class choice to the snapshot
 registers.
 
-The RADIX 64 array has not been synthesized. Compared with RADIX 16, its
-column and row prefix adds four levels of OR gates and its broadcasts reach
-four times as many tiles, while the tile's own logic is the same.
+A RADIX 32 array (1.87 million cells) meets the clock by that estimate too,
+by 31 ps, with its latest path in the row report's output count rather than
+in an arbiter. Its netlist timing was stopped for lack of memory. The
+RADIX 64 array has not been synthesized. Compared with RADIX 16, its column
+and row prefix adds four levels of OR gates and its broadcasts reach four
+times as many tiles, while the tile's own logic is the same.
 
 Input side
 ----------
