@@ -216,8 +216,9 @@ the lane 1 request, and whether the hold candidate is offered in grant
 step 1. They are loaded with the snapshot and follow an iteration 1 accept
 reported after it, which happens with ``K = 1``. The grant step then holds
 only the row and column open gating, the column reduction and prefix, and
-the tile's test. The accept slice keeps the tier of its request the same
-way.
+the tile's test. The tile also keeps its request's class one-hot, which
+gives the accept slice its tier and the accept paths the class without a
+decoder.
 
 A tile's own unicast accept is known late in the accept step, so the tile
 forms its request-state update and its snapshot for both outcomes first and
@@ -404,9 +405,12 @@ the snapshot of the last accept step, from the column's rooms and the
 tile's own granted class through the class choice to the snapshot
 registers.
 
-The RADIX 64 array has not been synthesized. Compared with RADIX 16, its
-column and row prefix adds four levels of OR gates and its broadcasts reach
-four times as many tiles, while the tile's own logic is the same.
+A RADIX 32 array (1.87 million cells) meets the clock by that estimate too,
+by 31 ps, with its latest path in the row report's output count rather than
+in an arbiter. Its netlist timing was stopped for lack of memory. The
+RADIX 64 array has not been synthesized. Compared with RADIX 16, its column
+and row prefix adds four levels of OR gates and its broadcasts reach four
+times as many tiles, while the tile's own logic is the same.
 
 Input side
 ----------
