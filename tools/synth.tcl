@@ -18,7 +18,7 @@ foreach {option value} [lrange $argv 4 end] {
 
 source tools/libs.tcl
 set path_count 20
-set pair_count 100
+set full_path_count 2000
 
 # File list, with nested lists and include folders
 proc read_list {path files_var incdirs_var} {
@@ -80,6 +80,7 @@ report_cell_usage > $outdir/$top.cells.rpt
 report_estimate -path_count 4 > $outdir/$top.estimate.rpt
 report_checks -path_count $path_count > $outdir/$top.timing.rpt
 report_checks -slack_max 0 -path_count 10000000 -format end > $outdir/$top.failing_ends.rpt
+report_checks -slack_max 0 -path_count $full_path_count > $outdir/$top.failing.rpt
 report_memories > $outdir/$top.memories.rpt
 
 # Cells by unit, from the flat view that queries see after synthesis
@@ -142,28 +143,4 @@ foreach {name pattern} $groups {
   if {[llength $group_registers] > 0} {
     report_checks -to $group_registers -path_count $path_count >> $outdir/$top.group.$name.rpt
   }
-}
-
-# Worst path of each failing pair of registers, bits and instances aside
-proc short_name {name} {
-  regsub {\$_[A-Za-z0-9_]*?_(?=/|$)} $name {} name
-  regsub {/(D|CLK|CK|QN?)$} $name {} name
-  regsub -all {\[\d+\]} $name {} name
-  return $name
-}
-set pairs [dict create]
-set handle [open $outdir/$top.failing_ends.rpt]
-foreach line [split [read $handle] "\n"] {
-  if {[regexp {^Endpoint (\S+), slack \S+, from (\S+)$} $line -> end start]} {
-    set key "[short_name $start] [short_name $end]"
-    if {![dict exists $pairs $key] && [dict size $pairs] < $pair_count} {
-      dict set pairs $key $end
-    }
-  }
-}
-close $handle
-set handle [open $outdir/$top.failing.rpt w]
-close $handle
-dict for {key end} $pairs {
-  report_checks -to [list $end] -path_count 1 >> $outdir/$top.failing.rpt
 }

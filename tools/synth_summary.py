@@ -106,11 +106,16 @@ def main():
     parser.add_argument("--title", default="")
     parser.add_argument("--units", type=int, default=1, help="unit reports expected")
     parser.add_argument("--groups", type=int, default=0, help="group reports expected")
+    parser.add_argument("--owner", action="append", default=[],
+                        help="NAME=PATTERN, the unit a failing path belongs to by its end")
     args = parser.parse_args()
     outdir, top = args.outdir, args.top
 
     try:
         usage = read(outdir / f"{top}.usage")
+        verdict = field(usage, r"^verdict\t(.+)$", outdir / f"{top}.usage", str)
+        if verdict != "done":
+            raise ReportError(f"run ended: {verdict}")
         minutes = field(usage, r"^minutes\t([\d.]+)", outdir / f"{top}.usage")
         peak_gb = field(usage, r"^peak_gb\t([\d.]+)", outdir / f"{top}.usage")
         log = read(outdir / f"{top}.log")
@@ -169,7 +174,8 @@ def main():
     # Failing paths by unit of their end, one line per distinct register pair
     worst_by_pair = {}
     for end, start, slack, levels in failing:
-        unit = next((u["name"] for u in units if matches(u["pattern"], end)), "other")
+        owners = [owner.split("=", 1) for owner in args.owner] or [(u["name"], u["pattern"]) for u in units]
+        unit = next((name for name, pattern in owners if matches(pattern, end)), "other")
         key = (unit, short_name(start), short_name(end))
         best_slack, best_levels, count = worst_by_pair.get(key, (slack, levels, 0))
         if slack < best_slack or (slack == best_slack and best_levels is None):

@@ -17,7 +17,7 @@ ELAB_CMD = gatesyn lint --rules chip --no-latches $(addprefix --blackbox ,$(MACR
 # from a unit's netlist, reading the models of the units inside it:
 # $(call SYNTH_MODEL_CMD,top,netlist,Liberty file,inner models).
 # $(call SYNTH_SUMMARY,top) prints the table of a run and fails on a missing
-# report.
+# report, and SYNTH_OWNERS_ names the unit of each failing path by its end.
 FLOW_HOME ?= /opt/orfs/flow
 synth_words = $(foreach word,$(2),$(1) '$(word)')
 SYNTH_CMD = env FLOW_HOME=$(FLOW_HOME) gatesyn tools/synth.tcl $(1) $(2) $(3) $(SYNTH_THREADS) \
@@ -26,7 +26,8 @@ SYNTH_CMD = env FLOW_HOME=$(FLOW_HOME) gatesyn tools/synth.tcl $(1) $(2) $(3) $(
   -unit '$(1)=*' $(call synth_words,-group,$(SYNTH_GROUPS_$(1)))
 SYNTH_MODEL_CMD = env FLOW_HOME=$(FLOW_HOME) MODEL_TOP=$(1) MODEL_NETLIST=$(2) MODEL_LIB=$(3) \
   MODEL_INNER='$(foreach model,$(4),$(dir $(2))$(model).lib)' laypnr -exit tools/timing_model.tcl
-SYNTH_SUMMARY = python3 tools/synth_summary.py --groups $(words $(SYNTH_GROUPS_$(1))) $(SYNTH_DIR) $(1)
+SYNTH_SUMMARY = python3 tools/synth_summary.py --groups $(words $(SYNTH_GROUPS_$(1))) \
+  $(call synth_words,--owner,$(SYNTH_OWNERS_$(1))) $(SYNTH_DIR) $(1)
 
 # Equivalence
 EQUIV_CMD = eqcheck
