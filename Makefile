@@ -251,6 +251,12 @@ SYNTH_GROUPS_sxb_tile := $(SYNTH_GROUPS)
 SYNTH_GROUPS_sxb_xpt := $(SYNTH_GROUPS)
 SYNTH_GROUPS_sxb_top := $(SYNTH_GROUPS)
 
+# Units of the default build, by the names of the registers and black box
+# pins that its failing paths end at
+SYNTH_OWNERS_sxb_top := sxb_tile=*u_tile/* sxb_xpt=u_xpt.* sxb_seq=u_seq.* sxb_csr=u_csr.* \
+  sxb_ing=*u_ing/* sxb_voq=*u_voq/* sxb_egr=*u_egr/* sxb_xbar=u_xbar/* sxb_top=*
+SYNTH_OWNERS_sxb_xpt := sxb_tile=*u_tile/* sxb_xpt=*
+
 synth:
 	@rm -rf $(SYNTH_DIR)
 	@mkdir -p $(SYNTH_DIR)
