@@ -39,12 +39,14 @@ Failing tests and scheduling limits
 Targets and runs
 ----------------
 
-* Clock at RADIX 64: the tile array was synthesized at RADIX 16 only, where
-  it meets 1739 ps after repair (34 ps to spare, grant step -214 ps before
-  repair). The RADIX 64 run of ``make synth`` ran out of memory on a shared
-  machine and has not completed, so the default build's clock is not
-  measured. A Brent-Kung column gains four levels at RADIX 64, and the grant
-  step is expected to need its rank key registered at the snapshot.
+* Clock at RADIX 64: the default build misses 575 MHz in synthesis at the
+  slow corner (doc/synthesis.rst, Results). The grant step fails by 335 ps
+  and the accept step by 135 ps, the sequencer's hold state reaches the tile
+  snapshot 360 ps late, the ingress allocation runs combinationally into
+  the input buffer for about one and a half cycles, and ``sxb_csr`` fails by
+  80 ps inside one statistics counter. The tile array alone at RADIX 64 has
+  not completed a synthesis run, because the shared machine ran out of
+  memory each time.
 * Verilator's lint of the default RADIX 64 build needs about 20 GB and ran
   for more than half an hour without finishing, so CI reads that build with
   slang only and runs Verilator on every other shipped build, including the

@@ -47,6 +47,7 @@ lists these and every other open point.
 - doc/interface.rst: ports, packets, drops, scheduling rules and registers.
 - doc/architecture.rst: units, the cell-time pipeline and the scheduler
   boundary.
+- doc/synthesis.rst: the synthesis flow and its figures at 575 MHz.
 - doc/design_review.rst, doc/verification_plan.rst, doc/known_issues.rst.
 
 ## Build and test
@@ -55,7 +56,7 @@ lists these and every other open point.
 make lint     # Verible format check, Verilator -Wall and slang on the shipped builds (see doc/known_issues.rst)
 make elab     # synthesis read of the whole design: no latch, loop, undriven or multiply driven net
 make test     # every test suite in dv/tests/ on the simulator; T=glob selects, SIM=verilator switches
-make synth    # synthesis of the tile array at RADIX 64 and of the default build (not in CI)
+make synth    # synthesis of the units, the tile array at RADIX 64 and the default build (not in CI)
 ```
 
 `make test` is the test command, and `.ci/run` runs lint, elab and the
@@ -76,7 +77,8 @@ targets are the specification's.
 | Matching equal to the reference matcher | every cell time | no mismatch in any passing test, RADIX 4 to 128 | `sched_*`, `top_*` |
 | Mutants killed | 30 drawn, at most two waived | 25 killed, 3 proved equivalent, 1 waived, 1 open | `make mutants` |
 
-The clock target of 575 MHz is met by the tile array at RADIX 16 in
-synthesis at the slow corner, and the RADIX 64 build has not been timed (see
-doc/known_issues.rst). `make pnr`, coverage and formal proofs are not part
+The clock target of 575 MHz is missed by the default build in synthesis at
+the slow corner: the grant step by 335 ps, the accept step by 135 ps, and
+the worst path between units by 852 ps (doc/synthesis.rst lists the failing
+paths by unit). `make pnr`, coverage and formal proofs are not part
 of this release.
