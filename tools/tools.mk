@@ -12,8 +12,7 @@ ELAB_CMD = gatesyn lint --rules chip --no-latches $(addprefix --blackbox ,$(MACR
 
 # Synthesis at the slow corner: $(call SYNTH_CMD,top,file list,output folder),
 # with the SYNTH_PARAMS_, SYNTH_KEEP_, SYNTH_MODELS_ and SYNTH_GROUPS_ lists
-# of that top
-# from the Makefile. A model is the Liberty file that SYNTH_MODEL_CMD writes
+# of that top from the Makefile. A model is the Liberty file that SYNTH_MODEL_CMD writes
 # from a unit's netlist, reading the models of the units inside it:
 # $(call SYNTH_MODEL_CMD,top,netlist,Liberty file,inner models).
 # $(call SYNTH_SUMMARY,top) prints the table of a run and fails on a missing
