@@ -74,6 +74,13 @@ module sxb_ref_scoreboard #(
   // Cycles from a drop decision until the packet's chain is surely back
   localparam ABORT_LATE = 4;
 
+  // Cycles from the first beat of a cell until the cell is surely allocated
+  localparam ALLOC_LATE = 3;
+
+  // Cycles around an enable change in which the ingress may still act on
+  // the old enable
+  localparam ENABLE_SKEW = 2;
+
   // Cycles the group vector may take to follow an apply
   localparam REBUILD_CYCLES = 256 * CELL_BEATS + 257 + 16;
 
@@ -115,11 +122,14 @@ module sxb_ref_scoreboard #(
   int pk_det[int];
   bit pk_unsure[int];
   bit pk_dest_unsure[int];
+  bit pk_en_unsure[int];
+  longint pk_off_at[int];
   bit pk_counted[int];
   int pk_state[int];
   int pk_copies[int];
   int pk_hi[int];
   int pk_lo[int];
+  longint pk_cell_at[int];
   bit pk_lost[int];
   logic [RADIX-1:0] pk_fanout[int];
   int next_packet;
@@ -129,6 +139,7 @@ module sxb_ref_scoreboard #(
   int rx_packet[RADIX];
   int rx_beat[RADIX];
   bit reinit_pending[RADIX];
+  longint en_change_at[RADIX];
   int report_q[RADIX][$];
   int open_list[RADIX][$];
 
@@ -165,6 +176,7 @@ module sxb_ref_scoreboard #(
   int tx_cells[RADIX];
   int drop_cnt[RADIX][NUM_REASONS];
   int flush_cells[RADIX];
+  int flush_slack[RADIX];
   int column_flush_cells[RADIX];
   int mc_retired[RADIX];
   int discard_min[RADIX];
@@ -291,17 +303,21 @@ module sxb_ref_scoreboard #(
     pk_det.delete();
     pk_unsure.delete();
     pk_dest_unsure.delete();
+    pk_en_unsure.delete();
+    pk_off_at.delete();
     pk_counted.delete();
     pk_state.delete();
     pk_copies.delete();
     pk_hi.delete();
     pk_lo.delete();
+    pk_cell_at.delete();
     pk_lost.delete();
     pk_fanout.delete();
     for (int p = 0; p < RADIX; p++) begin
       rx_packet[p] = -1;
       rx_beat[p] = 0;
       reinit_pending[p] = 0;
+      en_change_at[p] = -100;
       report_q[p].delete();
       open_list[p].delete();
       tx_busy[p] = 0;
@@ -316,6 +332,7 @@ module sxb_ref_scoreboard #(
       tx_cells[p] = 0;
       for (int r = 0; r < NUM_REASONS; r++) drop_cnt[p][r] = 0;
       flush_cells[p] = 0;
+      flush_slack[p] = 0;
       column_flush_cells[p] = 0;
       mc_retired[p] = 0;
       discard_min[p] = 0;
@@ -445,6 +462,7 @@ module sxb_ref_scoreboard #(
   endtask
 
   function automatic bit allows(input int n, input int reason);
+    if (reason == RSN_DISABLED && (pk_en_unsure[n] || pk_off_at[n] >= 0)) return 1;
     if (reason == RSN_NONE)
       return pk_det[n] == RSN_NONE || (pk_dest_unsure[n] && pk_det[n] == RSN_DEST);
     if (reason == RSN_THRESH || reason == RSN_NOBUF) return pk_unsure[n] || pk_det[n] == reason;
@@ -485,7 +503,13 @@ module sxb_ref_scoreboard #(
     if (accept) begin
       if (!allows(n, RSN_NONE)) begin
         fail($sformatf(
-             "input %0d accepted packet %0d that the model drops for reason %0d", src, n, pk_det[n]
+             "input %0d accepted packet %0d (cycles %0d to %0d, enable changed at %0d) that the model drops for reason %0d",
+             src,
+             n,
+             pk_first[n],
+             pk_last[n],
+             en_change_at[src],
+             pk_det[n]
              ));
       end
       if (pk_state[n] == ST_RECEIVING) begin
@@ -500,17 +524,20 @@ module sxb_ref_scoreboard #(
     end
     if (!allows(n, reason)) begin
       fail($sformatf(
-           "input %0d dropped packet %0d for reason %0d, the model says %0d%s",
+           "input %0d dropped packet %0d (from cycle %0d, enable changed at %0d) for reason %0d, the model says %0d%s",
            src,
            n,
+           pk_first[n],
+           en_change_at[src],
            reason,
            pk_det[n],
            pk_unsure[n] ? " or an occupancy drop" : ""
            ));
     end
-    if (reason == RSN_DEST && pk_dest_unsure[n] && !pk_counted[n]) begin
-      pk_det[n] = RSN_DEST;
-      drop_cnt[src][RSN_DEST]++;
+    if ((reason == RSN_DEST && pk_dest_unsure[n]
+         || reason == RSN_DISABLED && (pk_en_unsure[n] || pk_off_at[n] >= 0)) && !pk_counted[n]) begin
+      pk_det[n] = reason;
+      drop_cnt[src][reason]++;
       pk_counted[n] = 1;
       pk_free(n, pk_hi[n], FLUSH_GRACE);
       for (int k = 0; k < NUM_KEYS; k++) begin
@@ -573,8 +600,10 @@ module sxb_ref_scoreboard #(
       pk_lost[n] = 0;
       pk_fanout[n] = '0;
       report_q[p].push_back(n);
+      pk_en_unsure[n] = cycle - en_change_at[p] <= ENABLE_SKEW;
+      pk_off_at[n] = -1;
       // First beat checks
-      if (!port_en[p]) pk_det[n] = RSN_DISABLED;
+      if (!port_en[p] && !pk_en_unsure[n]) pk_det[n] = RSN_DISABLED;
       else if (dest_set(n) == '0) pk_det[n] = RSN_DEST;
       else if (cls >= NUM_CLASSES) pk_det[n] = RSN_CLASS;
       if (pk_det[n] == RSN_DISABLED || cls >= NUM_CLASSES) pk_dest_unsure[n] = 0;
@@ -593,6 +622,7 @@ module sxb_ref_scoreboard #(
 
     // Each new cell
     if (rx_beat[p] % CELL_BEATS == 0) begin
+      pk_cell_at[n] = cycle;
       pk_cells[n]++;
       if (pk_det[n] == RSN_NONE && pk_state[n] != ST_DROPPED) begin
         new_cell(n);
@@ -603,6 +633,17 @@ module sxb_ref_scoreboard #(
     end
 
     // Last beat
+    if (last && pk_off_at[n] >= 0) begin
+      if (cycle - pk_off_at[n] <= ENABLE_SKEW && pk_det[n] == RSN_NONE
+          && pk_state[n] != ST_DROPPED) begin
+        pk_en_unsure[n] = 1;
+      end else if (pk_det[n] == RSN_NONE && pk_state[n] != ST_DROPPED) begin
+        pk_det[n] = RSN_DISABLED;
+        pk_dest_unsure[n] = 0;
+        pk_en_unsure[n] = 0;
+        pk_free(n, pk_hi[n], ABORT_LATE);
+      end
+    end
     if (last) begin
       if (pk_det[n] == RSN_NONE && pk_state[n] != ST_DROPPED) begin
         if (group_in_flux(n)) pk_dest_unsure[n] = 1;
@@ -824,6 +865,8 @@ module sxb_ref_scoreboard #(
       n = rx_packet[src];
       if (pk_state[n] != ST_DROPPED && pk_det[n] == RSN_NONE) begin
         flush_cells[src] += pk_hi[n];
+        // A cell begun in the last few cycles may not be allocated yet
+        if (pk_hi[n] > 0 && cycle - pk_cell_at[n] < ALLOC_LATE) flush_slack[src]++;
         pk_lost[n] = 1;
         pk_state[n] = ST_DROPPED;
         pk_counted[n] = 1;
@@ -1035,9 +1078,38 @@ module sxb_ref_scoreboard #(
       if (!off[p] || rx_packet[p] < 0) continue;
       n = rx_packet[p];
       if (pk_state[n] == ST_DROPPED || pk_det[n] != RSN_NONE) continue;
-      pk_det[n] = RSN_DISABLED;
-      pk_dest_unsure[n] = 0;
-      pk_free(n, pk_hi[n], ABORT_LATE);
+      // Dropped from now, which the last beat confirms unless it comes
+      // within the skew. Its cells may already be back.
+      pk_off_at[n] = cycle;
+      if (!pk_unsure[n]) begin
+        pk_unsure[n] = 1;
+        occ_low_sub(p, pk_class[n], pk_lo[n]);
+        pk_lo[n] = 0;
+      end
+    end
+    // Packets that ended or began within the skew before the change
+    for (int p = 0; p < RADIX; p++) begin
+      if (port_en_prev[p] == port_en[p]) continue;
+      en_change_at[p] = cycle;
+      if (off[p]) begin
+        for (int i = 0; i < open_list[p].size(); i++) begin
+          if (cycle - pk_last[open_list[p][i]] <= ENABLE_SKEW) pk_en_unsure[open_list[p][i]] = 1;
+        end
+      end else if (rx_packet[p] >= 0) begin
+        int n;
+        n = rx_packet[p];
+        if (pk_det[n] == RSN_DISABLED && cycle - pk_first[n] <= ENABLE_SKEW) begin
+          pk_en_unsure[n] = 1;
+          pk_det[n] = RSN_NONE;
+          if (dest_set(n) == '0) pk_det[n] = RSN_DEST;
+          else if (pk_class[n] >= NUM_CLASSES) pk_det[n] = RSN_CLASS;
+          if (pk_det[n] == RSN_NONE) begin
+            pk_unsure[n] = 1;
+            occ_add(p, pk_class[n], pk_cells[n], 0);
+            pk_hi[n] += pk_cells[n];
+          end
+        end
+      end
     end
     port_en_prev = port_en;
   endtask
@@ -1124,7 +1196,7 @@ module sxb_ref_scoreboard #(
       0: low = rx_pkts[p];
       1: low = tx_pkts[p];
       2, 3, 4, 5, 6, 7, 8, 9: low = drop_cnt[p][k];
-      10: low = flush_cells[p];
+      10: low = flush_cells[p] - flush_slack[p];
       11: low = err_drops[p];
       12: low = ecc_min[p][0];
       13: low = ecc_min[p][1];
@@ -1135,6 +1207,7 @@ module sxb_ref_scoreboard #(
     high = low;
     if (k == 12) high = ecc_max[p][0];
     if (k == 13) high = ecc_max[p][1];
+    if (k == 10) high = flush_cells[p];
     if (k == 15) high = discard_max[p];
   endfunction
 

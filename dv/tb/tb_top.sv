@@ -7,7 +7,7 @@
 `define SXB_TB_HDR_RAM u_voq.u_read.u_hdr_ram
 `endif
 `ifndef SXB_TB_LINK_MEM
-`define SXB_TB_LINK_MEM u_voq.link_mem
+`define SXB_TB_LINK_MEM u_voq.u_links.link_mem
 `endif
 `ifndef SXB_TB_PKT_LEN_MEM
 `define SXB_TB_PKT_LEN_MEM u_voq.u_queue.pkt_len_mem
@@ -1593,7 +1593,7 @@ module tb_top;
 
   // Fill an output's memory from one input behind its stalled sink, so that
   // later cells for it stay queued at the input
-  task automatic fill_output(input int in, input int out);
+  task automatic fill_egress(input int in, input int out);
     sink_ready[out] = 0;
     for (int k = 0; k < EGR_CELLS / 4 + 1; k++) send(in, 4 * CELL_BYTES, out, 0, -1, 0);
     while (!sources_idle()) @(posedge clk);
@@ -1908,7 +1908,7 @@ module tb_top;
     write_group(7, group);
 
     // Cells wait at the input behind a stalled output, and other inputs send too
-    fill_output(in, out);
+    fill_egress(in, out);
     for (int k = 0; k < 6; k++) begin
       send(in, 3 * CELL_BYTES, out, k % NUM_CLASSES, -1, 2);
       if (mem == 4) send(in, 2 * CELL_BYTES, 256 + 7, k % NUM_CLASSES, -1, 2);
@@ -1999,7 +1999,7 @@ module tb_top;
     max_cycles = 400000;
     in = 1;
     out = 2;
-    fill_output(in, out);
+    fill_egress(in, out);
     for (int k = 0; k < 10; k++) send(in, 4 * CELL_BYTES, out, k % NUM_CLASSES, -1, 2);
     while (!sources_idle()) @(posedge clk);
     repeat (50 * CELL_BEATS) @(posedge clk);
