@@ -30,33 +30,28 @@ Failing tests and scheduling limits
   test the reference matcher and the array part at cell time 210: when the
   owner's first cell is accepted in the snapshot cycle, the matcher lets the
   next packet of the same VOQ use the reserved hold, and the array does not.
-* ``top_port_disable_load_r8`` and ``_r16``: after the disabled port is
-  enabled again its input buffer frees a cell twice and class 1 counts 255
-  cells (the buffer checker, from cycle 7995 at seed 8). Packets through that
-  input are then lost or corrupted.
-* ``top_port_disable_stalled_r8`` and ``_r16``: the egress of a port
-  disabled with its sink stalled keeps the packets it should discard and
-  sends them once the port is back, and one arrives cut short. The egress
-  checker reports a continuation cell with no packet.
-* ``top_port_disable_two_r8`` and ``_r16``: with two ports disabled one
-  round apart, other egresses see a first cell arrive over a partial packet
-  of the same context (egress checker, cycle 3634 at seed 24).
-* ``top_disable_jumbo_r8``: the egress of the disabled output lowers TVALID
-  on a packet whose first beat it presents to its stalled sink, where the
-  specification says a packet whose first beat was sent is finished.
-* ``top_disable_mc_member_r8``: at the flush of a member of the active
-  multicast packet, the egress of that port receives a continuation cell
-  with no packet and frees cells it does not hold (from cycle 738).
-* ``top_disable_mc_only_r8``: after the only member of a group is disabled
-  in the middle of a multicast packet, the input's later multicast packets
-  to another group never leave and 15 cells of credit stay reserved at their
-  output. The multicast side does not follow the flush yet.
-* ``top_ecc_pkt_double_r8``: after the packet-link errors reinitialize the
-  input twice, output 2 rests at 254 credits at idle. The matcher, which
-  follows the credit returns, also ends at 254, so a reservation of the
-  reinitialized input was returned by no unit.
-* ``top_ecc_mc_double_r8`` and ``top_ecc_mc_single_r8``: the multicast
-  records have no SECDED yet and no path is given for injection.
+* ``top_port_disable_load_r8`` and ``_r16``: the egress of the disabled
+  port keeps packets it held at the flush and sends them once the port is
+  enabled again, some of them cut short. At seed 8, packet 255 from input 1
+  leaves output 5 at cycle 8847, about 2,900 cycles after the flush, and
+  packet 926 leaves with 66 of its 122 bytes. ``FLUSH_CELLS`` of input 5
+  reads 136, more than the 128 cells of the buffer, where the model counts
+  120.
+* ``top_port_disable_stalled_r8`` and ``_r16``: the same with the sink
+  stalled at the disable (seed 10: packet 184 from input 6 leaves output 5
+  at cycle 4830, and packet 508 arrives with 167 of its 311 bytes).
+* ``top_port_disable_two_r8`` and ``_r16``: the same with two ports (seed
+  24: packet 221 from input 6 leaves output 5 at cycle 7841).
+* ``top_disable_jumbo_r8``: the egress of output 6, disabled at cycle 788
+  with its sink stalled, lowers TVALID at cycle 802 on a beat its sink has
+  not taken. The specification keeps TVALID high until the last beat is
+  taken and finishes a packet whose first beat was sent.
+* ``top_ecc_pkt_double_r8``: after the packet-link errors reinitialize
+  input 1 twice, output 2 rests at 254 credits at idle (cycle 9488 at seed
+  65). The matcher, which adds every credit return it sees, also ends at
+  254, so 2 cells of a reservation of input 1 were returned by no unit.
+* ``top_ecc_mc_double_r8`` and ``top_ecc_mc_single_r8``: no path into the
+  multicast-record memory is given for injection yet.
 
 * ``sched_back_to_back_it1``: with ITERATIONS 1, one VOQ of single-cell
   packets is matched in at most 2 of every 3 cell times. The buffer learns

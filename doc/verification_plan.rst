@@ -88,7 +88,10 @@ a report, fails the test.
 
 The active port enables are taken from ``csr_port_en``, whose changes the
 matcher ties to ``seq_cfg_apply``. A packet arriving at an input when it is
-disabled is dropped as ``DROP_DISABLED``. For 256 cell times and 257 cycles
+disabled is dropped as ``DROP_DISABLED``. The specification does not say
+in which cycle the ingress takes a new enable, so a packet that begins, or
+ends, within 2 cycles of a change of its input's enable may be dropped as
+``DROP_DISABLED`` or handled under the other enable. For 256 cell times and 257 cycles
 after an apply that changes enables, a multicast packet to a group with a
 member whose enable changed may be judged on the old group vector, so it
 may be dropped as ``DROP_DEST`` or accepted. An accepted one with no
@@ -119,8 +122,9 @@ At a reinitialization of input i, every expected copy from i whose cells
 have not all crossed is lost. The cells in use are added to the expected
 ``FLUSH_CELLS`` of i: the uncrossed cells of unicast packets, for each
 multicast packet its cells less those that every remaining member has, and
-the cells given to a packet still arriving. That packet is then consumed
-without a report and without a drop count. Between ``voq_reinit_req`` and
+the cells given to a packet still arriving, where a cell whose first beat
+came in the last 3 cycles may not be allocated yet and so may be left out.
+That packet is then consumed without a report and without a drop count. Between ``voq_reinit_req`` and
 the reinitialization the buffer hands out only cells never used, so a cell
 asked for in that time is not proven by the bounds, and a drop for buffer
 space is allowed.
@@ -134,7 +138,11 @@ P. At a reinitialization of input i it empties i's queues and lanes and
 releases the holds i owns. In both cases the matcher returns, at the end of
 the cycle, the reservation of every admitted multicast packet at each output
 that none of its cells reached, and a reserved hold's credit. Other
-reservations come back from the egress purge on ``egr_cred_*``. From a
+reservations come back from the egress purge on ``egr_cred_*``. The
+sequencer returns the multicast reservations during its reservation walk,
+up to ``RADIX + CELL_BEATS`` cycles before the strobes, so a snapshot in
+between can see more credit at an output than the matcher does. The matcher
+does not follow the walk, and no test has shown a mismatch from it. From a
 ``voq_reinit_req`` until the reinitialization, the input is masked from
 every round.
 
@@ -144,7 +152,41 @@ Tests
 The suite is dv/tests/suite_top.txt. Runs at RADIX 64 are kept short,
 because a RADIX 64 build takes minutes to elaborate and simulates slowly.
 
-============================== =================================================top_cb16_it8
+============================== ========================================================
+Test                           What it checks
+============================== ========================================================
+top_random_r4 .. r64           mixed sizes from 64 bytes to MAX_PKT_BYTES, all classes,
+                               random destinations, random TREADY between 30% and
+                               100% per sink, 5% malformed packets (runt, giant, TKEEP,
+                               destination out of range, class out of range)
+top_drops_r8                   every ingress drop reason one packet at a time: runt,
+                               giant, TKEEP on first, middle and last beats,
+                               destination out of range, empty group, class, threshold,
+                               disabled input, disabled destination, and no buffer
+                               behind a stalled output
+top_occupancy_b2b_r8           back-to-back packets of whole cells behind a stalled
+                               output until a class threshold and then the buffer run
+                               out: every drop decided by the model alone
+top_multicast_r8               one packet to each of six groups on an idle fabric
+                               (single member, all ports, halves, empty group), then
+                               40% multicast mixed with unicast under backpressure
+top_port_disable_r8            disable at idle, FLUSH_DONE, traffic from and to the
+                               disabled port dropped, enable again
+top_port_disable_load_r8,      a port disabled under random mixed traffic (every
+top_port_disable_load_r16      class, 20% multicast to three groups with the port,
+                               64 to MAX_PKT_BYTES bytes, random TREADY) with cells
+                               queued for it at every input, FLUSH_DONE and
+                               IRQ_FLUSH_DONE within the poll limit, then enabled
+                               again and carrying traffic both ways
+top_port_disable_stalled_r8,   the same with the disabled port's sink stalled until
+top_port_disable_stalled_r16   the flush is done
+top_port_disable_two_r8,       the same with a second port disabled one round later
+top_port_disable_two_r16
+top_dw64, top_dw256            DATA_W 64 and 256
+top_cb4_it1,                   CELL_BEATS 4 with one and two iterations
+top_cb4_it2
+top_cb16_it1,                  CELL_BEATS 16 with one and eight iterations
+top_cb16_it8
 top_nc1, top_nc8               one and eight classes
 top_layout                     the layout build (RADIX 8, ING_CELLS 64, EGR_CELLS 128,
                                MAX_PKT_BYTES 8192)
@@ -392,7 +434,7 @@ of the entry removes it. In every entry the Hamming check bits sit above the
 data bits, with the overall parity bit at the top. ``W`` is
 ``log2(ING_CELLS)`` (7 at the defaults).
 
-========================= ============================ ==============================
+========================= ============================ =====================================
 Path below u_voq          Entry n                      Layout of an entry
 ========================= ============================ =====================================
 ``u_read.u_data_ram``     cell * CELL_BEATS/2 + word   data in bits 0 to 2*DATA_W-1, then 8
@@ -424,6 +466,23 @@ through their bound helper, ``u_inject.inject(entry, bit_a, bit_b,
 double)``, and the three arrays are written directly, for example
 ``u_voq.u_links.link_mem[n][0] ^= 1``. tb_voq uses each of these
 paths: a double-bit error in the cell link, header, packet length and packet
+link of a queued cell and in the link of the free-list head, each followed
+by the reinitialization, and single-bit errors in a data word and its header
+found in the same cycle.
+
+Register block
+--------------
+
+``tb_csr`` drives ``sxb_csr`` on its own. It plays the sequencer, with an
+apply strobe in the snapshot phase of every cell time and group table reads
+in every other phase but the one after the snapshot, and it drives every
+event input directly. A model written from the Registers section of
+doc/interface.rst predicts every register, counter, log and interrupt bit.
+The active configuration, ``irq`` and the members returned to each
+sequencer read are compared with the model every cycle, and everything else
+is read back over APB.
+
+=================== =========================================================
 Check               Stimulus
 =================== =========================================================
 reset values        every register and 40 random counters, after reset and
@@ -466,24 +525,7 @@ The counters are brought near their wrap by a hierarchical deposit into the
 counter flops (``u_stats.g_port[p].g_cnt[k].cnt_q``), because counting to
 2^32 by events would take hours. The suite runs at RADIX 4, 8, 16 and 64,
 with one and eight classes, and with 4 and 16 beats per cell.
-=======
-link of a queued cell and in the link of the free-list head, each followed
-by the reinitialization, and single-bit errors in a data word and its header
-found in the same cycle.
 
-Register block
---------------
-
-``tb_csr`` drives ``sxb_csr`` on its own. It plays the sequencer, with an
-apply strobe in the snapshot phase of every cell time and group table reads
-in every other phase but the one after the snapshot, and it drives every
-event input directly. A model written from the Registers section of
-doc/interface.rst predicts every register, counter, log and interrupt bit.
-The active configuration, ``irq`` and the members returned to each
-sequencer read are compared with the model every cycle, and everything else
-is read back over APB.
-
-=================== ==================================================
 Not covered yet
 ---------------
 
