@@ -358,17 +358,55 @@ These chains wait in a two-entry queue per lane for the retirement port of
 ``sxb_voq``, behind any retirement of an admission.
 
 ``seq_reinit`` clears the input's multicast queues, candidates, lanes and
-queued chains, and ``sxb_voq_mc`` reports the cells it held on
-``mc_flush_*``. The buffer owns the free list, so it restarts that itself.
+queued chains. The buffer owns the free list, so it restarts that itself,
+and its count of the cells in use already takes in the multicast cells.
+``sxb_voq_mc`` only tells it how many cells wait in its queued chains
+(``mc_return_cells``), which that count leaves out.
 
 **Multicast records.** The record written at the first cell of a multicast
 packet (group, length and tail) and the packet link to the next packet of
 its class each carry SECDED. The records of both lane candidates are
 decoded every cycle for the admission request, and the packet link when the
 packet is admitted and another packet waits behind it. A corrected error is
-reported when the packet is admitted. An uncorrectable one is reported once
-on ``mc_ecc_uncorr`` with the first cell as address, stops further
-admission requests of the input and leads to its reinitialization.
+reported when the packet is admitted, and a record and a packet link both
+corrected at one admission count 2. An uncorrectable one is reported once
+as memory 4 (``ECC_MEM_MC``) with the first cell as address, stops further
+admission requests of the input and raises ``voq_reinit_req``. Both reports
+leave ``sxb_voq`` one cycle later than those of the other memories.
+
+Timing
+~~~~~~
+
+Each grant step and each accept step takes exactly one cycle, and no path is
+declared multicycle. The table gives the worst slack in ps into each group
+of endpoints after synthesis at the ASAP7 slow corner with ``syn/sxb.sdc``
+(1739 ps, 50 ps uncertainty, inputs and outputs at 580 ps), as timed on the
+synthesized netlist. The first figure counts every path and the second only
+the paths that start at a register. A path from a port of ``sxb_xpt``
+starts 580 ps into the cycle, which stands for the sequencer's or the
+buffer's own logic in front of it. The tile alone has its row and column
+signals at ports. ``tools/`` holds the script that reports these groups.
+
+=============== ======================= ======================= =======================
+Endpoints       Array, RADIX 8          Array, RADIX 16         Tile alone, RADIX 64
+=============== ======================= ======================= =======================
+Grant step      +38 / +38               -44 / -44               +739 / +1091
+Accept step     +622 / +622             +581 / +581             +840 / +1060
+Snapshot        -238 / -186             -378 / -197             -7 / -6
+Request state   -120 / +33              -155 / -51              +162 / +443
+=============== ======================= ======================= =======================
+
+The synthesis run's own estimate of the layout meets the clock in all three
+runs (by 21 ps, 32 ps and 0 ps). Synthesis stops speeding up a path once
+that estimate meets it, and the estimate is more lenient than the netlist
+timing above, which is why negative figures remain. The worst of them is
+the snapshot of the last accept step, from the column's rooms and the
+tile's own granted class through the class choice to the snapshot
+registers.
+
+The RADIX 64 array has not been synthesized. Compared with RADIX 16, its
+column and row prefix adds four levels of OR gates and its broadcasts reach
+four times as many tiles, while the tile's own logic is the same.
 
 Input side
 ----------
@@ -381,6 +419,15 @@ header of each finished cell (``ing_hdr_*``) and ends the packet with
 come with the commit. Every packet is reported once, in arrival order, by
 ``ing_rx_pkt`` or by ``ing_drop`` with its reason. The one exception is a
 packet still arriving when its input is reinitialized (below).
+
+The checks run on the registered beat, one cycle after it was taken, so
+``sxb_ing`` keeps its own copy of the port enables one cycle behind
+``csr_port_en``. A beat taken at the apply edge is then checked against the
+enables that were in force when it was taken. For example, a first beat taken
+at the edge that enables the port again is still dropped as
+``DROP_DISABLED``. A disable also drops the packet in progress in the cycle
+it is seen, without waiting for the next beat, so a packet stalled at its
+source across the disable is reported before the input is reinitialized.
 
 ``sxb_voq`` is the buffer manager. It holds the dequeue command and the
 flush count, and it instantiates the cell links with the free list and the
@@ -423,19 +470,25 @@ drained, so no cell of P is being read.
 
 ``seq_reinit`` empties the input in the cycle it is raised. The free list
 and the never-used counter start again from zero, every queue and class
-count is cleared, and ``voq_flush_cells`` reports every cell in use: queued,
-being received, or waiting in a queue of the multicast side. Cells already on
-their way back to the free list are not counted. Whatever else happens in
-that cycle is dropped with the buffer. ``sxb_ing`` consumes a packet still
+count is cleared, and ``voq_flush_cells`` reports every cell in use once:
+queued for a unicast or a multicast packet, being received, or held by a
+multicast lane. Cells already on their way back to the free list are not
+counted. These are a cell just read out and a multicast chain given up by a
+flush or retired at its admission. A flushed queue not yet spliced is counted
+here instead of at its splice. Whatever else happens in that cycle is dropped
+with the buffer. ``sxb_ing`` consumes a packet still
 arriving up to its last beat without allocating, and ends it with
 ``ing_abort`` and ``ing_abort_keep``, which is neither a commit nor a drop.
 Its cells are part of the count.
 
-A double-bit error in a cell-link, header or packet-link word raises
-``voq_reinit_req`` for one cycle. From then until ``seq_reinit`` the buffer
-allocates only never-used cells, because a broken link could put a cell in
-use onto the free list. Returns still go onto the list, which nothing takes
-from, so no cell is handed out twice.
+A double-bit error in a cell-link, header, packet-link or multicast-record
+word raises ``voq_reinit_req`` for one cycle. From then until ``seq_reinit``
+the buffer allocates only never-used cells, because a broken link could put
+a cell in use onto the free list. Returns still go onto the list, which
+nothing takes from, so no cell is handed out twice. Cells read while the
+input drains can find more broken words. They are counted and logged but
+raise no second request, because a second reinitialization would empty the
+input again after it had taken new packets.
 
 ECC events
 ~~~~~~~~~~
@@ -443,7 +496,8 @@ ECC events
 Every word read that carries SECDED is checked when its contents are used,
 and a cycle can find several errors: a data word and its cell's header, the
 link of the cell read and the free-list head, two packet-link words on the
-delivery side and one on the dequeue side. ``voq_ecc_corr_cnt`` and
+delivery side and one on the dequeue side, and the record and packet link of
+a multicast packet at its admission. ``voq_ecc_corr_cnt`` and
 ``voq_ecc_uncorr_cnt`` count them (saturating at 7), and the mem and addr
 of each kind name one of them, the first in the order data, cell links,
 cell headers, packet links, multicast records. Data addresses are
@@ -533,25 +587,33 @@ Port disable
 ~~~~~~~~~~~~
 
 A disable takes effect when ``csr_port_en`` falls at the apply. From then on
-the output starts no packet:
+the output starts no packet, and the stream rules still hold:
 
-* A packet whose first beat the sink has taken is finished, however long the
-  sink stalls.
-* A first beat that is shown but not taken is withdrawn, so ``tvalid`` falls
-  without a handshake. This is the only case in which the egress breaks the
-  AXI4-Stream rule that ``tvalid`` holds until the beat is taken.
-* Words already read for packets not started are dropped from the output
-  buffer, and later packets are walked without reads. Their cells are freed
-  and credited as they are walked.
+* A packet whose first beat is already on ``tvalid`` is finished, whether the
+  sink has taken that beat or not. The sender keeps a flag (``tx_shown``)
+  that is set when ``tvalid`` was up without ``tready`` in the cycle before,
+  and never drops a head word while it is set, so a first beat held by a
+  stalled sink stays until the sink takes it.
+* Words already read for packets whose first beat is not shown are dropped
+  from the output buffer without raising ``tvalid``, and later packets are
+  walked without reads. Their cells are freed and credited as they are
+  walked.
 * After the drain the egress purges the partial packets of every source.
+
+The drop is decided from ``csr_port_en`` in the same cycle, so a head word
+that would have been shown for the first time in the cycle the disable takes
+effect is dropped instead. This includes a packet that the sender has
+already taken from the completion queue, so its prefetch never lets one more
+packet through.
 
 The packets stored when the disable takes effect, and those completed while
 the port is disabled, stay marked for discard if the port is enabled again
-before they leave. This matters when the sink holds a started packet for a
-long time. For example, with the sink stalled in the middle of a packet and
-five packets stored behind it, a disable followed by an enable still
-discards those five, and only the started packet leaves when the sink
-moves. The purge of partial packets also runs after every disable.
+before they leave. This matters when the sink holds a packet for a long
+time. For example, take a stalled sink with the first beat of packet A on
+``tvalid``, packet B already read into the output buffer, packet C stored
+and packet D partly arrived. A disable followed by an enable before the sink
+moves lets only A leave. B and C are discarded when the sink has taken A,
+and D by the purge. The purge of partial packets runs after every disable.
 
 Each packet lost in these ways counts once in ``EGR_DISCARD``. The sender,
 its buffer and the purge can each report a discard in the same cycle, so the
