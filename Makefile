@@ -277,6 +277,7 @@ define synth_rule
 .PHONY: synth-$(1) synth-model-$(1)
 synth-$(1):
 	@mkdir -p $(SYNTH_DIR)
+	@rm -f $(SYNTH_DIR)/$(1).*
 	@echo "synthesis $(1) $(or $(SYNTH_PARAMS_$(1)),default)"
 	@for model in $(SYNTH_MODELS_$(1)); do \
 	  [ -f $(SYNTH_DIR)/$$$$model.lib ] || { echo "FAIL $(1): no model of $$$$model"; exit 1; }; \
