@@ -121,13 +121,13 @@ sxb_egr  32,325    6,348     -144             +1                   0.7     0.2
 sxb_xbar 603,703   67,136    +559             +7                   8.7     1.9
 sxb_seq  56,852    6,601     -188             +16                  1.1     0.3
 sxb_csr  129,260   36,466    -271             +7                   0.8     0.4
-sxb_top  8,936,440 854,784   -852             -121                 TOPTIME TOPPEAK
+sxb_top  8,936,440 854,784   -852             -121                 17.4    5.6
 ======== ========= ========= ================ ==================== ======= =======
 
 Writing the models took 2.0 minutes for ``sxb_ing``, 1.2 for ``sxb_voq``,
-0.8 for ``sxb_egr`` and 4.3 for ``sxb_xbar``, with at most 1.9 GB. The cells of ``sxb_top`` include its 4,096 tiles and count each
-black box as one cell. Its layout estimate leaves out the paths that cross
-the tile's ports.
+0.8 for ``sxb_egr`` and 4.3 for ``sxb_xbar``, with at most 1.9 GB. The cells
+of ``sxb_top`` include its 4,096 tiles and count each black box as one cell.
+Its layout estimate leaves out the paths that cross the tile's ports.
 
 Register-to-register worst slack of every unit, with the grant and accept
 steps of the tile:
@@ -159,39 +159,124 @@ unit its end lies in, one line per pair of start and end registers (bits and
 instances aside). These are the pairs of the default build with the worst
 slack of each, at RADIX 64:
 
-========= =========== ====== ================================ ================================
-Unit      Slack (ps)  Levels Start                            End
-========= =========== ====== ================================ ================================
-sxb_tile  -360               ``u_seq.u_col.hold_rsv_q``       ``u_tile/tile_uc_first_q``
-sxb_tile  -357               ``u_seq.u_col.hold_rsv_q``       ``u_tile/tile_hc_len_q``
-sxb_tile  -340               ``u_seq.u_col.hold_valid_q``     ``u_tile/tile_uc_first_q``
-sxb_tile  -335               ``u_xpt.xpt_row_en_q``           ``u_garb.garb_uc_q``, ``garb_mc_q``,
-                                                              ``garb_hold_q`` (grant step)
-sxb_tile  -288               ``u_tile/tile_uc_class_q``       ``u_tile/tile_hc_best_q``
-sxb_tile  -260               ``u_tile/tile_uc_class_q``       ``u_tile/tile_slot0_q``,
-                                                              ``tile_slot1_q``, ``tile_pend_q``
-sxb_tile  -135               ``u_tile/tile_uc_class_q``       ``u_aarb.aarb_acc_uc_q`` (accept
-                                                              step)
-sxb_xpt   -246               ``u_tile/tile_uc_class_q``       ``xpt_lane_left_q``
-sxb_xpt   -243               ``u_tile/tile_uc_class_q``       ``xpt_lane_class_q``
-sxb_xpt   -166               ``u_tile/tile_uc_class_q``       ``xpt_lane_next_valid_q``,
-                                                              ``xpt_lane_valid_q``
-sxb_seq   -852    27         ``u_seq.phase_q``                ``u_col.credit_q``
-sxb_seq   -674               ``u_csr.port_en_active_q``       ``u_adm.read_len_q``,
-                                                              ``read_group_q``, ``read_class_q``
-sxb_seq   -404               ``u_seq.phase_q``                ``u_col.hold_rsv_q``
-sxb_voq   -818    0          ``u_ing`` (model)                ``u_voq/ing_alloc``
-sxb_voq   -780    0          ``u_ing`` (model)                ``u_voq/ing_abort``
-sxb_voq   -654               ``u_ing`` (model)                ``u_voq/ing_commit``
-sxb_csr   -684    23         ``u_seq.phase_q``                ``u_grp.rd_valid_q``
-sxb_csr   -454               ``u_seq.phase_q``                ``u_grp.live_q``
-sxb_csr   -194               ``u_csr.ev_flush_valid_q``       ``u_stats.cnt_q``
-sxb_ing   -276               ``u_csr.port_en_active_q``       ``u_ing/csr_port_en``
-sxb_ing   -154               ``u_csr.u_grp.live_q``           ``u_ing/csr_grp_live``
-========= =========== ====== ================================ ================================
+.. list-table::
+   :header-rows: 1
+   :widths: 10 10 8 32 40
 
-A levels entry is given where the pair's worst path is among the 2,000 full
-paths of the run. The rest of the 87 pairs are in the file.
+   * - Unit
+     - Slack (ps)
+     - Levels
+     - Start
+     - End
+   * - sxb_tile
+     - -360
+     - 42
+     - ``u_seq.u_col.hold_rsv_q``
+     - ``u_tile/tile_uc_first_q``
+   * - sxb_tile
+     - -357
+     - 42
+     - ``u_seq.u_col.hold_rsv_q``
+     - ``u_tile/tile_hc_len_q``
+   * - sxb_tile
+     - -340
+     - 43
+     - ``u_seq.u_col.hold_valid_q``
+     - ``u_tile/tile_uc_first_q``
+   * - sxb_tile
+     - -335
+     - 40
+     - ``u_xpt.xpt_row_en_q``
+     - ``u_garb.garb_uc_q``, ``garb_mc_q``, ``garb_hold_q`` (grant step)
+   * - sxb_tile
+     - -288
+     -
+     - ``u_tile/tile_uc_class_q``
+     - ``u_tile/tile_hc_best_q``
+   * - sxb_tile
+     - -260
+     -
+     - ``u_tile/tile_uc_class_q``
+     - ``u_tile/tile_slot0_q``, ``tile_slot1_q``, ``tile_pend_q``
+   * - sxb_tile
+     - -135
+     -
+     - ``u_tile/tile_uc_class_q``
+     - ``u_aarb.aarb_acc_uc_q`` (accept step)
+   * - sxb_xpt
+     - -246
+     -
+     - ``u_tile/tile_uc_class_q``
+     - ``xpt_lane_left_q``
+   * - sxb_xpt
+     - -243
+     -
+     - ``u_tile/tile_uc_class_q``
+     - ``xpt_lane_class_q``
+   * - sxb_xpt
+     - -166
+     -
+     - ``u_tile/tile_uc_class_q``
+     - ``xpt_lane_next_valid_q``, ``xpt_lane_valid_q``
+   * - sxb_seq
+     - -852
+     - 27
+     - ``u_seq.phase_q``
+     - ``u_col.credit_q``
+   * - sxb_seq
+     - -674
+     - 30
+     - ``u_csr.port_en_active_q``
+     - ``u_adm.read_len_q``, ``read_group_q``, ``read_class_q``
+   * - sxb_seq
+     - -404
+     - 18
+     - ``u_seq.phase_q``
+     - ``u_col.hold_rsv_q``
+   * - sxb_voq
+     - -818
+     - 0
+     - ``sxb_ing`` (model)
+     - ``u_voq/ing_alloc``
+   * - sxb_voq
+     - -780
+     - 0
+     - ``sxb_ing`` (model)
+     - ``u_voq/ing_abort``
+   * - sxb_voq
+     - -654
+     - 0
+     - ``sxb_ing`` (model)
+     - ``u_voq/ing_commit``
+   * - sxb_csr
+     - -684
+     - 23
+     - ``u_seq.phase_q``
+     - ``u_grp.rd_valid_q``
+   * - sxb_csr
+     - -454
+     - 21
+     - ``u_seq.phase_q``
+     - ``u_grp.live_q``
+   * - sxb_csr
+     - -194
+     -
+     - ``u_csr.ev_flush_valid_q``
+     - ``u_stats.cnt_q``
+   * - sxb_ing
+     - -276
+     -
+     - ``u_csr.port_en_active_q``
+     - ``u_ing/csr_port_en``
+   * - sxb_ing
+     - -154
+     -
+     - ``u_csr.u_grp.live_q``
+     - ``u_ing/csr_grp_live``
+
+Levels are the cells on the pair's worst path, given where that path is
+among the 2,000 full paths of the run. The other pairs of the 87 are in the
+file.
 
 Some of these need care when read:
 
