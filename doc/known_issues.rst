@@ -44,9 +44,8 @@ Targets and runs
   and the accept step by 135 ps, the sequencer's hold state reaches the tile
   snapshot 360 ps late, the ingress allocation runs combinationally into
   the input buffer for about one and a half cycles, and ``sxb_csr`` fails by
-  80 ps inside one statistics counter. The tile array alone at RADIX 64 has
-  not completed a synthesis run, because the shared machine ran out of
-  memory each time.
+  80 ps inside one statistics counter. The tile array alone misses by up
+  to 533 ps against port budgets of a third of the period.
 * Verilator's lint of the default RADIX 64 build needs about 20 GB and ran
   for more than half an hour without finishing, so CI reads that build with
   slang only and runs Verilator on every other shipped build, including the

@@ -106,10 +106,12 @@ Results
 
 Every figure below was measured by the steps of ``make synth``
 (``make synth-NAME``) on RTL commit ``aca537c``, on a shared machine with 8
-cores whose load stayed far above 8, so the times are long. The ``sxb_xpt``
-run was killed twice when the machine ran out of memory, so the grant and
-accept steps come from the default build, where the array is driven by the
-real sequencer instead of port budgets.
+cores whose load stayed far above 8, so the times are long. Two earlier
+runs of the array were killed when the machine as a whole ran out of memory,
+and the one below finished once other jobs had ended. The grant and accept
+steps are given from both runs. In ``sxb_xpt`` the array's inputs arrive at
+33% of the period, in ``sxb_top`` from the real sequencer, and the two
+builds of the array differ a little.
 
 ======== ========= ========= ================ ==================== ======= =======
 Run      Cells     Registers Worst slack (ps) Layout estimate (ps) Minutes Peak GB
@@ -121,13 +123,15 @@ sxb_egr  32,325    6,348     -144             +1                   0.7     0.2
 sxb_xbar 603,703   67,136    +559             +7                   8.7     1.9
 sxb_seq  56,852    6,601     -188             +16                  1.1     0.3
 sxb_csr  129,260   36,466    -271             +7                   0.8     0.4
+sxb_xpt  8,151,651 812,038   -533             -109                 6.6     4.7
 sxb_top  8,936,440 854,784   -852             -121                 17.4    5.6
 ======== ========= ========= ================ ==================== ======= =======
 
 Writing the models took 2.0 minutes for ``sxb_ing``, 1.2 for ``sxb_voq``,
 0.8 for ``sxb_egr`` and 4.3 for ``sxb_xbar``, with at most 1.9 GB. The cells
-of ``sxb_top`` include its 4,096 tiles and count each black box as one cell.
-Its layout estimate leaves out the paths that cross the tile's ports.
+of ``sxb_xpt`` and ``sxb_top`` include their 4,096 tiles, and those of
+``sxb_top`` count each black box as one cell. Their layout estimates leave
+out the paths that cross the tile's ports.
 
 Register-to-register worst slack of every unit, with the grant and accept
 steps of the tile:
@@ -142,8 +146,11 @@ sxb_egr                      sxb_egr                +266
 sxb_xbar                     sxb_xbar               +559
 sxb_seq                      sxb_seq                +11
 sxb_csr                      sxb_csr                -80
+tile array                   sxb_xpt                -471
 paths between units          sxb_top                -852
+grant step, RADIX 64         sxb_xpt                -424
 grant step, RADIX 64         sxb_top                -335
+accept step, RADIX 64        sxb_xpt                -192
 accept step, RADIX 64        sxb_top                -135
 ============================ ====================== =======================
 
@@ -276,7 +283,11 @@ slack of each, at RADIX 64:
 
 Levels are the cells on the pair's worst path, given where that path is
 among the 2,000 full paths of the run. The other pairs of the 87 are in the
-file.
+file. In the array alone (``sxb_xpt.failing.txt``, 52 pairs) the worst paths
+run from the ports ``seq_col_roomn`` and ``seq_col_room0`` into the tile
+snapshot (``tile_hc_best_q``, -533 ps, 33 levels), from ``tile_uc_class_q``
+across a row into ``tile_uc_first_q`` and ``tile_slot1_q`` (-471 ps), and
+from ``tile_uc_class_q`` into the lane state ``xpt_lane_left_q`` (-421 ps).
 
 Some of these need care when read:
 
