@@ -16,9 +16,10 @@ Features not built
 Failing tests and scheduling limits
 -----------------------------------
 
-* ``top_port_disable_load_r8`` and ``_r16``: the egress of the disabled
-  port keeps packets it held at the flush and sends them once the port is
-  enabled again, some of them cut short. At seed 8, packet 255 from input 1
+* ``top_port_disable_load_r8`` and ``_r16``: packets for the disabled port
+  that were given up at its flush leave the port once it is enabled again,
+  some of them cut short. The queued cells counted at the other inputs
+  agree with the model, so the packets are most likely kept by the egress. At seed 8, packet 255 from input 1
   leaves output 5 at cycle 8847, about 2,900 cycles after the flush, and
   packet 926 leaves with 66 of its 122 bytes. ``FLUSH_CELLS`` of input 5
   reads 136, more than the 128 cells of the buffer, where the model counts
@@ -28,10 +29,6 @@ Failing tests and scheduling limits
   at cycle 4830, and packet 508 arrives with 167 of its 311 bytes).
 * ``top_port_disable_two_r8`` and ``_r16``: the same with two ports (seed
   24: packet 221 from input 6 leaves output 5 at cycle 7841).
-* ``top_disable_jumbo_r8``: the egress of output 6, disabled at cycle 788
-  with its sink stalled, lowers TVALID at cycle 802 on a beat its sink has
-  not taken. The specification keeps TVALID high until the last beat is
-  taken and finishes a packet whose first beat was sent.
 * ``top_ecc_pkt_double_r8``: after the packet-link errors reinitialize
   input 1 twice, output 2 rests at 254 credits at idle (cycle 9488 at seed
   65). The matcher, which adds every credit return it sees, also ends at
