@@ -124,10 +124,10 @@ have not all crossed is lost. The cells in use are added to the expected
 multicast packet its cells less those that every remaining member has, and
 the cells given to a packet still arriving, where a cell whose first beat
 came in the last 3 cycles may not be allocated yet and so may be left out.
-That packet is then consumed without a report and without a drop count. Between ``voq_reinit_req`` and
-the reinitialization the buffer hands out only cells never used, so a cell
-asked for in that time is not proven by the bounds, and a drop for buffer
-space is allowed.
+That packet is then consumed without a report and without a drop count.
+Between ``voq_reinit_req`` and the reinitialization the buffer hands out
+only cells never used, so a cell asked for in that time is not proven by
+the bounds, and a drop for buffer space is allowed.
 
 The matcher empties the unicast queues of column P at every input at a
 flush and counts the cells it held (``flush_cells``), which must equal the
