@@ -16,9 +16,10 @@ Features not built
 Failing tests and scheduling limits
 -----------------------------------
 
-* ``top_port_disable_load_r8`` and ``_r16``: the egress of the disabled
-  port keeps packets it held at the flush and sends them once the port is
-  enabled again, some of them cut short. At seed 8, packet 255 from input 1
+* ``top_port_disable_load_r8`` and ``_r16``: packets for the disabled port
+  that were given up at its flush leave the port once it is enabled again,
+  some of them cut short. The queued cells counted at the other inputs
+  agree with the model, so the packets are most likely kept by the egress. At seed 8, packet 255 from input 1
   leaves output 5 at cycle 8847, about 2,900 cycles after the flush, and
   packet 926 leaves with 66 of its 122 bytes. ``FLUSH_CELLS`` of input 5
   reads 136, more than the 128 cells of the buffer, where the model counts
@@ -28,10 +29,6 @@ Failing tests and scheduling limits
   at cycle 4830, and packet 508 arrives with 167 of its 311 bytes).
 * ``top_port_disable_two_r8`` and ``_r16``: the same with two ports (seed
   24: packet 221 from input 6 leaves output 5 at cycle 7841).
-* ``top_disable_jumbo_r8``: the egress of output 6, disabled at cycle 788
-  with its sink stalled, lowers TVALID at cycle 802 on a beat its sink has
-  not taken. The specification keeps TVALID high until the last beat is
-  taken and finishes a packet whose first beat was sent.
 * ``top_ecc_pkt_double_r8``: after the packet-link errors reinitialize
   input 1 twice, output 2 rests at 254 credits at idle (cycle 9488 at seed
   65). The matcher, which adds every credit return it sees, also ends at
@@ -47,9 +44,8 @@ Targets and runs
   and the accept step by 135 ps, the sequencer's hold state reaches the tile
   snapshot 360 ps late, the ingress allocation runs combinationally into
   the input buffer for about one and a half cycles, and ``sxb_csr`` fails by
-  80 ps inside one statistics counter. The tile array alone at RADIX 64 has
-  not completed a synthesis run, because the shared machine ran out of
-  memory each time.
+  80 ps inside one statistics counter. The tile array alone misses by up
+  to 533 ps against port budgets of a third of the period.
 * Verilator's lint of the default RADIX 64 build needs about 20 GB and ran
   for more than half an hour without finishing, so CI reads that build with
   slang only and runs Verilator on every other shipped build, including the
