@@ -46,9 +46,8 @@ case, or says that it has not landed yet.
      - Each egress context keeps its reserved length and a purge returns all
        of it, including cells not yet arrived. An idle check compares every
        credit with EGR_CELLS.
-     - idle credit check at the end of every top-level test; the purge of
-       a reinitialized input has no test, because reinitialization is not
-       built
+     - ``top_disable_jumbo_r8``, the purge cases of ``tb_egr`` (``egr_*``),
+       and the idle credit check at the end of every top-level test
    * - DR-4
      - A link-memory error reinitializes an input while its ingress holds
        cells of a jumbo. The never-used counter restarts and the cells are
@@ -57,7 +56,9 @@ case, or says that it has not landed yet.
      - Reinitialization is sequenced like a port disable: mask, drain, drop
        the packet in progress to its last beat without returning its chain,
        then reset the buffer and purge every egress.
-     - none yet, reinitialization is not built
+     - ``top_ecc_link_double_r8``, ``top_ecc_hdr_double_r8`` and the
+       reinitialization steps of ``tb_voq`` (``voq_*``); ``top_ecc_pkt_double_r8``
+       and ``top_ecc_mc_double_r8`` fail (see known issues)
    * - DR-5
      - Port 4 is disabled in the middle of a multicast packet to group {4}.
        The next cell becomes active with an empty residue and a reference
@@ -65,15 +66,14 @@ case, or says that it has not landed yet.
      - high
      - A packet whose masked fanout is empty at admission, or becomes empty
        through a flush, is retired by the buffer, freed and counted.
-     - none yet, flush and retirement through a flush are not built
+     - ``top_disable_mc_only_r8``, ``top_disable_mc_member_r8``
    * - DR-6
      - A packet for port P is arriving when P is disabled. It commits after
        the flush and sits in the buffer while P stays disabled.
      - medium
      - The destination is checked again at the last beat and the packet is
        dropped as DROP_DEST.
-     - none yet: ``top_drops_r8`` disables the destination before the
-       packet starts, not during it
+     - ``top_disable_arriving_r8``
    * - DR-7
      - Output 5 accepts a 72-cell first cell in the last accept step and the
        next round starts one cycle later, before the credit can follow, so
@@ -91,7 +91,8 @@ case, or says that it has not landed yet.
        stops the class-1 continuations, and the output hangs.
      - high
      - A multicast lane changes class only between packets.
-     - none yet, multicast class changes are not tested
+     - ``top_mc_load_r8``, ``top_mc_load_r16`` (multicast of every class
+       under load) and ``top_mc_preempt_r8``
    * - DR-9
      - Single-cell packets back to back in one queue are matched only every
        second round because the next length or head reaches the tiles one
@@ -99,8 +100,8 @@ case, or says that it has not landed yet.
      - medium
      - Two length slots per class in each tile, and the next multicast
        packet admitted in advance into a second fanout bit.
-     - ``sched_back_to_back``, ``top_b2b_flow_r8``; ``sched_back_to_back_it1``
-       fails (one cell in three is lost at ITERATIONS 1, see known issues)
+     - ``sched_back_to_back*`` and ``top_b2b_flow_*`` at ITERATIONS 1, 2 and
+       CELL_BEATS/2 with CELL_BEATS 4, 8 and 16
    * - DR-10
      - Back-to-back 64-byte packets arrive while the input is matched every
        cell time. On one single-port link memory that is 9 accesses in 8
