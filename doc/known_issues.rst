@@ -88,10 +88,9 @@ run the tests named here on Verilator.
   out``. For the sweep we made each build first without a time-out and then
   ran its tests. A build step of its own in dv/run_tests.py would remove the
   problem.
-* 21 tests at RADIX 4 to 16, nine of tb_sched and twelve of tb_top with
-  parameters other than the defaults or at RADIX 16, have not been run on
-  Verilator, because their builds had not finished when the sweep was
-  stopped.
+* Eight tests of tb_top (the three at RADIX 16, ``top_dw256`` and the four
+  with 4 or 16 beats per cell) have not been run on Verilator, because their
+  builds had not finished when the sweep was stopped.
 * ``sched_back_to_back_it1`` fails on Verilator as it does on the simulator
   (40 single-cell packets take 59 cell times, see above).
 

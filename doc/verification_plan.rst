@@ -310,8 +310,8 @@ Verilator sweep
 
 The last sweep ran every test at RADIX 4 to 16 (and the RAM tests, which
 have no RADIX) on Verilator 5.052, 79 tests in all. Each build was made
-before its tests, for the reason given in doc/known_issues.rst. 56 passed,
-one failed, one did not build, and 21 were not run because their builds had
+before its tests, for the reason given in doc/known_issues.rst. 69 passed,
+one failed, one did not build, and 8 were not run because their builds had
 not finished on the shared machine when the sweep was stopped.
 
 ============== ===================================================== ===========
@@ -326,24 +326,19 @@ tb_seq_smoke   seq_smoke_r4, seq_smoke_r8, seq_smoke_r16,            pass
 tb_xpt_smoke   xpt_smoke_r4, xpt_smoke_r8, xpt_smoke_nc1,            pass
                xpt_smoke_nc8, xpt_smoke_it1, xpt_smoke_cb4,
                xpt_smoke_cb16
-tb_sched       the 18 tests at RADIX 4 and 8 with the default        pass
-               parameters, 8 classes or one iteration, except the
-               one below
+tb_sched       the other 27 tests at RADIX 4 to 16                   pass
 tb_sched       sched_back_to_back_it1                                fails, as
                                                                      on the
                                                                      simulator
-tb_sched       sched_r16_random, sched_r16_maximal,                  not run
-               sched_overcommit_k2, sched_it1, sched_nc1,
-               sched_cb4_it1, sched_cb4_it2, sched_cb16_it1,
-               sched_cb16_it8
-tb_top         top_random_r4, top_fairness_r4, top_small, and the    pass
-               13 tests at RADIX 8 with the default parameters,
+tb_top         top_random_r4, top_fairness_r4, top_small,            pass
+               top_layout, top_nc1, top_nc8, top_dw64, and the 13
+               tests at RADIX 8 with the default parameters,
                top_rand_init_r8_vl included
 tb_top         top_rand_init_r8                                      does not
                                                                      build
 tb_top         top_random_r16, top_fairness_r16, top_throughput_r16, not run
-               top_layout, top_nc1, top_nc8, top_dw64, top_dw256,
-               top_cb4_it1, top_cb4_it2, top_cb16_it1, top_cb16_it8
+               top_dw256, top_cb4_it1, top_cb4_it2, top_cb16_it1,
+               top_cb16_it8
 ============== ===================================================== ===========
 
 The sweep ran before the register block's checker gained its two
