@@ -104,34 +104,29 @@ real only if the driving unit is that late.
 Results
 -------
 
-Every figure below was measured by the steps of ``make synth``
-(``make synth-NAME``) on RTL commit ``aca537c``, on a shared machine with 8
-cores whose load stayed far above 8, so the times are long. Two earlier
-runs of the array were killed when the machine as a whole ran out of memory,
-and the one below finished once other jobs had ended. The grant and accept
-steps are given from both runs. In ``sxb_xpt`` the array's inputs arrive at
-33% of the period, in ``sxb_top`` from the real sequencer, and the two
-builds of the array differ a little.
+Every figure below was measured by ``make synth`` on RTL commit
+``8a1b1d1``, which holds the restructured grant and accept steps and the
+flush and reinitialization logic, on a shared machine with 8 cores. The
+whole target took 24.7 minutes, and no run went above 5.5 GB.
 
-======== ========= ========= ================ ==================== ======= =======
-Run      Cells     Registers Worst slack (ps) Layout estimate (ps) Minutes Peak GB
-======== ========= ========= ================ ==================== ======= =======
-sxb_tile 1,752     197       -15              +13                  0.1     0.1
-sxb_ing  6,061     1,525     -38              +17                  0.1     0.1
-sxb_voq  88,328    19,650    -172             -20                  1.8     0.4
-sxb_egr  32,325    6,348     -144             +1                   0.7     0.2
-sxb_xbar 603,703   67,136    +559             +7                   8.7     1.9
-sxb_seq  56,852    6,601     -188             +16                  1.1     0.3
-sxb_csr  129,260   36,466    -271             +7                   0.8     0.4
-sxb_xpt  8,151,651 812,038   -533             -109                 6.6     4.7
-sxb_top  8,936,440 854,784   -852             -121                 17.4    5.6
-======== ========= ========= ================ ==================== ======= =======
+========= ========= ========= ================ ==================== ======= =======
+Run       Cells     Registers Worst slack (ps) Layout estimate (ps) Minutes Peak GB
+========= ========= ========= ================ ==================== ======= =======
+sxb_tile  1,843     208       +18              +35                  0.0     0.1
+sxb_ing   5,945     1,589     -5               +18                  0.0     0.1
+sxb_voq   111,244   22,191    -271             -176                 0.7     0.7
+sxb_egr   33,130    6,680     -116             +16                  0.2     0.2
+sxb_xbar  609,198   70,624    +532             +201                 1.2     2.2
+sxb_seq   64,862    7,191     -166             +48                  0.3     0.4
+sxb_csr   130,435   37,811    -150             +34                  0.4     0.8
+sxb_xpt   8,506,548 857,514   -595             -34                  6.9     4.9
+sxb_top   8,776,097 902,131   -1091            -299                 9.4     5.5
+========= ========= ========= ================ ==================== ======= =======
 
-Writing the models took 2.0 minutes for ``sxb_ing``, 1.2 for ``sxb_voq``,
-0.8 for ``sxb_egr`` and 4.3 for ``sxb_xbar``, with at most 1.9 GB. The cells
-of ``sxb_xpt`` and ``sxb_top`` include their 4,096 tiles, and those of
-``sxb_top`` count each black box as one cell. Their layout estimates leave
-out the paths that cross the tile's ports.
+``sxb_xpt`` is the tile array at RADIX 64. The cells of ``sxb_top`` include
+its 4,096 tiles and count each black box as one cell. Writing the models
+took 0.5 minutes for ``sxb_ing``, 0.9 for ``sxb_voq``, 0.2 for ``sxb_egr``
+and 3.6 for ``sxb_xbar``.
 
 Register-to-register worst slack of every unit, with the grant and accept
 steps of the tile:
@@ -139,174 +134,61 @@ steps of the tile:
 ============================ ====================== =======================
 Unit or step                 Run                    Worst slack (ps)
 ============================ ====================== =======================
-sxb_tile                     sxb_tile               +59
-sxb_ing                      sxb_ing                +60
-sxb_voq                      sxb_voq                +69
-sxb_egr                      sxb_egr                +266
-sxb_xbar                     sxb_xbar               +559
-sxb_seq                      sxb_seq                +11
-sxb_csr                      sxb_csr                -80
-tile array                   sxb_xpt                -471
-paths between units          sxb_top                -852
-grant step, RADIX 64         sxb_xpt                -424
-grant step, RADIX 64         sxb_top                -335
-accept step, RADIX 64        sxb_xpt                -192
-accept step, RADIX 64        sxb_top                -135
+sxb_tile                     sxb_tile               +18
+sxb_ing                      sxb_ing                +79
+sxb_voq                      sxb_voq                -143
+sxb_egr                      sxb_egr                +247
+sxb_xbar                     sxb_xbar               +951
+sxb_seq                      sxb_seq                -17
+sxb_csr                      sxb_csr                -56
+grant step, RADIX 64         sxb_xpt                -595
+accept step, RADIX 64        sxb_xpt                +414
+paths between units          sxb_top                -1091
+grant step, RADIX 64         sxb_top                -1041
+accept step, RADIX 64        sxb_top                +207
 ============================ ====================== =======================
 
-The memory macros count as registers in the unit reports, which is why
-those of ``sxb_voq`` (5 macros) and ``sxb_egr`` (9) show a few more
-registers there than in this table.
+The first tile design, measured the same way on commit ``aca537c``, gave
+-424 ps for the grant step and -192 ps for the accept step in the
+``sxb_xpt`` run, and -335 ps and -135 ps in the ``sxb_top`` run. The
+restructured accept step meets the clock, and the grant step still misses.
 
 Failing paths
 -------------
 
 ``build/synth/NAME.failing.txt`` lists every failing path of a run by the
 unit its end lies in, one line per pair of start and end registers (bits and
-instances aside). These are the pairs of the default build with the worst
-slack of each, at RADIX 64:
+instances aside). These are the worst pairs of the default build per unit:
 
-.. list-table::
-   :header-rows: 1
-   :widths: 10 10 8 32 40
+========= ========== ====== =============================== ==================================
+Unit      Slack (ps) Levels Start                           End
+========= ========== ====== =============================== ==================================
+sxb_seq   -1091      28     ``u_seq.phase_q``               ``u_col.credit_q``
+sxb_tile  -1041      38     ``u_xpt.xpt_row_en_q``          ``u_garb.garb_mc_q`` (grant step)
+sxb_voq   -832              ``u_ing`` (model)               ``u_voq/ing_alloc``
+sxb_csr   -813              ``u_seq.phase_q``               ``u_grp.rd_valid_q``
+sxb_ing   -214              ``u_csr.u_grp.live_q``          ``u_ing/csr_grp_live``
+sxb_xpt   -204              ``u_tile/tile_uc_one_q``        ``xpt_lane_left_q``
+sxb_egr   -57               ``u_csr.port_en_active_q``      ``u_egr/csr_port_en``
+========= ========== ====== =============================== ==================================
 
-   * - Unit
-     - Slack (ps)
-     - Levels
-     - Start
-     - End
-   * - sxb_tile
-     - -360
-     - 42
-     - ``u_seq.u_col.hold_rsv_q``
-     - ``u_tile/tile_uc_first_q``
-   * - sxb_tile
-     - -357
-     - 42
-     - ``u_seq.u_col.hold_rsv_q``
-     - ``u_tile/tile_hc_len_q``
-   * - sxb_tile
-     - -340
-     - 43
-     - ``u_seq.u_col.hold_valid_q``
-     - ``u_tile/tile_uc_first_q``
-   * - sxb_tile
-     - -335
-     - 40
-     - ``u_xpt.xpt_row_en_q``
-     - ``u_garb.garb_uc_q``, ``garb_mc_q``, ``garb_hold_q`` (grant step)
-   * - sxb_tile
-     - -288
-     -
-     - ``u_tile/tile_uc_class_q``
-     - ``u_tile/tile_hc_best_q``
-   * - sxb_tile
-     - -260
-     -
-     - ``u_tile/tile_uc_class_q``
-     - ``u_tile/tile_slot0_q``, ``tile_slot1_q``, ``tile_pend_q``
-   * - sxb_tile
-     - -135
-     -
-     - ``u_tile/tile_uc_class_q``
-     - ``u_aarb.aarb_acc_uc_q`` (accept step)
-   * - sxb_xpt
-     - -246
-     -
-     - ``u_tile/tile_uc_class_q``
-     - ``xpt_lane_left_q``
-   * - sxb_xpt
-     - -243
-     -
-     - ``u_tile/tile_uc_class_q``
-     - ``xpt_lane_class_q``
-   * - sxb_xpt
-     - -166
-     -
-     - ``u_tile/tile_uc_class_q``
-     - ``xpt_lane_next_valid_q``, ``xpt_lane_valid_q``
-   * - sxb_seq
-     - -852
-     - 27
-     - ``u_seq.phase_q``
-     - ``u_col.credit_q``
-   * - sxb_seq
-     - -674
-     - 30
-     - ``u_csr.port_en_active_q``
-     - ``u_adm.read_len_q``, ``read_group_q``, ``read_class_q``
-   * - sxb_seq
-     - -404
-     - 18
-     - ``u_seq.phase_q``
-     - ``u_col.hold_rsv_q``
-   * - sxb_voq
-     - -818
-     - 0
-     - ``sxb_ing`` (model)
-     - ``u_voq/ing_alloc``
-   * - sxb_voq
-     - -780
-     - 0
-     - ``sxb_ing`` (model)
-     - ``u_voq/ing_abort``
-   * - sxb_voq
-     - -654
-     - 0
-     - ``sxb_ing`` (model)
-     - ``u_voq/ing_commit``
-   * - sxb_csr
-     - -684
-     - 23
-     - ``u_seq.phase_q``
-     - ``u_grp.rd_valid_q``
-   * - sxb_csr
-     - -454
-     - 21
-     - ``u_seq.phase_q``
-     - ``u_grp.live_q``
-   * - sxb_csr
-     - -194
-     -
-     - ``u_csr.ev_flush_valid_q``
-     - ``u_stats.cnt_q``
-   * - sxb_ing
-     - -276
-     -
-     - ``u_csr.port_en_active_q``
-     - ``u_ing/csr_port_en``
-   * - sxb_ing
-     - -154
-     -
-     - ``u_csr.u_grp.live_q``
-     - ``u_ing/csr_grp_live``
-
-Levels are the cells on the pair's worst path, given where that path is
-among the 2,000 full paths of the run. The other pairs of the 87 are in the
-file. In the array alone (``sxb_xpt.failing.txt``, 52 pairs) the worst paths
-run from the ports ``seq_col_roomn`` and ``seq_col_room0`` into the tile
-snapshot (``tile_hc_best_q``, -533 ps, 33 levels), from ``tile_uc_class_q``
-across a row into ``tile_uc_first_q`` and ``tile_slot1_q`` (-471 ps), and
-from ``tile_uc_class_q`` into the lane state ``xpt_lane_left_q`` (-421 ps).
+In the array run alone the grant step fails by 595 ps from the row's
+matched state (``xpt_row_en_q``, 33 levels) through the column prefix tree
+of 64 tiles, and the column rooms (``seq_col_room0``, ``seq_col_roomn``)
+reach the tile snapshot up to 402 ps late against a third of the period
+outside the port.
 
 Some of these need care when read:
 
 * A path that starts at ``u_seq.phase_q``, ``u_csr.port_en_active_q`` or
   ``u_csr.u_grp.live_q`` runs through a net that also goes into the black
-  boxes of the per-port units, and synthesis leaves such nets unbuffered.
-  The worst one (``phase_q`` to ``credit_q``) spends 810 ps in one inverter
-  driving 198 loads, so these slacks are up to about 0.7 ns worse than
-  layout will make them. The worst of them would still fail by about
-  150 ps with that net buffered.
+  boxes of the per-port units, and synthesis leaves such nets unbuffered, so
+  these slacks are worse than layout will make them. In the first design
+  the worst of them spent 810 ps in one inverter driving 198 loads and would
+  still have failed by about 150 ps with that net buffered.
 * The paths from ``sxb_ing`` into ``sxb_voq`` (``ing_alloc``,
-  ``ing_abort``, ``ing_commit``) are combinational across both units. The
-  model puts 1.5 ns from the clock to ``ing_alloc`` inside ``sxb_ing``, and
-  ``sxb_voq`` needs 1.0 ns from ``ing_alloc`` to its registers, so the path
-  takes about one and a half cycles and needs a register on one side.
-* The grant step fails by 335 ps through the column prefix tree of 64
-  tiles, as expected once a Brent-Kung column grows to eleven levels, and
-  the paths from the sequencer's hold state into the tile snapshot fail by
-  up to 360 ps. The accept step fails by 135 ps.
-* ``sxb_csr`` fails by 80 ps on its own between registers, from
-  ``ev_flush_valid_q`` through the 32-bit adder of a statistics counter
-  (``u_stats.g_port[*].g_cnt[*].cnt_q``).
+  ``ing_abort``, ``ing_commit``) are combinational across both units and
+  take about one and a half cycles, so one side needs a register.
+* The grant step in the default build fails by 1041 ps, more than in the
+  array run, because there the row's matched state and the rooms come from
+  the real sequencer and its unbuffered broadcasts instead of port budgets.
