@@ -16,19 +16,10 @@ Features not built
 Failing tests and scheduling limits
 -----------------------------------
 
-* ``top_port_disable_load_r8`` and ``_r16``: packets for the disabled port
-  that were given up at its flush leave the port once it is enabled again,
-  some of them cut short. The queued cells counted at the other inputs
-  agree with the model, so the packets are most likely kept by the egress. At seed 8, packet 255 from input 1
-  leaves output 5 at cycle 8847, about 2,900 cycles after the flush, and
-  packet 926 leaves with 66 of its 122 bytes. ``FLUSH_CELLS`` of input 5
-  reads 136, more than the 128 cells of the buffer, where the model counts
-  120.
-* ``top_port_disable_stalled_r8`` and ``_r16``: the same with the sink
-  stalled at the disable (seed 10: packet 184 from input 6 leaves output 5
-  at cycle 4830, and packet 508 arrives with 167 of its 311 bytes).
-* ``top_port_disable_two_r8`` and ``_r16``: the same with two ports (seed
-  24: packet 221 from input 6 leaves output 5 at cycle 7841).
+* ``top_port_disable_load_r16``: the matcher finds at cycle 665 (seed 9)
+  that an admission of input 1 on lane 1, one cell long, over-commits
+  output 10 by 9 cells. This comes long before the disable at cycle 2741,
+  and the flush itself is scored without error.
 * ``top_ecc_pkt_double_r8``: after the packet-link errors reinitialize
   input 1 twice, output 2 rests at 254 credits at idle (cycle 9488 at seed
   65). The matcher, which adds every credit return it sees, also ends at

@@ -109,14 +109,24 @@ both come in one cycle the reinitialization is taken first.
 
 At a flush of output P, every expected copy for P is given up except the
 packet whose first beat is already on P's port (``TVALID`` high or a beat
-taken). For each given-up unicast packet from input i, the cells that have
-not crossed are added to the expected ``FLUSH_CELLS`` of i. For example, a
+taken) and the copies of multicast packets not yet admitted. Those keep P
+until their admission, which takes the members enabled then. For each
+given-up unicast packet from input i, the cells that have not crossed are
+added to the expected ``FLUSH_CELLS`` of i. For example, a
 72-cell jumbo from input 1 with 24 cells across when output 6 is flushed
 adds 48 to input 1. A given-up multicast copy takes P out of the packet's
 fanout. When the fanout becomes empty and the copy for P had not fully
 crossed, the packet is expected once in ``MC_RETIRED`` of its input. A
 given-up packet whose cells had all crossed must be counted in
 ``EGR_DISCARD`` of P, and one with only some of its cells across may be.
+
+The scoreboard follows every admission (``seq_adm_*``) in every test. The
+admitted packet is the oldest accepted multicast packet of its input and
+class, and its fanout must be the group's members (old or new around a
+table write) masked with the port enables of one of the last 4 cycles. The
+expected copies then move to that set. For example, a packet to outputs 5
+and 6 that was accepted before output 5 was disabled and is admitted after
+it was enabled again is still expected at both.
 
 At a reinitialization of input i, every expected copy from i whose cells
 have not all crossed is lost. The cells in use are added to the expected

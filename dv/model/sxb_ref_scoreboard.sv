@@ -50,7 +50,14 @@ module sxb_ref_scoreboard #(
     input wire [RADIX-1:0] voq_reinit_req,
     input wire [RADIX-1:0] seq_reinit,
     input wire seq_flush_valid,
-    input wire [$clog2(RADIX)-1:0] seq_flush_port
+    input wire [$clog2(RADIX)-1:0] seq_flush_port,
+
+    // Multicast admission broadcast
+    input wire seq_adm_valid,
+    input wire [$clog2(RADIX)-1:0] seq_adm_in,
+    input wire [2:0] seq_adm_class,
+    input wire [RADIX-1:0] seq_adm_fanout,
+    input wire seq_adm_retire
 );
 
   localparam BEAT_BYTES = DATA_W / 8;
@@ -81,6 +88,9 @@ module sxb_ref_scoreboard #(
   // the old enable
   localparam ENABLE_SKEW = 2;
 
+  // Cycles between the enables an admission masks with and its broadcast
+  localparam ADM_SKEW = 4;
+
   // Cycles the group vector may take to follow an apply
   localparam REBUILD_CYCLES = 256 * CELL_BEATS + 257 + 16;
 
@@ -105,6 +115,8 @@ module sxb_ref_scoreboard #(
   logic [RADIX-1:0] port_en;
   logic [RADIX-1:0] port_en_prev;
   logic [RADIX-1:0] group_members[256];
+  logic [RADIX-1:0] group_before[256];
+  logic [RADIX-1:0] port_en_recent[ADM_SKEW];
   int thresh[8];
   longint rebuild_until;
   logic [RADIX-1:0] rebuild_ports;
@@ -132,6 +144,7 @@ module sxb_ref_scoreboard #(
   longint pk_cell_at[int];
   bit pk_lost[int];
   logic [RADIX-1:0] pk_fanout[int];
+  bit pk_admitted[int];
   int next_packet;
 
   // Per input: packet being received, packets waiting for their outcome in
@@ -142,6 +155,9 @@ module sxb_ref_scoreboard #(
   longint en_change_at[RADIX];
   int report_q[RADIX][$];
   int open_list[RADIX][$];
+
+  // Multicast packets per input and class waiting for admission
+  int adm_wait[RADIX][8][$];
 
   // Expected deliveries per (source, output, class, cast), and the cells
   // that crossed the fabric for them and are not yet used by a delivery
@@ -276,6 +292,7 @@ module sxb_ref_scoreboard #(
   endtask
 
   task automatic set_group(input int group, input logic [RADIX-1:0] members);
+    group_before[group]  = group_members[group];
     group_members[group] = members;
   endtask
 
@@ -313,12 +330,14 @@ module sxb_ref_scoreboard #(
     pk_cell_at.delete();
     pk_lost.delete();
     pk_fanout.delete();
+    pk_admitted.delete();
     for (int p = 0; p < RADIX; p++) begin
       rx_packet[p] = -1;
       rx_beat[p] = 0;
       reinit_pending[p] = 0;
       en_change_at[p] = -100;
       report_q[p].delete();
+      for (int c = 0; c < 8; c++) adm_wait[p][c].delete();
       open_list[p].delete();
       tx_busy[p] = 0;
       occ[p] = 0;
@@ -356,7 +375,11 @@ module sxb_ref_scoreboard #(
     port_en_prev = '1;
     rebuild_until = 0;
     rebuild_ports = '0;
-    for (int g = 0; g < 256; g++) group_members[g] = '0;
+    for (int g = 0; g < 256; g++) begin
+      group_members[g] = '0;
+      group_before[g]  = '0;
+    end
+    for (int h = 0; h < ADM_SKEW; h++) port_en_recent[h] = '1;
     for (int c = 0; c < 8; c++) thresh[c] = (c < NUM_CLASSES) ? ING_CELLS : 0;
     unsure_drops   = 0;
     report_decided = 0;
@@ -450,15 +473,15 @@ module sxb_ref_scoreboard #(
     occ_low[src] += pk_cells[n] - pk_lo[n];
     if (pk_class[n] < 8) occ_low_class[src][pk_class[n]] += pk_cells[n] - pk_lo[n];
     pk_lo[n] = pk_cells[n];
-    // Accepted on the old group vector with no member: retired at admission
-    if (pk_mc[n] && pk_copies[n] == 0) mc_retired[src]++;
+    // Retired when admitted with no member, which may come before this event
+    if (pk_mc[n] && pk_admitted[n] && pk_copies[n] == 0) mc_retired[src]++;
     // Multicast cells leave the lower bound, because only the fanout tells
     // when a cell is done
     if (pk_mc[n]) begin
       occ_low_sub(src, pk_class[n], pk_lo[n]);
       pk_lo[n] = 0;
     end
-    if (pk_copies[n] == 0) pk_free(n, pk_hi[n], FLUSH_GRACE);
+    if (pk_copies[n] == 0 && (!pk_mc[n] || pk_admitted[n])) pk_free(n, pk_hi[n], FLUSH_GRACE);
   endtask
 
   function automatic bit allows(input int n, input int reason);
@@ -599,6 +622,7 @@ module sxb_ref_scoreboard #(
       pk_lo[n] = 0;
       pk_lost[n] = 0;
       pk_fanout[n] = '0;
+      pk_admitted[n] = 0;
       report_q[p].push_back(n);
       pk_en_unsure[n] = cycle - en_change_at[p] <= ENABLE_SKEW;
       pk_off_at[n] = -1;
@@ -675,6 +699,7 @@ module sxb_ref_scoreboard #(
               expect_q[key_of(p, o, cls, pk_mc[n])].push_back(n);
             end
           end
+          if (pk_mc[n] && cls < 8) adm_wait[p][cls].push_back(n);
         end
       end
     end
@@ -761,7 +786,8 @@ module sxb_ref_scoreboard #(
 
   // Output P leaves: every copy for P that has not started on its port is
   // discarded, unicast cells still queued for P are counted at their input,
-  // and multicast packets lose P from their fanout
+  // and admitted multicast packets lose P from their fanout. A multicast
+  // packet not yet admitted keeps P until its admission reads the members.
   task automatic flush_output(input int out);
     int keep_key;
     bit started;
@@ -788,6 +814,11 @@ module sxb_ref_scoreboard #(
             int n;
             n = expect_q[key][i];
             if (pk_state[n] == ST_DROPPED) continue;
+            if (mc == 1 && !pk_admitted[n]) begin
+              kept.push_back(n);
+              kept_cells += split[i];
+              continue;
+            end
             if (key == keep_key && !head_kept) begin
               head_kept = 1;
               kept.push_back(n);
@@ -822,6 +853,19 @@ module sxb_ref_scoreboard #(
   task automatic reinit_input(input int src);
     int low_cells[int];
     reinits++;
+
+    // Multicast packets waiting for admission with no member to go to
+    for (int c = 0; c < 8; c++) begin
+      for (int i = 0; i < adm_wait[src][c].size(); i++) begin
+        int n;
+        n = adm_wait[src][c][i];
+        if (pk_state[n] == ST_DROPPED || pk_copies[n] != 0) continue;
+        flush_cells[src] += pk_cells[n];
+        pk_free(n, pk_hi[n], FLUSH_GRACE);
+      end
+      adm_wait[src][c].delete();
+    end
+
     for (int out = 0; out < RADIX; out++) begin
       for (int cls = 0; cls < NUM_CLASSES; cls++) begin
         for (int mc = 0; mc < 2; mc++) begin
@@ -878,6 +922,74 @@ module sxb_ref_scoreboard #(
         end
         pk_free(n, pk_hi[n], FLUSH_GRACE);
       end
+    end
+  endtask
+
+  // Multicast admission. The member set is read at admission, so it
+  // replaces the one assumed when the packet was accepted.
+  task automatic admission(input int src, input int cls, input logic [RADIX-1:0] members);
+    int n;
+    bit legal;
+    logic [RADIX-1:0] assumed;
+    n = -1;
+    while (cls < 8 && adm_wait[src][cls].size() != 0) begin
+      n = adm_wait[src][cls].pop_front();
+      if (pk_state[n] != ST_DROPPED) break;
+      n = -1;
+    end
+    if (n < 0) begin
+      fail($sformatf("admission at input %0d class %0d with no packet waiting", src, cls));
+      return;
+    end
+
+    legal = 0;
+    for (int h = 0; h < ADM_SKEW; h++) begin
+      if (members == (group_members[pk_dest[n]] & port_en_recent[h])) legal = 1;
+      if (members == (group_before[pk_dest[n]] & port_en_recent[h])) legal = 1;
+    end
+    if (!legal) begin
+      fail($sformatf(
+           "admission of packet %0d at input %0d names outputs %b, the group and enables give %b",
+           n,
+           src,
+           members,
+           group_members[pk_dest[n]] & port_en
+           ));
+      members = group_members[pk_dest[n]] & port_en;
+    end
+
+    // Copies follow the new member set, in queue order among admitted packets
+    assumed = pk_fanout[n];
+    for (int o = 0; o < RADIX; o++) begin
+      int key;
+      key = key_of(src, o, cls, 1);
+      if (assumed[o] && !members[o]) begin
+        for (int i = 0; i < expect_q[key].size(); i++) begin
+          if (expect_q[key][i] == n) begin
+            expect_q[key].delete(i);
+            break;
+          end
+        end
+        pk_copies[n]--;
+      end else if (!assumed[o] && members[o]) begin
+        int at;
+        at = expect_q[key].size();
+        for (int i = 0; i < expect_q[key].size(); i++) begin
+          if (!pk_admitted[expect_q[key][i]]) begin
+            at = i;
+            break;
+          end
+        end
+        expect_q[key].insert(at, n);
+        pk_copies[n]++;
+      end
+    end
+    pk_fanout[n]   = members;
+    pk_admitted[n] = 1;
+
+    if (members == '0 && pk_state[n] == ST_ACCEPTED) begin
+      mc_retired[src]++;
+      pk_free(n, pk_hi[n], FLUSH_GRACE);
     end
   endtask
 
@@ -1124,6 +1236,8 @@ module sxb_ref_scoreboard #(
         port_en = csr_port_en;
         enables_changed();
       end
+      for (int h = ADM_SKEW - 1; h > 0; h--) port_en_recent[h] = port_en_recent[h-1];
+      port_en_recent[0] = port_en;
       for (int p = 0; p < RADIX; p++) begin
         if (s_tvalid[p] && s_tready[p]) ingress_beat(p);
       end
@@ -1144,6 +1258,10 @@ module sxb_ref_scoreboard #(
         end
       end
       if (seq_flush_valid === 1'b1) flush_output(int'(seq_flush_port));
+      if (seq_adm_valid === 1'b1) begin
+        admission(int'(seq_adm_in), int'(seq_adm_class),
+                  seq_adm_retire === 1'b1 ? '0 : seq_adm_fanout);
+      end
       while (release_time.size() != 0 && release_time[0] <= cycle) begin
         occ[release_port[0]] -= release_cells[0];
         if (release_class[0] < 8) occ_class[release_port[0]][release_class[0]] -= release_cells[0];
@@ -1159,7 +1277,10 @@ module sxb_ref_scoreboard #(
 
   function automatic int outstanding();
     int n = 0;
-    for (int k = 0; k < NUM_KEYS; k++) n += expect_q[k].size();
+    // A dropped packet stays in its queue until a later delivery skips it
+    for (int k = 0; k < NUM_KEYS; k++) begin
+      for (int i = 0; i < expect_q[k].size(); i++) n += (pk_state[expect_q[k][i]] != ST_DROPPED);
+    end
     for (int p = 0; p < RADIX; p++) n += open_list[p].size() + (rx_packet[p] >= 0);
     return n;
   endfunction

@@ -335,7 +335,12 @@ module tb_top;
       .voq_reinit_req(u_dut.voq_reinit_req),
       .seq_reinit(u_dut.seq_reinit),
       .seq_flush_valid(u_dut.seq_flush_valid),
-      .seq_flush_port(u_dut.seq_flush_port)
+      .seq_flush_port(u_dut.seq_flush_port),
+      .seq_adm_valid(u_dut.seq_adm_valid),
+      .seq_adm_in(u_dut.seq_adm_in),
+      .seq_adm_class(u_dut.seq_adm_class),
+      .seq_adm_fanout(u_dut.seq_adm_fanout),
+      .seq_adm_retire(u_dut.seq_adm_retire)
   );
 
 `ifdef SXB_REF_MATCHER
