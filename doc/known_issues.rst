@@ -8,21 +8,11 @@ dv/tests/known_fail.txt, run in CI and are reported as known failures.
 Failing tests
 -------------
 
-* ``top_port_disable_load_r8`` and ``_r16``: a port disabled under mixed
-  unicast and multicast traffic. After the port is enabled again, packets
-  that the scoreboard gave up at the flush leave the port, and a multicast
-  copy leaves cut short (seed 8: packet 255 from input 1 leaves output 5 at
-  cycle 8847, about 2,900 cycles after the flush, and packet 926 leaves with
-  66 of its 122 bytes). Part of it is the model: a multicast packet
-  committed while the port was disabled and admitted after it came back
-  includes the port, because the member set is taken at admission, and the
-  scoreboard fixes the member set at the last beat. Whether the unicast
-  packets and the short copy are a fault of the buffer, the egress or the
-  model has not been settled.
-* ``top_port_disable_stalled_r8`` and ``_r16``, ``top_port_disable_two_r8``
-  and ``_r16``: the same test with the disabled port's sink stalled, and with
-  two ports disabled one round apart (seed 10: packet 184 from input 6 leaves
-  output 5 at cycle 4830, seed 24: packet 221 from input 6 at cycle 7841).
+* ``top_port_disable_load_r16``: the reference matcher reports at cycle 665
+  (seed 9), long before the disable at cycle 2741, that an admission of
+  input 1 on lane 1, one cell long, over-commits output 10 (room -9). The
+  scoreboard scores the flush itself without an error. The cause, in the
+  sequencer's admission or in the matcher, has not been found.
 * ``top_ecc_pkt_double_r8``: after packet-link errors reinitialize input 1,
   output 2 rests at 254 credits at idle (cycle 9488 at seed 65). The
   matcher, which adds every credit return it sees, also ends at 254, so
