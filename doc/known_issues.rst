@@ -89,8 +89,10 @@ subset named there.
 * ``make test SIM=verilator`` counts a test's build in its time-out (600 s
   unless the suite line sets ``+timeout_s``). On the loaded machine the
   builds of tb_sched and tb_top took 4 to 24 minutes, so the sweep made each
-  build first and then ran its tests. A build step of its own in
-  dv/run_tests.py would remove the problem.
+  build first and then ran its tests. The two tb_top tests of the CI subset
+  (``top_random_r4``, ``top_fairness_r4``) carry a limit of 1,800 s for the
+  same reason. A build step of its own in dv/run_tests.py would remove the
+  problem.
 * Eight tests of tb_top (the three at RADIX 16, ``top_dw256`` and the four
   with 4 or 16 beats per cell) and the tests added with the flush and
   reinitialization have not been run on Verilator.
