@@ -50,8 +50,8 @@ Targets missed
   completed here. Verilator does not lint ``sxb_xpt`` at RADIX 128 (slang
   does), and the array's RADIX 128 test runs on the simulator only.
 * ``make pnr``, line and branch coverage, and the formal proofs are not part
-  of this release. The block now has every feature of its first release, so
-  these are the next steps.
+  of this release. With port disable and reinitialization built, they are
+  the next steps.
 
 Mutants
 -------
