@@ -86,6 +86,12 @@ module tb_sched_core #(
     output wire [RADIX-1:0] xpt_row_acc_first
 );
 
+  // Reservation walk of a flush pass, between the two units only
+  wire seq_walk_valid;
+  wire [$clog2(RADIX)-1:0] seq_walk_row;
+  wire [RADIX*4-1:0] xpt_walk_owed;
+  wire [4*9-1:0] xpt_walk_len;
+
   sxb_seq #(
       .RADIX(RADIX),
       .DATA_W(DATA_W),
@@ -161,7 +167,11 @@ module tb_sched_core #(
       .seq_flush_port(seq_flush_port),
       .seq_purge_valid(seq_purge_valid),
       .seq_purge_src(seq_purge_src),
-      .seq_flush_done(seq_flush_done)
+      .seq_flush_done(seq_flush_done),
+      .seq_walk_valid(seq_walk_valid),
+      .seq_walk_row(seq_walk_row),
+      .xpt_walk_owed(xpt_walk_owed),
+      .xpt_walk_len(xpt_walk_len)
   );
 
   sxb_xpt #(
@@ -220,7 +230,12 @@ module tb_sched_core #(
       .xpt_row_acc_out(xpt_row_acc_out),
       .xpt_row_acc_cnt(xpt_row_acc_cnt),
       .xpt_row_adm_free(xpt_row_adm_free),
-      .xpt_row_acc_first(xpt_row_acc_first)
+      .xpt_row_acc_first(xpt_row_acc_first),
+      .seq_walk_valid(seq_walk_valid),
+      .seq_walk_row(seq_walk_row),
+      .xpt_walk_owed(xpt_walk_owed),
+      .xpt_walk_len(xpt_walk_len),
+      .xpt_row_flush_adj()
   );
 
 endmodule

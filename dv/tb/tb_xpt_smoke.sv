@@ -124,7 +124,13 @@ module tb_xpt_smoke #(
       .xpt_row_acc_class(xpt_row_acc_class),
       .xpt_row_acc_out(xpt_row_acc_out),
       .xpt_row_acc_cnt(xpt_row_acc_cnt),
-      .xpt_row_adm_free(xpt_row_adm_free)
+      .xpt_row_adm_free(xpt_row_adm_free),
+      .xpt_row_acc_first(),
+      .seq_walk_valid(1'b0),
+      .seq_walk_row({PORT_W{1'b0}}),
+      .xpt_walk_owed(),
+      .xpt_walk_len(),
+      .xpt_row_flush_adj()
   );
 
   // Checks and watchdog
