@@ -252,7 +252,8 @@ snapshot ``xpt_col_first_pend``. Per row it reports the accepted output,
 class, cast, lane and number of outputs (``xpt_row_acc_*``), and whether each
 lane can take an admission (``xpt_row_adm_free``). ``xpt_row_acc_first`` is
 set with the row report when the accepted unicast cell is the first of its
-packet, which tells the buffer that the tile has used a length slot.
+packet, which tells the buffer that the tile has used a length slot, and
+``xpt_row_acc_len`` then carries the length the column reserved for it.
 
 Matching register
 ~~~~~~~~~~~~~~~~~
@@ -540,6 +541,16 @@ link come back in phase 4, and the link becomes the VOQ's new head. The link
 of a packet's last cell leads to the next packet only if that packet was
 committed while the cell was still queued. When the queue was empty at the
 commit, the commit sets the head itself and the link read is ignored.
+
+The header of a unicast first cell carries the length that the column
+reserved, which the buffer keeps from the row accept report of the round
+(``xpt_row_acc_len``). The packet-length word is still read and checked at
+the dequeue, but its value is not used there. The word can break after its
+length went to the tile, and an egress that purges a partial packet returns
+the length its context took from the header. For example, take a 4-cell
+packet whose length word breaks after its length event. The column reserves
+4, the header says 4, and if the input is reinitialized after the first cell
+has left, the purge at that output returns all 4.
 
 A double-bit error in a later data word is found after the header has
 left, so ``ERR`` is held on the header lane for the rest of the cell and the

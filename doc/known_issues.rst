@@ -13,10 +13,6 @@ Failing tests
   input 1 on lane 1, one cell long, over-commits output 10 (room -9). The
   scoreboard scores the flush itself without an error. The cause, in the
   sequencer's admission or in the matcher, has not been found.
-* ``top_ecc_pkt_double_r8``: after packet-link errors reinitialize input 1,
-  output 2 rests at 254 credits at idle (cycle 9488 at seed 65). The
-  matcher, which adds every credit return it sees, also ends at 254, so
-  2 cells of a reservation of input 1 were returned by no unit.
 * ``top_ecc_mc_double_r8`` and ``top_ecc_mc_single_r8``: the testbench has
   no path into the multicast-record memory. The record SECDED and the
   reinitialization after an uncorrectable record are tested only in

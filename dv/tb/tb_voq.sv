@@ -114,6 +114,7 @@ module tb_voq #(
   logic xpt_row_acc_first;
   logic [PORT_W-1:0] xpt_row_acc_out;
   logic [2:0] xpt_row_acc_class;
+  logic [8:0] xpt_row_acc_len;
   logic seq_reinit;
   logic seq_flush_valid;
   logic [PORT_W-1:0] seq_flush_port;
@@ -241,6 +242,7 @@ module tb_voq #(
       .xpt_row_acc_first(xpt_row_acc_first),
       .xpt_row_acc_out(xpt_row_acc_out),
       .xpt_row_acc_class(xpt_row_acc_class),
+      .xpt_row_acc_len(xpt_row_acc_len),
       .voq_xb_valid(voq_xb_valid),
       .voq_xb_sop(voq_xb_sop),
       .voq_xb_data(voq_xb_data),
@@ -654,16 +656,18 @@ module tb_voq #(
     end
   end
 
-  // Tile model: pick one cell per cell time and expect its beats
+  // Tile model: pick one cell per cell time and expect its beats. The pick
+  // is made in the last phase of a cell time, so its row accept report comes
+  // before the dequeue command as it does from the tiles.
+  localparam [PHASE_W-1:0] PICK_PHASE = CELL_BEATS - 1;
   int ready_voqs[$];
-  // The row accept report of each pick goes out with its dequeue command.
   always @(posedge clk) begin
     if (!rst_n) begin
       seq_deq_valid <= 1'b0;
       xpt_row_acc_valid <= 1'b0;
     end else begin
       xpt_row_acc_valid <= 1'b0;
-      if (seq_phase == '0) begin
+      if (seq_phase == PICK_PHASE) begin
       seq_deq_valid <= 1'b0;
       ready_voqs.delete();
       if (deq_enable && deq_budget != 0) begin
@@ -700,8 +704,9 @@ module tb_voq #(
         xpt_row_acc_first <= 1'b0;
         xpt_row_acc_out <= '0;
         xpt_row_acc_class <= 3'(pkts[id].cls);
+        xpt_row_acc_len <= '0;
         if (deq_budget > 0) deq_budget--;
-        expect_cell(id, lane_cell[lane], cycle + 5, last_read);
+        expect_cell(id, lane_cell[lane], cycle + 6, last_read);
         deq_cells_issued++;
         lane_left[lane] -= cnt;
         if (lane_left[lane] == 0) begin
@@ -747,8 +752,9 @@ module tb_voq #(
         xpt_row_acc_first <= first;
         xpt_row_acc_out <= PORT_W'(v / NUM_CLASSES);
         xpt_row_acc_class <= 3'(v % NUM_CLASSES);
+        xpt_row_acc_len <= first ? 9'(tile_left[v] + 1) : '0;
         if (deq_budget > 0) deq_budget--;
-        expect_cell(id, cell_index, cycle + 5, cell_index == pkts[id].cells - 1);
+        expect_cell(id, cell_index, cycle + 6, cell_index == pkts[id].cells - 1);
       end
       end
     end
@@ -1432,9 +1438,11 @@ module tb_voq #(
       end
     endcase
 
-    // One cell is read, and the error stops the input
+    // One cell is read, and the error stops the input. A broken length word
+    // leaves the cell itself whole, and its header must carry the length the
+    // tile reserved, which the egress returns if the packet is purged.
     ecc_allowed = 1'b1;
-    xb_check = 1'b0;
+    xb_check = (which == MEM_PKT_LEN);
     deq_budget = 1;
     deq_enable = 1'b1;
     wait_drain();
@@ -1788,6 +1796,7 @@ module tb_voq #(
     seq_deq_out = '0;
     seq_deq_class = '0;
     seq_deq_cnt = '0;
+    xpt_row_acc_len = '0;
     seq_adm_in = '0;
     seq_adm_lane = 1'b0;
     seq_adm_cnt = '0;

@@ -175,6 +175,7 @@ sxb_param_check #(
   wire [RADIX-1:0] xpt_row_acc_valid;
   wire [RADIX-1:0] xpt_row_acc_mc;
   wire [RADIX-1:0] xpt_row_acc_first;
+  wire [RADIX*LEN_W-1:0] xpt_row_acc_len;
   wire [RADIX-1:0] xpt_row_acc_lane;
   wire [RADIX*CLASS_W-1:0] xpt_row_acc_class;
   wire [RADIX*PORT_W-1:0] xpt_row_acc_out;
@@ -332,6 +333,7 @@ sxb_param_check #(
           .xpt_row_acc_first(xpt_row_acc_first[port]),
           .xpt_row_acc_out(xpt_row_acc_out[port*PORT_W+:PORT_W]),
           .xpt_row_acc_class(xpt_row_acc_class[port*CLASS_W+:CLASS_W]),
+          .xpt_row_acc_len(xpt_row_acc_len[port*LEN_W+:LEN_W]),
           .voq_xb_valid(voq_xb_valid[port]),
           .voq_xb_sop(voq_xb_sop[port]),
           .voq_xb_data(voq_xb_data[port*DATA_W+:DATA_W]),
@@ -446,6 +448,7 @@ sxb_param_check #(
       .xpt_row_acc_cnt(xpt_row_acc_cnt),
       .xpt_row_adm_free(xpt_row_adm_free),
       .xpt_row_acc_first(xpt_row_acc_first),
+      .xpt_row_acc_len(xpt_row_acc_len),
       .seq_walk_valid(seq_walk_valid),
       .seq_walk_row(seq_walk_row),
       .xpt_walk_owed(xpt_walk_owed),

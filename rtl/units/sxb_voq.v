@@ -78,6 +78,7 @@ module sxb_voq #(
     input wire xpt_row_acc_first,
     input wire [$clog2(RADIX)-1:0] xpt_row_acc_out,
     input wire [2:0] xpt_row_acc_class,
+    input wire [8:0] xpt_row_acc_len,
 
     // Crossbar input
     output wire voq_xb_valid,
@@ -235,9 +236,21 @@ module sxb_voq #(
   wire mc_take = deq_slot && seq_deq_mc && mc_deq_ok;
   wire deq_first;
   wire [ING_CELL_W-1:0] deq_cell;
-  wire [LEN_W-1:0] deq_len;
   wire release_valid = xpt_row_acc_valid && !xpt_row_acc_mc && xpt_row_acc_first;
   wire [VOQ_W-1:0] release_voq = {xpt_row_acc_out, xpt_row_acc_class[CLS_IDX_W-1:0]};
+
+  // A unicast first cell carries in its header the length the tile reserved,
+  // not the packet-length word. That word can break after the tile took its
+  // copy, and the egress returns the header's length when it purges the
+  // packet. One register is enough, because the accept is reported in the
+  // round before its dequeue.
+  reg [LEN_W-1:0] acc_len_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) acc_len_q <= {LEN_W{1'b0}};
+    else if (release_valid) acc_len_q <= xpt_row_acc_len;
+  end
+
   wire flush_busy;
   wire [VOQ_W-1:0] evt_voq;
   wire [1:0] pend_single_cnt;
@@ -279,7 +292,6 @@ module sxb_voq #(
       .deq_voq(deq_voq),
       .deq_first(deq_first),
       .deq_cell(deq_cell),
-      .deq_len(deq_len),
       .hdr_valid(hdr_check && rd_uc_q),
       .hdr_voq(rd_voq_q),
       .hdr_last(hdr_fixed[HDR_LAST_BIT]),
@@ -347,7 +359,7 @@ module sxb_voq #(
         dq_first_q <= deq_first;
         dq_free_q  <= 1'b1;
         dq_cell_q  <= deq_cell;
-        dq_len_q   <= deq_len;
+        dq_len_q   <= acc_len_q;
       end else begin
         dq_first_q <= mc_deq_first;
         dq_free_q  <= mc_deq_done;

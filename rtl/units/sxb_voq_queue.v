@@ -39,7 +39,6 @@ module sxb_voq_queue #(
     input wire [VOQ_W-1:0] deq_voq,
     output wire deq_first,
     output wire [$clog2(ING_CELLS)-1:0] deq_cell,
-    output wire [8:0] deq_len,
 
     // Header of the cell read, and the link behind it
     input wire hdr_valid,
@@ -247,7 +246,10 @@ module sxb_voq_queue #(
   assign deq_first = !in_pkt_q[deq_voq];
   assign deq_cell  = head_mem[deq_voq];
 
+  // The dequeue side only checks the length word. The header takes the
+  // length from the tile's accept report.
   wire [PLEN_W-1:0] deq_len_raw = pkt_len_mem[deq_cell];
+  wire [LEN_W-1:0] deq_len_fixed;
   wire deq_len_ecc_single;
   wire deq_len_ecc_double;
 
@@ -257,7 +259,7 @@ module sxb_voq_queue #(
   ) u_deq_len_dec (
       .data(deq_len_raw[LEN_W-1:0]),
       .check(deq_len_raw[PLEN_W-1:LEN_W]),
-      .data_fixed(deq_len),
+      .data_fixed(deq_len_fixed),
       .err_single(deq_len_ecc_single),
       .err_double(deq_len_ecc_double)
   );
@@ -477,6 +479,7 @@ module sxb_voq_queue #(
   wire unused_ok = &{
     1'b0,
     commit_after_wide[ING_CNT_W+LEN_W-1:ING_CNT_W],
+    deq_len_fixed,
     DATA_W[0],
     CELL_BEATS[0],
     ITERATIONS[0],

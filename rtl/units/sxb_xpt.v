@@ -74,6 +74,7 @@ module sxb_xpt #(
     output wire [RADIX * ($clog2(RADIX + 1))-1:0] xpt_row_acc_cnt,
     output wire [2 * RADIX-1:0] xpt_row_adm_free,
     output wire [RADIX-1:0] xpt_row_acc_first,
+    output wire [RADIX * (9)-1:0] xpt_row_acc_len,
 
     // Flush reports: the row walk for reservations owed, and per row the
     // flushed column's multicast bits for the buffer
@@ -587,7 +588,21 @@ module sxb_xpt #(
       assign xpt_row_upd_valid[row] = xpt_first_report && (|row_acc_uc);
 
       // The column of a unicast accept knows whether its grant was a first cell
-      assign xpt_row_acc_first[row] = |(row_acc_uc & xpt_col_gnt_first_q);
+      // and the length it reserved
+      wire [RADIX-1:0] row_acc_first = row_acc_uc & xpt_col_gnt_first_q;
+      reg [LEN_W-1:0] row_acc_len;
+      integer len_col;
+
+      always @* begin
+        row_acc_len = {LEN_W{1'b0}};
+        for (len_col = 0; len_col < RADIX; len_col = len_col + 1) begin
+          if (row_acc_first[len_col])
+            row_acc_len = row_acc_len | xpt_col_gnt_len_q[len_col*LEN_W+:LEN_W];
+        end
+      end
+
+      assign xpt_row_acc_first[row] = |row_acc_first;
+      assign xpt_row_acc_len[row*LEN_W+:LEN_W] = row_acc_len;
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin

@@ -48,11 +48,10 @@ What works and is tested at the top level:
   256-entry group table, per-port statistics, logs and interrupts. The
   software header is `sw/sxb_regs.h`.
 
-doc/known_issues.rst lists the tests that still fail (a reservation of two
-cells not returned after a packet-link error, an admission the reference
-matcher finds over-committed in one RADIX 16 run, and no top-level path for
-multicast-record errors), the missed clock at RADIX 64 and every other open
-point.
+doc/known_issues.rst lists the tests that still fail (an admission the
+reference matcher finds over-committed in one RADIX 16 run, and no top-level
+path for multicast-record errors), the missed clock at RADIX 64 and every
+other open point.
 
 ## Documents
 
