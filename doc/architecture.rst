@@ -376,6 +376,12 @@ as memory 4 (``ECC_MEM_MC``) with the first cell as address, stops further
 admission requests of the input and raises ``voq_reinit_req``. Both reports
 leave ``sxb_voq`` one cycle later than those of the other memories.
 
+The sequencer samples a request some cycles before the admission comes
+back, and the record can break in between. An admitted packet therefore
+takes its length from ``seq_adm_len``, which is what its outputs reserved,
+and its first cell carries that length to the egress. The record's length
+is used only to count the cells of a retirement.
+
 Timing
 ~~~~~~
 

@@ -99,6 +99,7 @@ module tb_voq #(
   logic seq_adm_lane;
   logic [PORT_CNT_W-1:0] seq_adm_cnt;
   logic seq_adm_retire;
+  logic [8:0] seq_adm_len;
   logic seq_deq_valid;
   logic seq_deq_mc;
   logic [2:0] seq_deq_class;
@@ -231,6 +232,7 @@ module tb_voq #(
       .seq_adm_in(seq_adm_in),
       .seq_adm_lane(seq_adm_lane),
       .seq_adm_cnt(seq_adm_cnt),
+      .seq_adm_len(seq_adm_len),
       .seq_adm_retire(seq_adm_retire),
       .seq_deq_valid(seq_deq_valid),
       .seq_deq_mc(seq_deq_mc),
@@ -628,6 +630,7 @@ module tb_voq #(
         seq_adm_lane <= lane[0];
         seq_adm_cnt <= PORT_CNT_W'(fanout);
         seq_adm_retire <= (fanout == 0);
+        seq_adm_len <= 9'(pkts[id].cells);
         adm_gap = $urandom_range(1, 4);
         if (fanout == 0) begin
           retire_expected++;
@@ -1754,6 +1757,77 @@ module tb_voq #(
     step_traffic_after("record error");
   endtask
 
+  // The record of a multicast packet breaks after the sequencer took its
+  // request and before the admission arrives. The lane must send the length
+  // that was admitted, which the outputs reserved, not the broken record's.
+  task automatic step_mc_record_late();
+    int first;
+    int id;
+    int expected;
+    int waited;
+    int sent_before;
+    admitted_t entry;
+    reset_all();
+    csr_grp_live[15:0] = '1;
+    adm_enable = 1'b0;
+    send_packet(1, 5, 0, min_int(MAX_PKT_CELLS, 3) * CELL_BYTES);
+    wait_cycles(8);
+    check_outcomes("late record error");
+    waited = 0;
+    while (voq_adm_req[0] !== 1'b1 && waited < 100) begin
+      @(negedge clk);
+      waited++;
+    end
+    if (voq_adm_req[0] !== 1'b1) fail("late record error: no admission request");
+    first = alloc_log[0];
+    id = mc_waiting[0].pop_front();
+
+    // Break the record's length and admit in the same cycle, as a sequencer
+    // would that sampled the request before
+    u_voq.u_mc.rec_mem[first][ING_CELL_W] = ~u_voq.u_mc.rec_mem[first][ING_CELL_W];
+    u_voq.u_mc.rec_mem[first][ING_CELL_W+2] = ~u_voq.u_mc.rec_mem[first][ING_CELL_W+2];
+    ecc_allowed = 1'b1;
+    seq_adm_valid = 1'b1;
+    seq_adm_in = PORT_W'(PORT_ID);
+    seq_adm_lane = 1'b0;
+    seq_adm_cnt = PORT_CNT_W'(1);
+    seq_adm_retire = 1'b0;
+    seq_adm_len = 9'(pkts[id].cells);
+    entry.id = id;
+    entry.fanout = 1;
+    entry.ready = cycle + 2 * CELL_BEATS;
+    lane_cell[0] = 0;
+    lane_left[0] = 1;
+    lane_pkts[0].push_back(entry);
+    @(negedge clk);
+
+    // The first cell leaves with the admitted length in its header
+    sent_before = cells_sent;
+    deq_budget = 1;
+    deq_enable = 1'b1;
+    wait_drain();
+    deq_enable = 1'b0;
+    if (cells_sent == sent_before) fail("late record error: no cell sent");
+    check_ecc("late record error", 1'b1, 1, ECC_MEM_MC, first);
+    if (reinit_requests() != 1)
+      fail($sformatf("late record error: %0d reinitialization requests", reinit_requests()));
+    // The cell sent had one output and is free again
+    expected = held_total - 1;
+    pulse_reinit();
+    model_forget_all();
+    wait_cycles(4);
+    if (flush_seen != expected)
+      fail($sformatf("late record error: reinitialization counted %0d cells, expected %0d",
+                     flush_seen, expected));
+    $display("tb_voq: multicast record broken at its admission, %0d cells lost", flush_seen);
+    check_empty("late record error");
+    ecc_seen.delete();
+    ecc_allowed = 1'b0;
+    deq_budget = -1;
+    adm_enable = 1'b1;
+    step_traffic_after("late record error");
+  endtask
+
   // Single-bit errors in the record and the packet link of one multicast
   // packet, both read at its admission, count 2
   task automatic step_mc_two_errors();
@@ -1801,6 +1875,7 @@ module tb_voq #(
     seq_adm_lane = 1'b0;
     seq_adm_cnt = '0;
     seq_adm_retire = 1'b0;
+    seq_adm_len = '0;
     seq_reinit = 1'b0;
     seq_flush_valid = 1'b0;
     seq_flush_port = '0;
@@ -1827,6 +1902,7 @@ module tb_voq #(
     step_reinit_mc();
     step_reinit_retire();
     step_mc_record_error();
+    step_mc_record_late();
     step_mc_two_errors();
 
     $display("tb_voq: %0d cells dequeued, %0d errors", cells_sent, errors);

@@ -322,6 +322,7 @@ sxb_param_check #(
           .seq_adm_in(seq_adm_in),
           .seq_adm_lane(seq_adm_lane),
           .seq_adm_cnt(seq_adm_cnt),
+          .seq_adm_len(seq_adm_len),
           .seq_adm_retire(seq_adm_retire),
           .seq_deq_valid(seq_deq_valid[port]),
           .seq_deq_mc(seq_deq_mc[port]),

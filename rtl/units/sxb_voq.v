@@ -63,6 +63,7 @@ module sxb_voq #(
     input wire [$clog2(RADIX)-1:0] seq_adm_in,
     input wire seq_adm_lane,
     input wire [$clog2(RADIX + 1)-1:0] seq_adm_cnt,
+    input wire [8:0] seq_adm_len,
     input wire seq_adm_retire,
 
     // Dequeue command for this cell time
@@ -525,6 +526,7 @@ module sxb_voq #(
       .seq_adm_in(seq_adm_in),
       .seq_adm_lane(seq_adm_lane),
       .seq_adm_cnt(seq_adm_cnt),
+      .seq_adm_len(seq_adm_len),
       .seq_adm_retire(seq_adm_retire),
       .retire_ready(!ret_pend_q),
       .retire(mc_retire),

@@ -38,6 +38,7 @@ module sxb_voq_mc #(
     input wire [$clog2(RADIX)-1:0] seq_adm_in,
     input wire seq_adm_lane,
     input wire [$clog2(RADIX + 1)-1:0] seq_adm_cnt,
+    input wire [8:0] seq_adm_len,
     input wire seq_adm_retire,
 
     // Chains back to the free list, whole packets or single cells
@@ -231,6 +232,9 @@ module sxb_voq_mc #(
   wire [REC_W-1:0] adm_rec = seq_adm_lane ? cand1_rec : cand0_rec;
   wire adm_rec_single = seq_adm_lane ? cand1_single : cand0_single;
   wire [ING_CELL_W-1:0] adm_tail_now = adm_rec[REC_TAIL_LSB+:ING_CELL_W];
+  // A retirement frees the record's length. An admitted packet keeps the
+  // length on seq_adm_len, which its outputs reserved, because the record can
+  // break between the request and the admission.
   wire [LEN_W-1:0] adm_len_now = adm_rec[REC_LEN_LSB+:LEN_W];
 
   // The packet link is written only when a later packet joins, so it is
@@ -593,7 +597,7 @@ module sxb_voq_mc #(
             act_cell_q[lane] <= waiting ? wait_cell_q[W0] : adm_first;
             act_tail_q[lane] <= waiting ? wait_tail_q[W0] : adm_tail_now;
             act_class_q[lane] <= waiting ? wait_class_q[W0] : adm_take_class;
-            act_len_q[lane] <= waiting ? wait_len_q[W0] : adm_len_now;
+            act_len_q[lane] <= waiting ? wait_len_q[W0] : seq_adm_len;
             act_fanout_q[lane] <= waiting ? wait_fanout_q[W0] : seq_adm_cnt;
             act_left_q[lane] <= waiting ? wait_fanout_q[W0] : seq_adm_cnt;
           end else if (pkt_end) begin
@@ -619,14 +623,14 @@ module sxb_voq_mc #(
           wait_cell_q[W0]   <= adm_first;
           wait_tail_q[W0]   <= adm_tail_now;
           wait_class_q[W0]  <= adm_take_class;
-          wait_len_q[W0]    <= adm_len_now;
+          wait_len_q[W0]    <= seq_adm_len;
           wait_fanout_q[W0] <= seq_adm_cnt;
         end
         if (push && (count_popped != 2'd0)) begin
           wait_cell_q[W1]   <= adm_first;
           wait_tail_q[W1]   <= adm_tail_now;
           wait_class_q[W1]  <= adm_take_class;
-          wait_len_q[W1]    <= adm_len_now;
+          wait_len_q[W1]    <= seq_adm_len;
           wait_fanout_q[W1] <= seq_adm_cnt;
         end
       end
