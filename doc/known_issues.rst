@@ -61,15 +61,22 @@ dv/mutants/survivors.txt lists the survivors:
 
 * m023 and m036 widen a zero extension that is truncated on assignment.
   eqy proves both equivalent at RADIX 4 (dv/mutants/equiv/).
-* m031 is of the same kind. Its proof was made before this release and has
-  not been run again, because it did not finish within five minutes on the
-  shared machine.
+* m031 is of the same kind, and eqy proves it equivalent at RADIX 4 as
+  well. The proof was run again on this release and took 12 minutes on the
+  shared machine, for 3,423 partitions.
 * m030 is waived, because it changes the credit count only while its valid
   is low.
 * m027 (an admission with an empty fanout taken by the lane) survives
-  ``top_disable_mc_only_r8``. The tiles now end a lane packet that has no
-  output left at once, so the fault may leave no trace, but no equivalence
-  proof has been run.
+  ``top_disable_mc_only_r8`` and is not equivalent. A retirement then leaves
+  an empty packet behind the lane's active one in the tiles, which clears
+  ``xpt_row_adm_free`` until the active packet ends, so the packet queued
+  behind the retired one is admitted late and crosses one cell time later.
+  We saw this in a scratch run at RADIX 8: input 1 sends, in class 1, a
+  jumbo and a 3-cell packet to group 5 (output 4), a 1-cell packet to
+  group 6 (output 3) and a 1-cell packet to group 7 (output 2), and group 6
+  is emptied while the jumbo crosses. The last packet's first beat at
+  output 2 came 32 cycles after the jumbo's first beat at output 4, and
+  40 cycles after it with the fault. No test checks this latency yet.
 
 Verilator
 ---------
