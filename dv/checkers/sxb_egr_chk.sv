@@ -24,6 +24,8 @@ module sxb_egr_chk #(
     // Arrivals and contexts
     input wire xb_eg_sop,
     input wire hdr_first,
+    input wire hdr_last,
+    input wire [8:0] hdr_len,
     input wire arr_alloc,
     input wire [$clog2(EGR_CELLS)-1:0] arr_new_cell,
     input wire [$clog2(2*RADIX*NUM_CLASSES)-1:0] arr_ctx,
@@ -145,6 +147,30 @@ module sxb_egr_chk #(
   assert property (arr_alloc && hdr_first |-> !ctx_active[arr_ctx] || ctx_clear[arr_ctx])
   else $error("first cell for context %0d over a partial packet", arr_ctx);
 
+  // A whole packet holds exactly the length its first cell brought, which is
+  // the length the scheduler reserved and a purge would return
+  localparam NUM_CTX = 2 * RADIX * NUM_CLASSES;
+  int ctx_len  [NUM_CTX];
+  int ctx_cells[NUM_CTX];
+
+  always @(posedge clk) begin
+    if (rst_n && arr_alloc) begin
+      if (hdr_first) begin
+        ctx_len[arr_ctx]   = int'(hdr_len);
+        ctx_cells[arr_ctx] = 1;
+      end else begin
+        ctx_cells[arr_ctx]++;
+      end
+      if (hdr_last && ctx_cells[arr_ctx] != ctx_len[arr_ctx])
+        $error(
+            "packet of context %0d ends after %0d cells, its header gave %0d",
+            arr_ctx,
+            ctx_cells[arr_ctx],
+            ctx_len[arr_ctx]
+        );
+    end
+  end
+
   // Cells held, kept from the allocations and frees
   logic [EGR_CELLS-1:0] stored;
   int stored_count;
@@ -259,6 +285,8 @@ bind sxb_egr sxb_egr_chk #(
     .m_tuser(m_tuser),
     .xb_eg_sop(xb_eg_sop),
     .hdr_first(hdr_first),
+    .hdr_last(hdr_last),
+    .hdr_len(hdr_len),
     .arr_alloc(arr_alloc),
     .arr_new_cell(arr_new_cell),
     .arr_ctx(arr_ctx),
