@@ -13,14 +13,28 @@ Failing tests
   input 1 on lane 1, one cell long, over-commits output 10 (room -9). The
   scoreboard scores the flush itself without an error. The cause, in the
   sequencer's admission or in the matcher, has not been found.
-* ``top_ecc_pkt_double_r8``: after packet-link errors reinitialize input 1,
-  output 2 rests at 254 credits at idle (cycle 9488 at seed 65). The
-  matcher, which adds every credit return it sees, also ends at 254, so
-  2 cells of a reservation of input 1 were returned by no unit.
-* ``top_ecc_mc_double_r8`` and ``top_ecc_mc_single_r8``: the testbench has
-  no path into the multicast-record memory. The record SECDED and the
-  reinitialization after an uncorrectable record are tested only in
-  ``tb_voq``.
+* ``top_ecc_link_double_r8``: the cell link of the first cell of a waiting
+  3-cell packet at input 1 is broken (cell 0, whose link 1 reads back as 7,
+  the last cell of the packet behind). While the input drains before its
+  reinitialization, the buffer still follows the broken link, and output 2
+  delivers a 2-cell, 256-byte packet from input 1 that was never sent. The
+  output then rests at 255 credits at idle, because the 3-cell reservation
+  got only 2 cells back. The matcher also reports the
+  admission described in the next item.
+* ``top_ecc_hdr_double_r8`` and ``top_ecc_mc_next_double_r8``: the only
+  error is the matcher's, which finds an admission of input 0 over-committing
+  output 2 (room 1, and room 2) a few cycles before input 1 is
+  reinitialized. The sequencer returns the reservation of input 1's admitted
+  multicast packet during its reservation walk, 7 cycles before
+  ``seq_reinit``, and the admission uses it. The matcher returns it at
+  ``seq_reinit``, because the interface specification (Errors) has the
+  reservations returned in the cycle of the reinitialization. Either the
+  sequencer or that wording has to change.
+* ``top_ecc_len_all_double_r8``: with every packet length of input 1
+  broken, a second broken length is read when the first cell of a packet is
+  sent while the input drains, and output 2 ends at 258 credits at idle. The
+  sequencer checker's credit range assertion fails from then on. As in the
+  cell-link case, a word found uncorrectable during the drain is still used.
 
 Targets missed
 --------------
@@ -112,9 +126,6 @@ Weaknesses
 * The specification gives no bound within which a unicast VOQ competing
   with a multicast residue is granted beyond the case of one competitor of
   the same class, where the two casts alternate (``top_mc_split_r8``).
-* The top-level testbench cannot reach packet-link or multicast-record
-  errors after the injection in the tests as written, because a stalled
-  output's egress takes every queued cell first. ``tb_voq`` covers them.
 * The scoreboard keeps the input buffer's occupancy as a lower and an upper
   bound that differ by the cells read in the last two cell times. A
   ``DROP_THRESH`` or ``DROP_NOBUF`` decided inside that window is taken from

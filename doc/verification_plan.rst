@@ -229,16 +229,19 @@ top_ecc_double_r8              data memory while 64 cells wait behind a stalled
                                the output with EGR_ERR_DROP equal to the packets
                                lost, ECC_CORR or ECC_UNCORR equal to the words read
                                after the flips, plus the log and the interrupt
-top_ecc_*_double_r8            two flipped bits in every entry of the cell-link,
-                               header, packet-link or multicast-record memory while
-                               cells wait and a jumbo arrives: one
-                               reinitialization of that input per double-bit
-                               error counted, and at least one, its loss in
-                               FLUSH_CELLS, the log and IRQ_REINIT, nothing lost at
-                               other inputs, then traffic from and to the input
-top_ecc_*_single_r8            one flipped bit in the same places: no
-                               reinitialization, nothing lost, ECC_CORR counted and
-                               logged
+top_ecc_*_double_r8            two flipped bits in one entry of the cell-link,
+                               header, packet-link or multicast-record memory,
+                               belonging to a packet that waits at the input (see
+                               Error injection): exactly one reinitialization,
+                               ECC_UNCORR of 1, the log naming the memory and the
+                               entry, IRQ_RAW equal to REINIT alone, FLUSH_CELLS
+                               equal to the model's cells in use, every packet of
+                               the other inputs delivered once, then traffic from
+                               and to the input
+top_ecc_*_single_r8            one flipped bit in the same entry: no
+                               reinitialization, nothing lost, ECC_CORR equal to
+                               the reads of the entry, the log naming the entry and
+                               IRQ_RAW equal to ECC_CORR alone
 top_ecc_two_r8                 single-bit errors in every word of four memories of
                                one input: some cycle reports two or more, and
                                ECC_CORR equals the sum of the buffer's counts
@@ -277,6 +280,13 @@ top_b2b_flow_*            the single flow of ``top_b2b_flow_r8`` at CELL_BEATS
                           4, 8 and 16 with ITERATIONS 1, 2 and CELL_BEATS/2
 top_hold_round_r8,        long packets from two inputs among single cells at a
 top_hold_round_it1        half-rate sink, with four iterations and with one
+top_ecc_mc_next_*_r8      the memory cases of ``top_ecc_*_double_r8`` and
+                          ``top_ecc_*_single_r8`` for the multicast next link
+top_ecc_pkt_len_*_r8      the same for the packet length, which is read twice
+                          (two corrected errors for one flipped bit)
+top_ecc_len_all_double_r8 two flipped bits in every packet length of the input,
+                          so that lengths read while it drains are broken too:
+                          one reinitialization, and credits back to EGR_CELLS
 ========================= ====================================================
 
 Every multicast admission in these cases is checked against the group table
@@ -459,6 +469,13 @@ Path below u_voq          Entry n                      Layout of an entry
 ``u_queue.pkt_next_mem``  packet starting at cell n    first cell of the packet behind it in
                                                        bits 0 to W-1, check bits W to
                                                        LINK_W-1
+``u_mc.rec_mem``          multicast packet starting    tail cell in bits 0 to W-1, length in
+                          at cell n                    cells in the next 9 bits, group in
+                                                       the next 8, check bits above them
+                                                       (24 to 29 at the defaults)
+``u_mc.next_mem``         multicast packet starting    first cell of the multicast packet
+                          at cell n                    behind it in its class queue in bits
+                                                       0 to W-1, check bits W to LINK_W-1
 ========================= ============================ =====================================
 
 An entry is read and checked at these points. A data word is checked when it
@@ -469,16 +486,57 @@ A packet length is checked when the packet's first cell is sent and when
 the length goes to the tile from the waiting packets. A packet link is
 checked when the packet behind goes to the tile from the waiting packets,
 so it holds a value only while that packet waits with no length slot free.
+A multicast record is checked while its packet is one of the two lane
+candidates, the heads of the class queues that the lanes serve next, and a
+multicast next link when the packet ahead of it is admitted. A corrected
+error in either is counted once, at the admission. An uncorrectable one is
+logged as memory 4 with the entry as ``ADDR`` and reinitializes the input as
+a link error does.
 
 ``LINK_W`` is ``W + clog2(W + clog2(W) + 1) + 1`` (12 at the defaults, 13
 at ING_CELLS 256, 8 at ING_CELLS 16). The two RAM wrappers take a flip
 through their bound helper, ``u_inject.inject(entry, bit_a, bit_b,
-double)``, and the three arrays are written directly, for example
+double)``, and the five arrays are written directly, for example
 ``u_voq.u_links.link_mem[n][0] ^= 1``. tb_voq uses each of these
 paths: a double-bit error in the cell link, header, packet length and packet
 link of a queued cell and in the link of the free-list head, each followed
 by the reinitialization, and single-bit errors in a data word and its header
 found in the same cycle.
+
+In tb_top the memory tests (``+test=ecc_memory``) damage one entry of a
+packet that is still waiting at the input, so that the entry is surely read
+after the flip and the count, the log and the loss are exact. An output is
+blocked first. ``EGR_CELLS / MAX_PKT_CELLS + 1`` jumbos from other inputs
+are sent to it behind its stalled sink, so the first ones reserve all but a
+few of its cells and the last one holds it unreserved, and no first cell or
+admission of any class fits there. The input under test then queues five
+3-cell unicast packets of one class to that output and three 2-cell
+multicast packets to a group that contains it. The testbench records the
+cells handed to that ingress (``ing_alloc`` with ``voq_free_cell``) to find
+the first cell of each packet, checks that nothing of the input was
+dequeued or admitted, flips the entry and releases the sink. A jumbo then
+arrives at the input while it drains.
+
+===================== ================================= ==============================
+Memory                Entry flipped                     Read when
+===================== ================================= ==============================
+cell link, header     first cell of the first unicast   that cell is sent
+                      packet
+packet link, packet   first cell of the third unicast   a length slot of the queue
+length                packet                            frees, and the length again
+                                                        when the first cell is sent
+multicast record      first cell of the second          the first one is admitted and
+                      multicast packet                  it becomes a lane candidate
+multicast next link   first cell of the first           it is admitted
+                      multicast packet
+===================== ================================= ==============================
+
+A single-bit error must be counted once per read of the entry (twice for a
+packet length) and a double-bit error exactly once. The flushed cells and
+the packets lost come from the scoreboard. With ``+every_entry`` the test
+flips every entry of the memory instead and accepts any entry in the log and
+1 to ``2 * ING_CELLS`` errors, which reaches words read while the input
+drains.
 
 Register block
 --------------
@@ -541,15 +599,12 @@ Not covered yet
 
 tb_top reaches the memories of an input by the paths given in Error
 injection. Each path is a macro (``SXB_TB_DATA_RAM``, ``SXB_TB_HDR_RAM``,
-``SXB_TB_LINK_MEM``, ``SXB_TB_PKT_LEN_MEM``, ``SXB_TB_PKT_NEXT_MEM``), so a
-changed build can set it on the command line. The multicast-record memory
-has no path yet (``SXB_TB_MC_RAM`` or ``SXB_TB_MC_MEM``), so its two tests
-fail. The top-level memory tests flip every entry, because the cells in use
-are not known to the testbench. A second broken entry can then be read by a
-cell already matched before the first reinitialization, so each such test
-accepts one reinitialization per double-bit error counted, and at least one.
-Weighted class service at a shared output is checked only through the
-matcher.
+``SXB_TB_LINK_MEM``, ``SXB_TB_PKT_LEN_MEM``, ``SXB_TB_PKT_NEXT_MEM``,
+``SXB_TB_MC_REC_MEM``, ``SXB_TB_MC_NEXT_MEM``), so a changed build can set
+it on the command line. The memory tests run at RADIX 8 only, because
+blocking the output takes four inputs besides the one under test and the
+output. Weighted class service at a shared output is checked only through
+the matcher.
 
 Running
 -------

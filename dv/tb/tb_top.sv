@@ -15,6 +15,12 @@
 `ifndef SXB_TB_PKT_NEXT_MEM
 `define SXB_TB_PKT_NEXT_MEM u_voq.u_queue.pkt_next_mem
 `endif
+`ifndef SXB_TB_MC_REC_MEM
+`define SXB_TB_MC_REC_MEM u_voq.u_mc.rec_mem
+`endif
+`ifndef SXB_TB_MC_NEXT_MEM
+`define SXB_TB_MC_NEXT_MEM u_voq.u_mc.next_mem
+`endif
 
 module tb_top;
 
@@ -157,6 +163,22 @@ module tb_top;
     logic [31:0] gap;
   } desc_t;
 
+  // Memories for error injection, numbered as ECC_MEM in the logs up to the
+  // multicast records. The two extra ones are logged with their neighbours.
+  localparam MEM_DATA = 0;
+  localparam MEM_LINK = 1;
+  localparam MEM_HDR = 2;
+  localparam MEM_PKT_NEXT = 3;
+  localparam MEM_MC_REC = 4;
+  localparam MEM_MC_NEXT = 5;
+  localparam MEM_PKT_LEN = 6;
+
+  function automatic int ecc_mem_code(input int mem);
+    if (mem == MEM_MC_NEXT) return MEM_MC_REC;
+    if (mem == MEM_PKT_LEN) return MEM_PKT_NEXT;
+    return mem;
+  endfunction
+
   desc_t feed_q[RADIX][$];
   event inject_ev;
   event mem_inject_ev;
@@ -233,50 +255,38 @@ module tb_top;
       end
     end
 
-    // The link, header, packet-link and multicast-record memories. A flop
-    // array is written directly, a wrapper takes the flip through its helper.
+    // The flop arrays are written directly, a wrapper takes the flip
+    // through its helper
     always @(mem_inject_ev) begin
       if (mem_inject_port == p) begin
         case (mem_inject_mem)
-          1: begin
+          MEM_LINK: begin
             u_dut.g_port[p].`SXB_TB_LINK_MEM[mem_inject_addr][1] ^= 1'b1;
             if (mem_inject_double) u_dut.g_port[p].`SXB_TB_LINK_MEM[mem_inject_addr][2] ^= 1'b1;
           end
-          2:
+          MEM_HDR:
           u_dut.g_port[p].`SXB_TB_HDR_RAM.u_inject.inject(mem_inject_addr, 1, 2, mem_inject_double);
-          3: begin
-            u_dut.g_port[p].`SXB_TB_PKT_LEN_MEM[mem_inject_addr][1] ^= 1'b1;
+          MEM_PKT_NEXT: begin
             u_dut.g_port[p].`SXB_TB_PKT_NEXT_MEM[mem_inject_addr][1] ^= 1'b1;
-            if (mem_inject_double) begin
-              u_dut.g_port[p].`SXB_TB_PKT_LEN_MEM[mem_inject_addr][2] ^= 1'b1;
-              u_dut.g_port[p].`SXB_TB_PKT_NEXT_MEM[mem_inject_addr][2] ^= 1'b1;
-            end
+            if (mem_inject_double) u_dut.g_port[p].`SXB_TB_PKT_NEXT_MEM[mem_inject_addr][2] ^= 1'b1;
           end
-`ifdef SXB_TB_MC_RAM
-          4:
-          u_dut.g_port[p].`SXB_TB_MC_RAM.u_inject.inject(mem_inject_addr, 1, 2, mem_inject_double);
-`elsif SXB_TB_MC_MEM
-          4: begin
-            u_dut.g_port[p].`SXB_TB_MC_MEM[mem_inject_addr][1] ^= 1'b1;
-            if (mem_inject_double) u_dut.g_port[p].`SXB_TB_MC_MEM[mem_inject_addr][2] ^= 1'b1;
+          MEM_PKT_LEN: begin
+            u_dut.g_port[p].`SXB_TB_PKT_LEN_MEM[mem_inject_addr][1] ^= 1'b1;
+            if (mem_inject_double) u_dut.g_port[p].`SXB_TB_PKT_LEN_MEM[mem_inject_addr][2] ^= 1'b1;
           end
-`endif
+          MEM_MC_REC: begin
+            u_dut.g_port[p].`SXB_TB_MC_REC_MEM[mem_inject_addr][1] ^= 1'b1;
+            if (mem_inject_double) u_dut.g_port[p].`SXB_TB_MC_REC_MEM[mem_inject_addr][2] ^= 1'b1;
+          end
+          MEM_MC_NEXT: begin
+            u_dut.g_port[p].`SXB_TB_MC_NEXT_MEM[mem_inject_addr][1] ^= 1'b1;
+            if (mem_inject_double) u_dut.g_port[p].`SXB_TB_MC_NEXT_MEM[mem_inject_addr][2] ^= 1'b1;
+          end
           default: ;
         endcase
       end
     end
   end
-
-  // Memories the build can reach for error injection, by ECC_MEM code
-  function automatic bit can_inject(input int mem);
-`ifdef SXB_TB_MC_RAM
-    return mem <= 4;
-`elsif SXB_TB_MC_MEM
-    return mem <= 4;
-`else
-    return mem <= 3;
-`endif
-  endfunction
 
   // APB master
   sxb_apb_master u_apb (
@@ -1048,13 +1058,17 @@ module tb_top;
   int admissions = 0;
   int retirements = 0;
   int lanes_free = 0;
+  int adm_inputs[RADIX];
   int flush_done_pulses = 0;
   always @(posedge clk) begin
     if (rst_n) begin
       if (|u_dut.seq_flush_done) flush_done_pulses++;
       if (|u_dut.xpt_row_adm_free) lanes_free++;
       if (|u_dut.voq_adm_req) adm_requests++;
-      if (u_dut.seq_adm_valid === 1'b1) admissions++;
+      if (u_dut.seq_adm_valid === 1'b1) begin
+        admissions++;
+        adm_inputs[u_dut.seq_adm_in]++;
+      end
       if (u_dut.seq_adm_valid === 1'b1 && u_dut.seq_adm_retire === 1'b1) retirements++;
     end
   end
@@ -1573,27 +1587,26 @@ module tb_top;
 
   // Flip bits in every word of one memory of one input
   task automatic inject_all(input int port, input int mem, input int depth, input bit double_error);
-    if (!can_inject(mem)) begin
-      fail($sformatf("no error injection path for memory %0d in this build", mem));
-      return;
-    end
-    for (int a = 0; a < depth; a++) begin
-      if (mem == 0) begin
-        g_inject_hook(port, a, double_error);
-      end else begin
-        mem_inject_port = port;
-        mem_inject_mem = mem;
-        mem_inject_addr = a;
-        mem_inject_double = double_error;
-        ->mem_inject_ev;
-        #1;
-      end
+    for (int a = 0; a < depth; a++) inject_entry(port, mem, a, double_error);
+  endtask
+
+  task automatic inject_entry(input int port, input int mem, input int addr,
+                              input bit double_error);
+    if (mem == MEM_DATA) begin
+      g_inject_hook(port, addr, double_error);
+    end else begin
+      mem_inject_port = port;
+      mem_inject_mem = mem;
+      mem_inject_addr = addr;
+      mem_inject_double = double_error;
+      ->mem_inject_ev;
+      #1;
     end
   endtask
 
   // Entries of each memory that can hold a live word
   function automatic int memory_depth(input int mem);
-    return mem == 0 ? ING_CELLS * CELL_BEATS / 2 : ING_CELLS;
+    return mem == MEM_DATA ? ING_CELLS * CELL_BEATS / 2 : ING_CELLS;
   endfunction
 
   // Fill an output's memory from one input behind its stalled sink, so that
@@ -1892,45 +1905,152 @@ module tb_top;
     finish_test();
   endtask
 
-  // Errors in one memory of one input under traffic: a double-bit error
-  // reinitializes the input and loses only its cells, a single-bit one is
-  // corrected. The input also holds cells of an arriving jumbo.
+  // Cells handed to the ingress of one input, in order, so a test can find
+  // the entries of the packets it sent
+  localparam CELL_W = $clog2(ING_CELLS);
+  localparam ECC_UNICAST = 5;
+  localparam ECC_MULTICAST = 3;
+  int alloc_port = -1;
+  int alloc_log[$];
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      alloc_log.delete();
+    end else if (alloc_port >= 0 && u_dut.ing_alloc[alloc_port] === 1'b1) begin
+      alloc_log.push_back(int'(u_dut.voq_free_cell[alloc_port*CELL_W+:CELL_W]));
+    end
+  end
+
+  // An output whose credit is used up by jumbos from other inputs behind its
+  // stalled sink. The last jumbo holds the output unreserved, so no first
+  // cell or admission of any class fits there until the sink is released.
+  task automatic block_output(input int out, input int first_in);
+    int jumbos;
+    int waited;
+    jumbos = EGR_CELLS / MAX_PKT_CELLS + 1;
+    if (first_in + jumbos > RADIX) begin
+      fail($sformatf("%0d inputs from %0d are needed to block an output", jumbos, first_in));
+      return;
+    end
+    sink_ready[out] = 0;
+    for (int k = 0; k < jumbos; k++) send(first_in + k, MAX_PKT_BYTES, out, 0, -1, 0);
+    waited = 0;
+    while (!(u_dut.seq_col_hold_valid[out] === 1'b1
+        && u_dut.seq_col_room0[out*CRED_W+:CRED_W] < MAX_PKT_CELLS) && waited < 40000) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (waited >= 40000) fail($sformatf("output %0d was not blocked by its jumbos", out));
+    $display("tb: cycle %0d: output %0d blocked, %0d credits and a hold", cycle, out,
+             u_dut.seq_col_room0[out*CRED_W+:CRED_W]);
+  endtask
+
+  // Errors in one memory of one input. The damaged entry belongs to a packet
+  // that waits at the input behind a blocked output, so it is read only after
+  // the flip. A double-bit error reinitializes the input and loses only what
+  // it held, a single-bit one is corrected and counted.
   task automatic test_ecc_memory();
     int in;
     int out;
+    int other;
     int mem;
+    int target;
+    int reads;
+    int cls_uc;
+    int cls_mc;
     int waited;
+    int first_uc[ECC_UNICAST];
+    int first_mc[ECC_MULTICAST];
+    int cells;
+    int admissions_before;
+    int deq_before;
+    int rx_before;
     bit double_error;
+    bit every_entry;
+    int log_mem;
     logic [31:0] data;
-    logic [RADIX-1:0] group;
+    logic [31:0] irq_expected;
     max_cycles = 600000;
     in = 1;
     out = 2;
+    other = 3;
+    cls_uc = 1 % NUM_CLASSES;
+    cls_mc = 2 % NUM_CLASSES;
     double_error = $test$plusargs("double");
-    if (!$value$plusargs("mem=%d", mem)) mem = 1;
+    every_entry = $test$plusargs("every_entry");
+    if (!$value$plusargs("mem=%d", mem)) mem = MEM_LINK;
+    if ($bits(u_dut.voq_free_cell) != RADIX * CELL_W)
+      fail("free cell bus is not log2(ING_CELLS) wide");
     reg_write(REG_IRQ_ENABLE, 32'h3f);
-    group = (1 << out) | (1 << 3);
-    write_group(7, group);
+    write_group(7, (1 << out) | (1 << other));
+    block_output(out, RADIX - (EGR_CELLS / MAX_PKT_CELLS + 1));
 
-    // Cells wait at the input behind a stalled output, and other inputs send too
-    fill_egress(in, out);
-    for (int k = 0; k < 6; k++) begin
-      send(in, 3 * CELL_BYTES, out, k % NUM_CLASSES, -1, 2);
-      if (mem == 4) send(in, 2 * CELL_BYTES, 256 + 7, k % NUM_CLASSES, -1, 2);
-    end
-    for (int p = 3; p < RADIX; p++) begin
+    // Other inputs send to the blocked output and to the input under test
+    for (int p = 0; p < RADIX - (EGR_CELLS / MAX_PKT_CELLS + 1); p++) begin
+      if (p == in || p == out) continue;
       send(p, 2 * CELL_BYTES, out, 0, -1, 2);
       send(p, 2 * CELL_BYTES, in, 1 % NUM_CLASSES, -1, 2);
+      send(p, 3 * CELL_BYTES, 256 + 7, cls_mc, -1, 2);
     end
-    repeat (100 * CELL_BEATS) @(posedge clk);
-    send(in, MAX_PKT_BYTES, 0, 0, -1, 0);
-    while (!(s_axis_tvalid[in] && s_axis_tready[in])) @(posedge clk);
-    repeat (CELL_BEATS * 5 + 3) @(posedge clk);
 
-    inject_all(in, mem, memory_depth(mem), double_error);
-    $display("tb: cycle %0d: %s errors in every word of memory %0d at input %0d", cycle,
-             double_error ? "double-bit" : "single-bit", mem, in);
+    // Packets that wait at the input: unicast of one class in one queue, so
+    // the later ones wait for a length slot, and multicast of one class
+    alloc_port = in;
+    admissions_before = adm_inputs[in];
+    deq_before = deq_cells[in];
+    cells = 0;
+    for (int k = 0; k < ECC_UNICAST; k++) begin
+      first_uc[k] = cells;
+      send(in, 3 * CELL_BYTES, out, cls_uc, -1, 2);
+      cells += 3;
+      if (k < ECC_MULTICAST) begin
+        first_mc[k] = cells;
+        send(in, 2 * CELL_BYTES, 256 + 7, cls_mc, -1, 2);
+        cells += 2;
+      end
+    end
+    while (src_backlog[in] + feed_q[in].size() != 0) @(posedge clk);
+    repeat (4 * CELL_BEATS) @(posedge clk);
+    if (alloc_log.size() != cells) begin
+      fail($sformatf("input %0d allocated %0d cells for %0d", in, alloc_log.size(), cells));
+      finish_test();
+    end
+    for (int k = 0; k < ECC_UNICAST; k++) first_uc[k] = alloc_log[first_uc[k]];
+    for (int k = 0; k < ECC_MULTICAST; k++) first_mc[k] = alloc_log[first_mc[k]];
+    alloc_port = -1;
+    if (deq_cells[in] != deq_before || adm_inputs[in] != admissions_before)
+      fail("a packet of the input left before the flip, the case is not reached");
+
+    // The first cell of the first packet carries the cell link and header
+    // read when it is sent. The packet link of the third packet is read when
+    // a length slot frees, and the multicast record of the second packet
+    // when it becomes a lane candidate. The next link of the first multicast
+    // packet is read at its admission.
+    case (mem)
+      MEM_LINK, MEM_HDR: target = first_uc[0];
+      MEM_PKT_NEXT, MEM_PKT_LEN: target = first_uc[2];
+      MEM_MC_REC: target = first_mc[1];
+      MEM_MC_NEXT: target = first_mc[0];
+      default: begin
+        fail($sformatf("no error case for memory %0d", mem));
+        finish_test();
+      end
+    endcase
+    reg_write(REG_IRQ_RAW, 32'h3f);
+    reg_write(REG_ECC_CORR_LOG, 1 << 31);
+    reg_write(REG_ECC_UNCORR_LOG, 1 << 31);
+    if (every_entry) begin
+      inject_all(in, mem, memory_depth(mem), double_error);
+      $display("tb: cycle %0d: %s errors in every entry of memory %0d at input %0d", cycle,
+               double_error ? "double-bit" : "single-bit", mem, in);
+    end else begin
+      inject_entry(in, mem, target, double_error);
+      $display("tb: cycle %0d: %s error in entry %0d of memory %0d at input %0d", cycle,
+               double_error ? "double-bit" : "single-bit", target, mem, in);
+    end
+
+    // Release the output while a jumbo arrives at the input
     sink_ready[out] = 100;
+    send(in, MAX_PKT_BYTES, 0, 0, -1, 0);
     if (double_error) begin
       waited = 0;
       while (reinit_pulses[in] == 0 && waited < 50000) begin
@@ -1938,42 +2058,52 @@ module tb_top;
         waited++;
       end
       if (reinit_pulses[in] == 0) fail($sformatf("input %0d was not reinitialized", in));
-      $display("tb: cycle %0d: input %0d reinitialized, FLUSH_CELLS expected %0d", cycle, in,
-               u_sb.flush_cells[in]);
+      $display("tb: cycle %0d: input %0d reinitialized, FLUSH_CELLS expected %0d to %0d", cycle,
+               in, u_sb.flush_cells[in] - u_sb.flush_slack[in], u_sb.flush_cells[in]);
     end
     drain(100000);
 
-    // Log, interrupt and counts
+    // The log names the memory and the entry, and only the expected
+    // interrupt is raised
+    log_mem = ecc_mem_code(mem);
     reg_read(double_error ? REG_ECC_UNCORR_LOG : REG_ECC_CORR_LOG, data);
-    if (data[31] !== 1'b1 || data[26:24] !== mem || data[22:16] !== in)
-      fail($sformatf("ECC log reads 0x%08h, expected memory %0d input %0d", data, mem, in));
+    if (data[31] !== 1'b1 || data[26:24] !== log_mem || data[22:16] !== in
+        || (data[10:0] !== target && !every_entry)) begin
+      fail(
+          $sformatf(
+          "ECC log reads 0x%08h, expected memory %0d input %0d entry %0d", data, log_mem, in, target
+          ));
+    end
+    reg_read(double_error ? REG_ECC_CORR_LOG : REG_ECC_UNCORR_LOG, data);
+    if (data[31] !== 1'b0) fail($sformatf("the other ECC log reads 0x%08h", data));
+    irq_expected = double_error ? 32'h4 : 32'h1;
     reg_read(REG_IRQ_RAW, data);
-    if (double_error && !data[2]) fail($sformatf("IRQ_RAW.REINIT not set (0x%08h)", data));
-    if (!double_error && !data[0]) fail($sformatf("IRQ_RAW.ECC_CORR not set (0x%08h)", data));
+    if (data !== irq_expected)
+      fail($sformatf("IRQ_RAW reads 0x%08h, expected 0x%08h", data, irq_expected));
     if (irq !== 1'b1) fail("irq low after a memory error");
-    u_sb.expect_ecc(in, double_error, 1, 64 * ING_CELLS);
-
-    // Every word is broken, so a second error can be found in a cell already
-    // matched before the first reinitialization. Each one may reinitialize.
-    reg_read(REG_STATS + 16'h40 * in + 4 * 13, data);
+    // A packet length is read when it goes to the tile and again when the
+    // first cell is sent. Every other entry is read once, and a double-bit
+    // error masks the input before the second read.
+    reads = mem == MEM_PKT_LEN && !double_error ? 2 : 1;
+    if (every_entry) u_sb.expect_ecc(in, double_error, 1, 2 * ING_CELLS);
+    else u_sb.expect_ecc(in, double_error, reads, reads);
     for (int p = 0; p < RADIX; p++) begin
-      if (p == in && double_error) begin
-        if (reinit_pulses[p] < 1 || reinit_pulses[p] > data)
-          fail($sformatf(
-               "input %0d reinitialized %0d times after %0d double-bit errors",
-               p,
-               reinit_pulses[p],
-               data
-               ));
-      end else if (reinit_pulses[p] != 0) begin
+      if (reinit_pulses[p] != (p == in && double_error ? 1 : 0))
         fail($sformatf("input %0d reinitialized %0d times", p, reinit_pulses[p]));
-      end
     end
 
     // The input carries traffic again
+    rx_before = u_sb.rx_pkts[in];
     both_ways(in, 2 * RADIX);
-    for (int k = 0; k < 4; k++) send(in, 3 * CELL_BYTES, 256 + 7, 1 % NUM_CLASSES, -1, 2);
+    for (int k = 0; k < 4; k++) send(in, 3 * CELL_BYTES, 256 + 7, k % NUM_CLASSES, -1, 2);
     drain(200000);
+    if (u_sb.rx_pkts[in] - rx_before != 2 * RADIX + 4)
+      fail($sformatf(
+           "input %0d accepted %0d of %0d packets after the error",
+           in,
+           u_sb.rx_pkts[in] - rx_before,
+           2 * RADIX + 4
+           ));
     finish_test();
   endtask
 
@@ -2009,10 +2139,11 @@ module tb_top;
     while (!sources_idle()) @(posedge clk);
     repeat (50 * CELL_BEATS) @(posedge clk);
     deq_before = deq_cells[in];
-    inject_all(in, 0, memory_depth(0), 0);
-    inject_all(in, 1, memory_depth(1), 0);
-    inject_all(in, 2, memory_depth(2), 0);
-    inject_all(in, 3, memory_depth(3), 0);
+    inject_all(in, MEM_DATA, memory_depth(MEM_DATA), 0);
+    inject_all(in, MEM_LINK, memory_depth(MEM_LINK), 0);
+    inject_all(in, MEM_HDR, memory_depth(MEM_HDR), 0);
+    inject_all(in, MEM_PKT_NEXT, memory_depth(MEM_PKT_NEXT), 0);
+    inject_all(in, MEM_PKT_LEN, memory_depth(MEM_PKT_LEN), 0);
     sink_ready[out] = 100;
     drain(100000);
     $display("tb: input %0d reported %0d corrected errors, at most %0d in one cycle", in,
