@@ -70,7 +70,7 @@ Targets missed
 Mutants
 -------
 
-25 of the 30 faults in dv/mutants/table.tsv are killed by their tests. Six
+26 of the 30 faults in dv/mutants/table.tsv are killed by their tests. Six
 rows of the first draws left the table because their lines are gone (the
 input buffer was split into four modules and the grant arbiter was
 rewritten), four rows follow their lines into the files where these now
@@ -84,10 +84,11 @@ dv/mutants/survivors.txt lists the survivors:
   shared machine.
 * m030 is waived, because it changes the credit count only while its valid
   is low.
-* m027 (an admission with an empty fanout taken by the lane) survives
-  ``top_disable_mc_only_r8``. The tiles now end a lane packet that has no
-  output left at once, so the fault may leave no trace, but no equivalence
-  proof has been run.
+
+m027 (an admission with an empty fanout taken by the lane) is killed by
+``top_disable_mc_only_r8``. The fault keeps a lane busy for a cell time
+after each retirement, and the testbench checks that a retirement leaves
+its lane free in the next cycle. dv/mutants/survivors.txt still lists it.
 
 Verilator
 ---------

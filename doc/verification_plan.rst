@@ -218,9 +218,18 @@ top_disable_arriving_r8        a jumbo to the port and one from it are arriving 
                                ``DROP_DISABLED``
 top_disable_mc_member_r8       the port is a member of the active multicast packet's
                                group and of three queued packets of that group
-top_disable_mc_only_r8         the port is the only member: the active and queued
-                               packets are retired, and the input's multicast to
-                               another group goes on
+top_disable_mc_only_r8         the port is the only member of a group with packets
+                               at four inputs: two class 0 jumbos part way across,
+                               two class 2 packets admitted on lane 1 with no cell
+                               sent, a packet admitted behind each jumbo, and three
+                               more per input waiting, each followed by a packet of
+                               a live group, with unicast queued for the port. Five
+                               retirements per input, then more packets of the
+                               group sent after the flush, which the ingress still
+                               accepts while it rebuilds its group vector (group
+                               250 is reached late) and which are retired at
+                               admission. MC_RETIRED and FLUSH_CELLS equal to the
+                               model's
 top_regs_r8                    register map, reset values, shadow and apply, PSLVERR,
                                strobes, group table, interrupt and drop log
 top_ecc_single_r8,             one or two flipped bits in every word of one input's
@@ -287,6 +296,18 @@ top_ecc_pkt_len_*_r8      the same for the packet length, which is read twice
 top_ecc_len_all_double_r8 two flipped bits in every packet length of the input,
                           so that lengths read while it drains are broken too:
                           one reinitialization, and credits back to EGR_CELLS
+top_reset_edge_r8         reset asserted between edges with packets in
+                          progress on both streams, every ingress port offering
+                          a beat and an APB access pending for eight cycles in
+                          reset, none taken, then a 64-byte packet and a read
+                          of ID started at the first rising edge after the
+                          release: the first beat taken at the second edge and
+                          the read done within 4 wait states
+top_disable_mc_stream_r8  single-cell packets to a group of one member on both
+                          lanes of seven inputs while that member is disabled,
+                          so admissions meet the apply, mixed with a group of
+                          two members (``+delay=N`` moves the disable by N
+                          cycles)
 ========================= ====================================================
 
 Every multicast admission in these cases is checked against the group table
@@ -405,6 +426,8 @@ TREADY high through back-to-back packets of even beats   top_b2b_64_r8
 TREADY never low for two cycles in a row                 every test
 matching equal to the reference every cell time          sxb_ref_matcher
 credits back to EGR_CELLS and no hold at idle            every test
+TREADY, PREADY and egress TVALID low in reset            every test
+a retirement leaves its lane free in the next cycle      every test
 counters equal the scoreboard's counts                   every test
 APB wait states at most 4                                sxb_apb_master
 ======================================================== ===================

@@ -1027,6 +1027,28 @@ module tb_top;
     end
   end
 
+  // No port takes a transfer while reset is asserted. The first edge of the
+  // reset at time zero is left out, because the outputs are unknown before it.
+  int reset_edges = 0;
+  int reset_faults = 0;
+  always @(posedge clk) begin
+    if (rst_n) begin
+      reset_edges <= 0;
+    end else begin
+      reset_edges <= reset_edges + 1;
+      if (reset_edges > 0 && (s_axis_tready !== '0 || m_axis_tvalid !== '0 || pready !== 1'b0)) begin
+        reset_faults++;
+        if (reset_faults <= 5) fail("a port is ready or valid in reset");
+      end
+    end
+  end
+
+  always @(negedge rst_n) begin
+    #1;
+    if (|s_axis_tready === 1'b1 || |m_axis_tvalid === 1'b1 || pready === 1'b1)
+      fail("a port is still ready or valid just after reset was asserted");
+  end
+
   // Cells presented for dequeue per input, counted once per cell time
   int deq_cells[RADIX];
   always @(posedge clk) begin
@@ -1070,6 +1092,29 @@ module tb_top;
         adm_inputs[u_dut.seq_adm_in]++;
       end
       if (u_dut.seq_adm_valid === 1'b1 && u_dut.seq_adm_retire === 1'b1) retirements++;
+    end
+  end
+
+  // The tiles ignore a retirement, so its lane may take an admission again
+  // in the next cycle. The free flag of lane l of input i is bit 2i + l.
+  int retired_lane = -1;
+  int retire_faults = 0;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      retired_lane <= -1;
+    end else begin
+      if (retired_lane >= 0 && u_dut.xpt_row_adm_free[retired_lane] !== 1'b1
+          && u_dut.seq_reinit[retired_lane/2] !== 1'b1 && u_dut.seq_flush_valid !== 1'b1) begin
+        retire_faults++;
+        if (retire_faults <= 3)
+          fail($sformatf(
+               "lane %0d of input %0d is not free after a retirement",
+               retired_lane % 2,
+               retired_lane / 2
+               ));
+      end
+      retired_lane <= (u_dut.seq_adm_valid === 1'b1 && u_dut.seq_adm_retire === 1'b1)
+          ? 2 * int'(u_dut.seq_adm_in) + int'(u_dut.seq_adm_lane) : -1;
     end
   end
 
@@ -1870,35 +1915,187 @@ module tb_top;
     finish_test();
   endtask
 
-  // A group whose only enabled member is disabled: its packets are retired
-  // and the input's multicast goes on
+  // The scoreboard's number of the first packet from an input to a
+  // multicast group with this many bytes, or -1
+  function automatic int find_mc_packet(input int src, input int group, input int bytes);
+    for (int n = 0; n < u_sb.next_packet; n++) begin
+      if (u_sb.pk_src[n] == src && u_sb.pk_mc[n] && u_sb.pk_dest[n] == group
+          && u_sb.pk_bytes[n] == bytes)
+        return n;
+    end
+    return -1;
+  endfunction
+
+  function automatic bit still_expected(input int key, input int n);
+    foreach (u_sb.expect_q[key][k]) if (u_sb.expect_q[key][k] == n) return 1;
+    return 0;
+  endfunction
+
+  // Packets of a group that will lose its member and of the live group 6 in
+  // turn, the first one larger
+  task automatic send_retiring(input int in, input int group, input int cls, input int first_cells);
+    send(in, first_cells * CELL_BYTES, 256 + group, cls, -1, 0);
+    send(in, 4 * CELL_BYTES, 256 + group, cls, -1, 0);
+    for (int k = 0; k < 3; k++) begin
+      send(in, (2 - k % 2) * CELL_BYTES, 256 + group, cls, -1, 0);
+      send(in, (3 + k) * CELL_BYTES, 256 + 6, cls, -1, 0);
+    end
+  endtask
+
+  // A group whose only enabled member is disabled. At two inputs a class 0
+  // jumbo of the group is part way across. At two others a class 2 packet of
+  // the group is admitted on lane 1, and class 0 keeps it from sending any
+  // cell. Behind them, packets of the group alternate with packets of a live
+  // group, with unicast traffic beside. The flush retires the admitted
+  // packets, the admission retires the waiting ones, and each live packet is
+  // admitted on the lane a retirement has just left. The group is a high
+  // entry, so that the ingress still accepts its packets for a while after
+  // the flush, and those are retired at admission with no flush behind them.
   task automatic test_disable_mc_only();
     int port;
-    int in;
-    int cls;
+    int group;
+    int late;
+    int sources[$];
+    int first_cells[RADIX];
+    int first_pkt[RADIX];
+    int cls_of[RADIX];
     int waited;
-    int key;
-    max_cycles = 600000;
-    in = 1;
+    int partial;
+    bit reached;
+    max_cycles = 800000;
     port = RADIX - 3;
-    cls = (NUM_CLASSES > 2) ? 2 : NUM_CLASSES - 1;
-    write_group(5, 1 << port);
+    sources = '{1, 2, 3, 4};
+    group = 250;
+    write_group(group, 1 << port);
     write_group(6, 1 << 0);
-    for (int k = 0; k < 4; k++) send(in, 30 * CELL_BYTES, 256 + 5, cls, -1, 0);
-    key = u_sb.key_of(in, port, cls, 1);
+    foreach (sources[j]) begin
+      cls_of[sources[j]] = j < 2 ? 0 : 2 % NUM_CLASSES;
+      first_cells[sources[j]] = j < 2 ? MAX_PKT_CELLS : 8;
+      first_pkt[sources[j]] = -1;
+    end
+
+    // Unicast beside
+    for (int p = 0; p < RADIX; p++) begin
+      if (p == port) continue;
+      for (int k = 0; k < 3; k++) begin
+        send(p, (1 + k) * CELL_BYTES, (p + 1 + k) % RADIX == port ? 0 : (p + 1 + k) % RADIX,
+             k % NUM_CLASSES, -1, 4);
+      end
+    end
+
+    // The jumbos first, then the lane 1 packets once the jumbos hold the port
+    for (int j = 0; j < 2; j++) send_retiring(sources[j], group, cls_of[sources[j]], MAX_PKT_CELLS);
     waited = 0;
-    while (u_sb.crossed[key] < 10 && waited < 100000) begin
+    do begin
       @(posedge clk);
       waited++;
+      partial = 0;
+      for (int j = 0; j < 2; j++) begin
+        int in;
+        in = sources[j];
+        if (first_pkt[in] < 0)
+          first_pkt[in] = find_mc_packet(in, group, first_cells[in] * CELL_BYTES);
+        if (first_pkt[in] >= 0 && u_sb.crossed[u_sb.key_of(in, port, cls_of[in], 1)] > 0) partial++;
+      end
+    end while (partial != 2 && waited < 100000);
+    for (int j = 2; j < 4; j++)
+      send_retiring(sources[j], group, cls_of[sources[j]], first_cells[sources[j]]);
+
+    // Unicast to the port waits behind class 0 until the flush
+    for (int p = 0; p < RADIX; p++) begin
+      if (p == port) continue;
+      for (int k = 0; k < 2; k++) send(p, 2 * CELL_BYTES, port, 1 % NUM_CLASSES, -1, 4);
     end
-    if (u_sb.crossed[key] < 10) fail("the multicast packet did not start crossing");
+
+    // Disable once every packet has arrived, every first packet is admitted,
+    // and the jumbos are part way across while the lane 1 packets have sent
+    // nothing
+    waited  = 0;
+    reached = 0;
+    while (!reached && waited < 100000) begin
+      @(posedge clk);
+      waited++;
+      reached = 1;
+      partial = 0;
+      foreach (sources[j]) begin
+        int in;
+        int key;
+        in  = sources[j];
+        key = u_sb.key_of(in, port, cls_of[in], 1);
+        if (first_pkt[in] < 0)
+          first_pkt[in] = find_mc_packet(in, group, first_cells[in] * CELL_BYTES);
+        if (first_pkt[in] < 0 || src_backlog[in] + feed_q[in].size() != 0) begin
+          reached = 0;
+          continue;
+        end
+        if (!still_expected(key, first_pkt[in]) || !u_sb.pk_admitted[first_pkt[in]]) reached = 0;
+        if (cls_of[in] == 0 && u_sb.crossed[key] > 0) partial++;
+        if (cls_of[in] != 0 && u_sb.crossed[key] != 0) reached = 0;
+      end
+      if (partial != 2) reached = 0;
+    end
+    if (!reached) fail("the multicast packets were not admitted and part way across");
+    $display("tb: cycle %0d: %0d jumbos part way across, disabling port %0d", cycle, partial, port);
     disable_ports(1 << port);
     expect_flush_done(port);
-    $display("tb: MC_RETIRED expected at input %0d: %0d", in, u_sb.mc_retired[in]);
-    if (u_sb.mc_retired[in] == 0) fail("no packet left to retire, the case is not reached");
-    for (int k = 0; k < 3; k++) send(in, 5 * CELL_BYTES, 256 + 6, cls, -1, 0);
-    for (int k = 0; k < 3; k++) send(in, 2 * CELL_BYTES, 256 + 5, cls, -1, 8);
+
+    // More of the group right after the flush, each ahead of a live packet
+    foreach (sources[j]) begin
+      for (int k = 0; k < 3; k++) begin
+        send(sources[j], CELL_BYTES, 256 + group, cls_of[sources[j]], -1, 0);
+        send(sources[j], 2 * CELL_BYTES, 256 + 6, cls_of[sources[j]], -1, 0);
+      end
+    end
     drain(100000);
+
+    // Every packet of the group that was accepted is retired
+    late = 0;
+    foreach (sources[j]) begin
+      int in;
+      in = sources[j];
+      $display("tb: input %0d: MC_RETIRED expected %0d, FLUSH_CELLS expected %0d", in,
+               u_sb.mc_retired[in], u_sb.flush_cells[in]);
+      if (u_sb.mc_retired[in] < 5)
+        fail($sformatf(
+             "input %0d: %0d packets retired in the model, 5 sent before the disable",
+             in,
+             u_sb.mc_retired[in]
+             ));
+      late += u_sb.mc_retired[in] - 5;
+    end
+    $display("tb: %0d packets of the group accepted after the flush", late);
+    if (late == 0) fail("no packet of the group was accepted after the flush");
+    set_port_enables('1);
+    both_ways(port, RADIX);
+    foreach (sources[j]) send(sources[j], 2 * CELL_BYTES, 256 + group, cls_of[sources[j]], -1, 8);
+    drain(200000);
+    finish_test();
+  endtask
+
+  // Single-cell packets of a group whose only member is then disabled, on
+  // both lanes of several inputs, so admissions meet the apply that disables
+  // the member. Packets of a live group are mixed in.
+  task automatic test_disable_mc_stream();
+    int port;
+    int delay;
+    max_cycles = 800000;
+    port = RADIX - 3;
+    if (!$value$plusargs("delay=%d", delay)) delay = 0;
+    write_group(5, 1 << port);
+    write_group(6, (1 << 0) | (1 << port));
+    for (int p = 0; p < RADIX; p++) begin
+      if (p == port) continue;
+      for (int k = 0; k < 40; k++) begin
+        send(p, CELL_BYTES, 256 + (k % 5 == 4 ? 6 : 5), k % 2 == 0 ? 0 : 2 % NUM_CLASSES, -1, 0);
+      end
+    end
+    repeat (200 + delay) @(posedge clk);
+    $display("tb: cycle %0d: admissions %0d, disabling port %0d", cycle, admissions, port);
+    disable_ports(1 << port);
+    expect_flush_done(port);
+    drain(100000);
+    for (int p = 0; p < RADIX; p++)
+      $display("tb: input %0d: MC_RETIRED expected %0d", p, u_sb.mc_retired[p]);
     set_port_enables('1);
     both_ways(port, RADIX);
     drain(200000);
@@ -2179,6 +2376,7 @@ module tb_top;
       "disable_arriving": test_disable_arriving();
       "disable_mc_member": test_disable_mc_member();
       "disable_mc_only": test_disable_mc_only();
+      "disable_mc_stream": test_disable_mc_stream();
       "ecc_memory": test_ecc_memory();
       "ecc_two": test_ecc_two();
       "occupancy_b2b": test_occupancy_b2b();

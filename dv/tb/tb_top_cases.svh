@@ -842,6 +842,129 @@ task automatic test_hold_round();
   finish_test();
 endtask
 
+// Reset alone in mid-traffic. Every port offers a transfer while reset is
+// asserted, and none may be taken. Port 0 and the APB master then start a
+// transfer at the first rising edge after the release, the earliest the
+// stream and bus rules allow, and both must complete without delay. The
+// ports are forced, because the sources and the master are held in reset
+// with the block.
+task automatic test_reset_edge();
+  localparam int PACKET_BEATS = 64 / BEAT_BYTES;
+  int waited;
+  int in;
+  int out;
+  int taken;
+  int apb_waits;
+  logic [31:0] data;
+  max_cycles = 400000;
+  in = 0;
+  out = 1;
+  bad_pct = 0;
+  min_gap = 0;
+  max_gap = CELL_BEATS;
+  for (int p = 0; p < RADIX; p++) sink_ready[p] = urand_range(50, 100);
+  start_random(1000);
+
+  // Assert reset between edges while packets are on both streams
+  waited = 0;
+  while (waited < 3000 || !(|(s_axis_tvalid & ~s_axis_tlast) && |(m_axis_tvalid & ~m_axis_tlast))) begin
+    @(posedge clk);
+    waited++;
+  end
+  #3;
+  stop_traffic = 1;
+  rst_n = 1'b0;
+  $display("tb: cycle %0d: reset asserted with %0d ingress and %0d egress packets in progress",
+           cycle, $countones(s_axis_tvalid & ~s_axis_tlast), $countones(
+                                                                 m_axis_tvalid & ~m_axis_tlast));
+  wait_generators();
+  stop_traffic = 0;
+
+  // Transfers offered in reset must not be taken
+  force s_axis_tvalid = '1;
+  force s_axis_tkeep = '1;
+  force s_axis_tlast = '0;
+  force s_axis_tdest = '0;
+  force s_axis_tuser = '0;
+  force s_axis_tdata = '0;
+  force psel = 1'b1;
+  force penable = 1'b1;
+  force pwrite = 1'b0;
+  force paddr = REG_ID;
+  repeat (8) begin
+    @(posedge clk);
+    if (s_axis_tready !== '0 || pready !== 1'b0 || m_axis_tvalid !== '0) begin
+      fail($sformatf(
+           "a port takes transfers in reset (TREADY %b, PREADY %b, TVALID %b)",
+           s_axis_tready,
+           pready,
+           m_axis_tvalid
+           ));
+    end
+  end
+  @(negedge clk);
+  force s_axis_tvalid = '0;
+  force psel = 1'b0;
+  force penable = 1'b0;
+  rst_n = 1'b1;
+  active_en = '1;
+
+  // A 64-byte packet and a read of ID, both started at the first edge
+  @(posedge clk);
+  #1;
+  force s_axis_tvalid = 1 << in;
+  force s_axis_tdest = out << (9 * in);
+  force s_axis_tdata = {(RADIX * DATA_W / 32) {32'h5a5a_0000}};
+  force s_axis_tlast = PACKET_BEATS == 1 ? 1 << in : '0;
+  force psel = 1'b1;
+  taken = 0;
+  apb_waits = -1;
+  fork
+    while (taken < PACKET_BEATS) begin
+      @(posedge clk);
+      if (s_axis_tready[in] === 1'b1) taken++;
+      else if (taken == 0) fail("the first beat after reset was not taken at the second edge");
+      #1;
+      force s_axis_tdata = {(RADIX * DATA_W / 32) {32'h5a5a_0000 + taken}};
+      force s_axis_tlast = taken == PACKET_BEATS - 1 ? 1 << in : '0;
+      if (taken == PACKET_BEATS) begin
+        release s_axis_tvalid;
+        release s_axis_tkeep;
+        release s_axis_tlast;
+        release s_axis_tdest;
+        release s_axis_tuser;
+        release s_axis_tdata;
+      end
+    end
+    begin
+      @(posedge clk);
+      #1;
+      force penable = 1'b1;
+      do begin
+        @(posedge clk);
+        apb_waits++;
+      end while (pready !== 1'b1 && apb_waits < 64);
+      data = prdata;
+      if (pready !== 1'b1 || pslverr !== 1'b0 || data !== ID_VALUE || apb_waits > 4) begin
+        fail($sformatf(
+             "read of ID after reset: 0x%08h, %0d wait states, PSLVERR %b", data, apb_waits, pslverr
+             ));
+      end
+      #1;
+      release psel;
+      release penable;
+      release pwrite;
+      release paddr;
+    end
+  join
+  $display("tb: after reset: %0d beats taken, read of ID with %0d wait states", taken, apb_waits);
+
+  start_random(20);
+  wait_generators();
+  drain(200000);
+  finish_test();
+endtask
+
 task automatic run_case();
   case (test_name)
     "mc_load": test_mc_load();
@@ -852,6 +975,7 @@ task automatic run_case();
     "room_edge": test_room_edge();
     "jumbo_stall": test_jumbo_stall();
     "hold_round": test_hold_round();
+    "reset_edge": test_reset_edge();
     default: begin
       fail($sformatf("no test named %s", test_name));
       finish_test(0);
