@@ -537,8 +537,10 @@ admission of any class fits there. The input under test then queues five
 multicast packets to a group that contains it. The testbench records the
 cells handed to that ingress (``ing_alloc`` with ``voq_free_cell``) to find
 the first cell of each packet, checks that nothing of the input was
-dequeued or admitted, flips the entry and releases the sink. A jumbo then
-arrives at the input while it drains.
+dequeued or admitted, flips the entry and releases the sink. When the first
+packet of the input moves, a jumbo starts to arrive there, so that in the
+double-bit cases it is still arriving at the reinitialization and its cells
+are part of FLUSH_CELLS.
 
 ===================== ================================= ==============================
 Memory                Entry flipped                     Read when

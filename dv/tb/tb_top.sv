@@ -2245,8 +2245,15 @@ module tb_top;
                double_error ? "double-bit" : "single-bit", target, mem, in);
     end
 
-    // Release the output while a jumbo arrives at the input
+    // Release the output. A jumbo starts to arrive at the input when its
+    // first packet moves, so that it is still arriving when the input is
+    // reinitialized.
     sink_ready[out] = 100;
+    waited = 0;
+    while (deq_cells[in] == deq_before && adm_inputs[in] == admissions_before && waited < 50000) begin
+      @(posedge clk);
+      waited++;
+    end
     send(in, MAX_PKT_BYTES, 0, 0, -1, 0);
     if (double_error) begin
       waited = 0;
@@ -2257,6 +2264,7 @@ module tb_top;
       if (reinit_pulses[in] == 0) fail($sformatf("input %0d was not reinitialized", in));
       $display("tb: cycle %0d: input %0d reinitialized, FLUSH_CELLS expected %0d to %0d", cycle,
                in, u_sb.flush_cells[in] - u_sb.flush_slack[in], u_sb.flush_cells[in]);
+      if (src_backlog[in] == 0) fail("the jumbo had arrived before the reinitialization");
     end
     drain(100000);
 
