@@ -13,10 +13,28 @@ Failing tests
   input 1 on lane 1, one cell long, over-commits output 10 (room -9). The
   scoreboard scores the flush itself without an error. The cause, in the
   sequencer's admission or in the matcher, has not been found.
-* ``top_ecc_mc_double_r8`` and ``top_ecc_mc_single_r8``: the testbench has
-  no path into the multicast-record memory. The record SECDED and the
-  reinitialization after an uncorrectable record are tested only in
-  ``tb_voq``.
+* ``top_ecc_link_double_r8``: the cell link of the first cell of a waiting
+  3-cell packet at input 1 is broken (cell 0, whose link 1 reads back as 7,
+  the last cell of the packet behind). While the input drains before its
+  reinitialization, the buffer still follows the broken link, and output 2
+  delivers a 2-cell, 256-byte packet from input 1 that was never sent. The
+  output then rests at 255 credits at idle, because the 3-cell reservation
+  got only 2 cells back. The matcher also reports the
+  admission described in the next item.
+* ``top_ecc_hdr_double_r8`` and ``top_ecc_mc_next_double_r8``: the only
+  error is the matcher's, which finds an admission of input 0 over-committing
+  output 2 (room 1, and room 2) a few cycles before input 1 is
+  reinitialized. The sequencer returns the reservation of input 1's admitted
+  multicast packet during its reservation walk, 7 cycles before
+  ``seq_reinit``, and the admission uses it. The matcher returns it at
+  ``seq_reinit``, because the interface specification (Errors) has the
+  reservations returned in the cycle of the reinitialization. Either the
+  sequencer or that wording has to change.
+* ``top_ecc_len_all_double_r8``: with every packet length of input 1
+  broken, a second broken length is read when the first cell of a packet is
+  sent while the input drains, and output 2 ends at 258 credits at idle. The
+  sequencer checker's credit range assertion fails from then on. As in the
+  cell-link case, a word found uncorrectable during the drain is still used.
 
 Targets missed
 --------------
@@ -52,7 +70,7 @@ Targets missed
 Mutants
 -------
 
-25 of the 30 faults in dv/mutants/table.tsv are killed by their tests. Six
+26 of the 30 faults in dv/mutants/table.tsv are killed by their tests. Six
 rows of the first draws left the table because their lines are gone (the
 input buffer was split into four modules and the grant arbiter was
 rewritten), four rows follow their lines into the files where these now
@@ -66,17 +84,11 @@ dv/mutants/survivors.txt lists the survivors:
   shared machine, for 3,423 partitions.
 * m030 is waived, because it changes the credit count only while its valid
   is low.
-* m027 (an admission with an empty fanout taken by the lane) survives
-  ``top_disable_mc_only_r8`` and is not equivalent. A retirement then leaves
-  an empty packet behind the lane's active one in the tiles, which clears
-  ``xpt_row_adm_free`` until the active packet ends, so the packet queued
-  behind the retired one is admitted late and crosses one cell time later.
-  We saw this in a scratch run at RADIX 8: input 1 sends, in class 1, a
-  jumbo and a 3-cell packet to group 5 (output 4), a 1-cell packet to
-  group 6 (output 3) and a 1-cell packet to group 7 (output 2), and group 6
-  is emptied while the jumbo crosses. The last packet's first beat at
-  output 2 came 32 cycles after the jumbo's first beat at output 4, and
-  40 cycles after it with the fault. No test checks this latency yet.
+
+m027 (an admission with an empty fanout taken by the lane) is killed by
+``top_disable_mc_only_r8``. The fault keeps a lane busy for a cell time
+after each retirement, and the testbench checks that a retirement leaves
+its lane free in the next cycle.
 
 Verilator
 ---------
@@ -115,9 +127,6 @@ Weaknesses
 * The specification gives no bound within which a unicast VOQ competing
   with a multicast residue is granted beyond the case of one competitor of
   the same class, where the two casts alternate (``top_mc_split_r8``).
-* The top-level testbench cannot reach packet-link or multicast-record
-  errors after the injection in the tests as written, because a stalled
-  output's egress takes every queued cell first. ``tb_voq`` covers them.
 * The scoreboard keeps the input buffer's occupancy as a lower and an upper
   bound that differ by the cells read in the last two cell times. A
   ``DROP_THRESH`` or ``DROP_NOBUF`` decided inside that window is taken from
