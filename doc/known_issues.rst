@@ -11,8 +11,9 @@ Failing tests
 * ``top_port_disable_load_r16``: the reference matcher reports at cycle 665
   (seed 9), long before the disable at cycle 2741, that an admission of
   input 1 on lane 1, one cell long, over-commits output 10 (room -9). The
-  scoreboard scores the flush itself without an error. The cause, in the
-  sequencer's admission or in the matcher, has not been found.
+  scoreboard scores the flush itself without an error. The matcher's
+  ``pend`` term is the cause, as in group 1 of the seed sweep below. The
+  sequencer's pend is low there, and with it the admission fits (room 63).
 * ``top_ecc_pkt_double_r8``: after packet-link errors reinitialize input 1,
   output 2 rests at 254 credits at idle (cycle 9488 at seed 65). The
   matcher, which adds every credit return it sees, also ends at 254, so
@@ -21,6 +22,133 @@ Failing tests
   no path into the multicast-record memory. The record SECDED and the
   reinitialization after an uncorrectable record are tested only in
   ``tb_voq``.
+
+Seed sweep
+~~~~~~~~~~
+
+The top-level tests run at one fixed seed each, so we ran 14 of them at
+RADIX 4 and 8 with seeds 301 to 310, 280 runs in all: ``top_port_disable_load``
+with its ``_stalled`` and ``_two`` variants, ``top_disable_jumbo``,
+``top_disable_arriving``, ``top_disable_mc_member``, ``top_disable_mc_only``,
+``top_ecc_link_double``, ``top_ecc_hdr_double``, ``top_ecc_two``,
+``top_random``, ``top_multicast``, ``top_mc_load`` and ``top_reset_mid``.
+223 passed and 57 failed. Every seed of ``top_disable_jumbo``,
+``top_disable_arriving``, ``top_disable_mc_member``, the three memory tests,
+``top_random`` and ``top_reset_mid`` passed. Every failing run is a line of
+dv/tests/suite_top_seeds.txt, with eight passing runs of the flush and
+reinitialization tests beside them. The failures fall into three groups,
+found by rerunning each one with prints added to a copy of the matcher and
+the scoreboard. Seeds of the other top-level tests, and RADIX 16 and 64,
+were not swept.
+
+1. **Admission reported as over-committed (matcher).** An admission fits
+   only if its length is within ``credit - pend - held_other`` (less
+   ``MAX_PKT_CELLS`` for lane 1), where ``pend`` counts a unicast first cell
+   that may still be accepted at the output in the current round. The
+   matcher sets ``pend`` for every eligible first cell in a tile, including
+   one of a class that the tile does not present that round because a
+   better-ranked request (for example a class 0 continuation) stands
+   there. That first cell cannot be accepted before the next snapshot, and
+   ``xpt_col_first_pend`` stays low. At every failing admission the credit
+   and holds of the matcher equal the sequencer's, and the admission fits
+   once ``pend`` counts only the presented request. For example, in
+   ``top_multicast_r8_s303`` at cycle 4089, lane 1 of input 3 admits 3
+   cells at output 5, which has 103 credits and no hold. Tile (6, 5)
+   presents a class 0 continuation and also holds an eligible first cell of
+   another class. The matcher takes ``pend`` as 72 and finds room -41, and
+   without it the room is 31. We believe the matcher is wrong. The
+   architecture's wording ("every output with an eligible unicast first
+   cell") supports the matcher and should name the presented request.
+2. **EGR_DISCARD above the scoreboard's range (scoreboard).** The
+   scoreboard takes the reinitialization of a disabled port's input before
+   the flush of its output, and a copy that the reinitialization loses with
+   some but not all cells across gets no ``EGR_DISCARD`` allowance. When the
+   copy's output is the disabled port itself, or a port disabled earlier
+   whose pass is still waiting (the second port of ``_two``), the egress
+   discards the partial packet at the purge and counts it, as the
+   architecture describes for a disabled output. In every failing run the
+   excess equals the number of such copies. For example, in
+   ``top_port_disable_load_r8_s304`` output 5 is disabled at cycle 4125 and
+   flushed in the pass that reinitializes input 5. A 72-cell multicast
+   packet from input 5 to outputs 5 and 6 has 71 cells at output 5. The
+   flush gives up 11 whole packets and one partial one (range 11 to 12),
+   and ``EGR_DISCARD`` reads 13. We believe the design is right, and the
+   scoreboard should raise its upper bound for these copies. The interface
+   specification should say whether a partial packet purged at a disabled
+   output counts in ``EGR_DISCARD``.
+3. **top_disable_mc_only at RADIX 4 (testbench).** The test disables port
+   ``RADIX - 3`` as the only member of the group of input 1, and at RADIX 4
+   that is input 1 itself. The input is then reinitialized rather than its
+   packets retired, so at every seed the test stops with "no packet left to
+   retire, the case is not reached" at cycle 496. The test needs a port that
+   is neither its input nor a member of its second group (port 0).
+
+The ``Seen`` column gives, for group 1, the first failing admission with
+the matcher's room and, in parentheses, the room without the unpresented
+first cell, and for group 2 the ``EGR_DISCARD`` read at the end against the
+scoreboard's range.
+
+==================================== ===== ==========================================================================================================================
+Test                                 Group Seen
+==================================== ===== ==========================================================================================================================
+``top_multicast_r8_s303``            1     cycle 4089: lane 1 of input 3, 3 cells at output 5, room -41 (31)
+``top_multicast_r8_s309``            1     cycle 3962: lane 1 of input 3, 1 cell at output 3, room -70 (2)
+``top_port_disable_load_r8_s304``    2     output 5 reads 13, range 11 to 12
+``top_port_disable_load_r8_s308``    1     cycle 1889: lane 1 of input 0, 1 cell at output 6, room -34 (38)
+``top_port_disable_load_r8_s309``    2     output 5 reads 26, range 24 to 25
+``top_port_disable_load_r8_s310``    1     cycle 1627: lane 0 of input 4, 37 cells at output 4, room 15 (87)
+``top_port_disable_stalled_r8_s301`` 1     cycle 8093: lane 1 of input 1, 1 cell at output 4, room -59 (13)
+``top_port_disable_stalled_r8_s302`` 1     cycle 5475: lane 1 of input 3, 1 cell at output 5, room -41 (31)
+``top_port_disable_stalled_r8_s304`` 2     output 5 reads 13, range 11 to 12
+``top_port_disable_stalled_r8_s308`` 1     cycle 1889: lane 1 of input 0, 1 cell at output 6, room -34 (38)
+``top_port_disable_stalled_r8_s309`` 2     output 5 reads 26, range 24 to 25
+``top_port_disable_stalled_r8_s310`` 1     cycle 1627: lane 0 of input 4, 37 cells at output 4, room 15 (87)
+``top_port_disable_two_r8_s302``     2     output 2 reads 9, range 7 to 8
+``top_port_disable_two_r8_s303``     2     output 2 reads 2, range 0 to 1
+``top_port_disable_two_r8_s304``     2     output 2 reads 9, range 7 to 8; output 5 reads 13, range 11 to 12
+``top_port_disable_two_r8_s307``     2     output 2 reads 7, range 5 to 6
+``top_port_disable_two_r8_s308``     1, 2  cycle 1889: lane 1 of input 0, 1 cell at output 6, room -34 (38); output 2 reads 22, range 20
+``top_port_disable_two_r8_s309``     2     output 2 reads 3, range 1 to 2; output 5 reads 26, range 24 to 25
+``top_port_disable_two_r8_s310``     1     cycle 1627: lane 0 of input 4, 37 cells at output 4, room 15 (87)
+``top_disable_mc_only_r4_s301``      2, 3  output 1 reads 1, range 0; case not reached
+``top_disable_mc_only_r4_s302``      2, 3  output 1 reads 1, range 0; case not reached
+``top_disable_mc_only_r4_s303``      2, 3  output 1 reads 1, range 0; case not reached
+``top_disable_mc_only_r4_s304``      2, 3  output 1 reads 1, range 0; case not reached
+``top_disable_mc_only_r4_s305``      2, 3  output 1 reads 1, range 0; case not reached
+``top_disable_mc_only_r4_s306``      2, 3  output 1 reads 1, range 0; case not reached
+``top_disable_mc_only_r4_s307``      2, 3  output 1 reads 1, range 0; case not reached
+``top_disable_mc_only_r4_s308``      2, 3  output 1 reads 1, range 0; case not reached
+``top_disable_mc_only_r4_s309``      2, 3  output 1 reads 1, range 0; case not reached
+``top_disable_mc_only_r4_s310``      2, 3  output 1 reads 1, range 0; case not reached
+``top_mc_load_r4_s302``              1     cycle 2505: lane 1 of input 0, 4 cells at output 0, room -27 (45)
+``top_mc_load_r4_s304``              1     cycle 1169: lane 1 of input 3, 1 cell at output 3, room -14 (58)
+``top_mc_load_r4_s305``              1     cycle 2771: lane 1 of input 1, 1 cell at output 2, room -69 (3)
+``top_mc_load_r4_s306``              1     cycle 2586: lane 1 of input 3, 1 cell at output 3, room -71 (1)
+``top_multicast_r4_s303``            1     cycle 4073: lane 1 of input 1, 2 cells at output 2, room -70 (2)
+``top_port_disable_load_r4_s302``    1     cycle 7121: lane 1 of input 2, 1 cell at output 0, room -71 (1)
+``top_port_disable_load_r4_s303``    1, 2  cycle 2130: lane 0 of input 2, 11 cells at output 0, room 5 (77); output 3 reads 16, range 13
+``top_port_disable_load_r4_s305``    1, 2  cycle 2609: lane 1 of input 0, 4 cells at output 1, room 2 (74); output 3 reads 8, range 3 to 6
+``top_port_disable_load_r4_s306``    1     cycle 1993: lane 1 of input 0, 25 cells at output 3, room -30 (42)
+``top_port_disable_load_r4_s307``    2     output 3 reads 5, range 1 to 3
+``top_port_disable_load_r4_s308``    2     output 3 reads 7, range 5 to 6
+``top_port_disable_load_r4_s310``    1     cycle 1084: lane 1 of input 3, 3 cells at output 2, room -15 (57)
+``top_port_disable_stalled_r4_s303`` 1, 2  cycle 2130: lane 0 of input 2, 11 cells at output 0, room 5 (77); output 3 reads 16, range 13
+``top_port_disable_stalled_r4_s305`` 1, 2  cycle 2609: lane 1 of input 0, 4 cells at output 1, room 2 (74); output 3 reads 8, range 3 to 6
+``top_port_disable_stalled_r4_s306`` 1     cycle 1993: lane 1 of input 0, 25 cells at output 3, room -30 (42)
+``top_port_disable_stalled_r4_s307`` 2     output 3 reads 5, range 1 to 3
+``top_port_disable_stalled_r4_s308`` 2     output 3 reads 7, range 5 to 6
+``top_port_disable_stalled_r4_s310`` 1     cycle 1084: lane 1 of input 3, 3 cells at output 2, room -15 (57)
+``top_port_disable_two_r4_s301``     2     output 2 reads 3, range 2
+``top_port_disable_two_r4_s302``     2     output 2 reads 6, range 4 to 5
+``top_port_disable_two_r4_s303``     1, 2  cycle 2130: lane 0 of input 2, 11 cells at output 0, room 5 (77); output 2 reads 10, range 8; output 3 reads 16, range 13
+``top_port_disable_two_r4_s304``     1     cycle 7425: lane 1 of input 1, 1 cell at output 3, room -39 (33)
+``top_port_disable_two_r4_s305``     2     output 2 reads 7, range 4 to 6; output 3 reads 8, range 3 to 6
+``top_port_disable_two_r4_s306``     1     cycle 1993: lane 1 of input 0, 25 cells at output 3, room -30 (42)
+``top_port_disable_two_r4_s307``     1, 2  cycle 8345: lane 1 of input 0, 1 cell at output 0, room -71 (1); output 2 reads 6, range 4; output 3 reads 5, range 1 to 3
+``top_port_disable_two_r4_s308``     2     output 2 reads 3, range 0 to 2; output 3 reads 7, range 5 to 6
+``top_port_disable_two_r4_s309``     2     output 2 reads 8, range 7
+``top_port_disable_two_r4_s310``     1     cycle 1084: lane 1 of input 3, 3 cells at output 2, room -15 (57)
+==================================== ===== ==========================================================================================================================
 
 Targets missed
 --------------
@@ -128,3 +256,7 @@ Weaknesses
   again. Nothing in the block enforces it.
 * Every flush pass walks all RADIX rows, a reinitialization pass included,
   so a pass takes ``4 * CELL_BEATS + RADIX + 15`` cycles.
+* At RADIX 4 ``top_disable_mc_member`` disables its witness output
+  (``RADIX - 1`` is port 3, the disabled port), so it passes without showing
+  that the other members keep serving the packet. It reaches its case from
+  RADIX 8.
