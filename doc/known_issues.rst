@@ -54,9 +54,9 @@ were not swept.
    once ``pend`` counts only the presented request. For example, in
    ``top_multicast_r8_s303`` at cycle 4089, lane 1 of input 3 admits 3
    cells at output 5, which has 103 credits and no hold. Tile (6, 5)
-   presents a class 0 continuation and also holds an eligible first cell of
-   another class. The matcher takes ``pend`` as 72 and finds room -41, and
-   without it the room is 31. We believe the matcher is wrong. The
+   presents a class 0 continuation in every round from cycle 3967 and also
+   holds an eligible one-cell packet of class 2. The matcher takes ``pend``
+   as 72 and finds room -41, and without it the room is 31. We believe the matcher is wrong. The
    architecture's wording ("every output with an eligible unicast first
    cell") supports the matcher and should name the presented request.
 2. **EGR_DISCARD above the scoreboard's range (scoreboard).** The
