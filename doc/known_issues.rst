@@ -83,6 +83,13 @@ were not swept.
    retire, the case is not reached" at cycle 496. The test needs a port that
    is neither its input nor a member of its second group (port 0).
 
+We made both corrections in a copy of the model, which is not part of the
+repository: ``pend`` taken only from the request each tile presents, and
+the upper bound of ``EGR_DISCARD`` raised for every copy that a
+reinitialization loses with some cells across at a disabled output. With
+them the 47 runs of groups 1 and 2 pass, and the ten RADIX 4 runs of
+``top_disable_mc_only`` fail on group 3 alone.
+
 The ``Seen`` column gives, for group 1, the first failing admission with
 the matcher's room and, in parentheses, the room without the unpresented
 first cell, and for group 2 the ``EGR_DISCARD`` read at the end against the
