@@ -82,6 +82,24 @@ were not swept.
    packets retired, so at every seed the test stops with "no packet left to
    retire, the case is not reached" at cycle 496. The test needs a port that
    is neither its input nor a member of its second group (port 0).
+4. **Credit returned by the reservation walk (matcher).** In a pass the
+   sequencer returns the reservations of admitted multicast packets row by
+   row during its walk, up to ``RADIX + CELL_BEATS`` cycles before the
+   strobes, and the matcher returns them at the strobe (see Weaknesses). A
+   hold reservation or an admission decided in between can use credit that
+   the matcher does not have yet. In ``top_port_disable_load_r4_s318`` the
+   walk for input 3 returns 10 credits to output 1 at cycle 2162, and the
+   sequencer reserves there the 8-cell hold of input 2 (class 2) in the next
+   cycle. The matcher gets the credits at the strobe in cycle 2168, so for
+   the snapshot at 2167 the hold is unreserved, and the matchings differ
+   from cell time 272 (output 1 goes to input 2's first cell in the design
+   and to input 0's multicast cell in the matcher). The length event that
+   the matcher then finds for full slots, and its 268 credits at idle,
+   follow from that divergence. The scoreboard finds every packet
+   delivered. In ``top_port_disable_two_r8_s314`` the walk for input 2
+   returns 4 credits to output 4 at cycle 3529, and an admission at 3533
+   uses them. We believe the matcher is wrong, because the architecture
+   places these returns in the walk.
 
 We made both corrections in a copy of the model, which is not part of the
 repository: ``pend`` taken only from the request each tile presents, and
@@ -90,10 +108,17 @@ reinitialization loses with some cells across at a disabled output. With
 them the 47 runs of groups 1 and 2 pass, and the ten RADIX 4 runs of
 ``top_disable_mc_only`` fail on group 3 alone.
 
+A second batch ran seeds 311 to 320 of the same tests (without
+``top_disable_mc_only`` at RADIX 4) on that corrected copy, so that only
+other kinds of failure would show. 267 of 270 passed, and the three that
+failed are group 4. With the model as it stands they also show group 2, and
+they are in the suite as well. The other seeds of the second batch are not
+in the suite, because groups 1 and 2 were hidden in them.
+
 The ``Seen`` column gives, for group 1, the first failing admission with
 the matcher's room and, in parentheses, the room without the unpresented
-first cell, and for group 2 the ``EGR_DISCARD`` read at the end against the
-scoreboard's range.
+first cell, for group 2 the ``EGR_DISCARD`` read at the end against the
+scoreboard's range, and for group 4 the first error of the matcher.
 
 ==================================== ===== ==========================================================================================================================
 Test                                 Group Seen
@@ -155,6 +180,9 @@ Test                                 Group Seen
 ``top_port_disable_two_r4_s308``     2     output 2 reads 3, range 0 to 2; output 3 reads 7, range 5 to 6
 ``top_port_disable_two_r4_s309``     2     output 2 reads 8, range 7
 ``top_port_disable_two_r4_s310``     1     cycle 1084: lane 1 of input 3, 3 cells at output 2, room -15 (57)
+``top_port_disable_two_r8_s314``     2, 4  cycle 3533: lane 1 of input 7, 1 cell at output 4, room -3; output 2 reads 14, range 9 to 11
+``top_port_disable_load_r4_s318``    2, 4  cycle 2172: length event for full slots of VOQ (2, 1, 2), 688 errors in all; output 3 reads 4, range 0 to 3
+``top_port_disable_stalled_r4_s318`` 2, 4  cycle 2172: length event for full slots of VOQ (2, 1, 2), 639 errors in all; output 3 reads 4, range 0 to 3
 ==================================== ===== ==========================================================================================================================
 
 Targets missed
