@@ -27,19 +27,20 @@ Seed sweep
 ~~~~~~~~~~
 
 The top-level tests run at one fixed seed each, so we ran 14 of them at
-RADIX 4 and 8 with seeds 301 to 310, 280 runs in all: ``top_port_disable_load``
-with its ``_stalled`` and ``_two`` variants, ``top_disable_jumbo``,
-``top_disable_arriving``, ``top_disable_mc_member``, ``top_disable_mc_only``,
-``top_ecc_link_double``, ``top_ecc_hdr_double``, ``top_ecc_two``,
-``top_random``, ``top_multicast``, ``top_mc_load`` and ``top_reset_mid``.
+RADIX 4 and 8 with seeds 301 to 310, 280 runs in all:
+``top_port_disable_load`` with its ``_stalled`` and ``_two`` variants,
+``top_disable_jumbo``, ``top_disable_arriving``, ``top_disable_mc_member``,
+``top_disable_mc_only``, ``top_ecc_link_double``, ``top_ecc_hdr_double``,
+``top_ecc_two``, ``top_random``, ``top_multicast``, ``top_mc_load`` and
+``top_reset_mid``.
 223 passed and 57 failed. Every seed of ``top_disable_jumbo``,
 ``top_disable_arriving``, ``top_disable_mc_member``, the three memory tests,
 ``top_random`` and ``top_reset_mid`` passed. Every failing run is a line of
 dv/tests/suite_top_seeds.txt, with eight passing runs of the flush and
 reinitialization tests beside them. The failures fall into three groups,
-found by rerunning each one with prints added to a copy of the matcher and
-the scoreboard. Seeds of the other top-level tests, and RADIX 16 and 64,
-were not swept.
+and a second batch added a fourth. We found the groups by rerunning each
+failure with prints added to a copy of the matcher and the scoreboard.
+Seeds of the other top-level tests, and RADIX 16 and 64, were not swept.
 
 1. **Admission reported as over-committed (matcher).** An admission fits
    only if its length is within ``credit - pend - held_other`` (less
@@ -56,9 +57,10 @@ were not swept.
    cells at output 5, which has 103 credits and no hold. Tile (6, 5)
    presents a class 0 continuation in every round from cycle 3967 and also
    holds an eligible one-cell packet of class 2. The matcher takes ``pend``
-   as 72 and finds room -41, and without it the room is 31. We believe the matcher is wrong. The
-   architecture's wording ("every output with an eligible unicast first
-   cell") supports the matcher and should name the presented request.
+   as 72 and finds room -41, and without it the room is 31. We believe the
+   matcher is wrong. The architecture's wording ("every output with an
+   eligible unicast first cell") supports the matcher and should name the
+   presented request.
 2. **EGR_DISCARD above the scoreboard's range (scoreboard).** The
    scoreboard takes the reinitialization of a disabled port's input before
    the flush of its output, and a copy that the reinitialization loses with
