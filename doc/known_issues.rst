@@ -11,8 +11,9 @@ Failing tests
 * ``top_port_disable_load_r16``: the reference matcher reports at cycle 665
   (seed 9), long before the disable at cycle 2741, that an admission of
   input 1 on lane 1, one cell long, over-commits output 10 (room -9). The
-  scoreboard scores the flush itself without an error. The cause, in the
-  sequencer's admission or in the matcher, has not been found.
+  scoreboard scores the flush itself without an error. The matcher's
+  ``pend`` term is the cause, as in group 1 of the seed sweep below. The
+  sequencer's pend is low there, and with it the admission fits (room 63).
 * ``top_ecc_link_double_r8``: the cell link of the first cell of a waiting
   3-cell packet at input 1 is broken (cell 0, whose link 1 reads back as 7,
   the last cell of the packet behind). While the input drains before its
@@ -30,11 +31,170 @@ Failing tests
   ``seq_reinit``, because the interface specification (Errors) has the
   reservations returned in the cycle of the reinitialization. Either the
   sequencer or that wording has to change.
-* ``top_ecc_len_all_double_r8``: with every packet length of input 1
-  broken, a second broken length is read when the first cell of a packet is
-  sent while the input drains, and output 2 ends at 258 credits at idle. The
-  sequencer checker's credit range assertion fails from then on. As in the
-  cell-link case, a word found uncorrectable during the drain is still used.
+
+Seed sweep
+~~~~~~~~~~
+
+The top-level tests run at one fixed seed each, so we ran 14 of them at
+RADIX 4 and 8 with seeds 301 to 310, 280 runs in all:
+``top_port_disable_load`` with its ``_stalled`` and ``_two`` variants,
+``top_disable_jumbo``, ``top_disable_arriving``, ``top_disable_mc_member``,
+``top_disable_mc_only``, ``top_ecc_link_double``, ``top_ecc_hdr_double``,
+``top_ecc_two``, ``top_random``, ``top_multicast``, ``top_mc_load`` and
+``top_reset_mid``.
+223 passed and 57 failed. Every seed of ``top_disable_jumbo``,
+``top_disable_arriving``, ``top_disable_mc_member``, the three memory tests,
+``top_random`` and ``top_reset_mid`` passed. Every failing run is a line of
+dv/tests/suite_top_seeds.txt, with eight passing runs of the flush and
+reinitialization tests beside them. The failures fall into three groups,
+and a second batch added a fourth. We found the groups by rerunning each
+failure with prints added to a copy of the matcher and the scoreboard.
+Seeds of the other top-level tests, and RADIX 16 and 64, were not swept.
+
+1. **Admission reported as over-committed (matcher).** An admission fits
+   only if its length is within ``credit - pend - held_other`` (less
+   ``MAX_PKT_CELLS`` for lane 1), where ``pend`` counts a unicast first cell
+   that may still be accepted at the output in the current round. The
+   matcher sets ``pend`` for every eligible first cell in a tile, including
+   one of a class that the tile does not present that round because a
+   better-ranked request (for example a class 0 continuation) stands
+   there. That first cell cannot be accepted before the next snapshot, and
+   ``xpt_col_first_pend`` stays low. At every failing admission the credit
+   and holds of the matcher equal the sequencer's, and the admission fits
+   once ``pend`` counts only the presented request. For example, in
+   ``top_multicast_r8_s303`` at cycle 4089, lane 1 of input 3 admits 3
+   cells at output 5, which has 103 credits and no hold. Tile (6, 5)
+   presents a class 0 continuation in every round from cycle 3967 and also
+   holds an eligible one-cell packet of class 2. The matcher takes ``pend``
+   as 72 and finds room -41, and without it the room is 31. We believe the
+   matcher is wrong. The architecture's wording ("every output with an
+   eligible unicast first cell") supports the matcher and should name the
+   presented request.
+2. **EGR_DISCARD above the scoreboard's range (scoreboard).** The
+   scoreboard takes the reinitialization of a disabled port's input before
+   the flush of its output, and a copy that the reinitialization loses with
+   some but not all cells across gets no ``EGR_DISCARD`` allowance. When the
+   copy's output is the disabled port itself, or a port disabled earlier
+   whose pass is still waiting (the second port of ``_two``), the egress
+   discards the partial packet at the purge and counts it, as the
+   architecture describes for a disabled output. In every failing run the
+   excess equals the number of such copies. For example, in
+   ``top_port_disable_load_r8_s304`` output 5 is disabled at cycle 4125 and
+   flushed in the pass that reinitializes input 5. A 72-cell multicast
+   packet from input 5 to outputs 5 and 6 has 71 cells at output 5. The
+   flush gives up 11 whole packets and one partial one (range 11 to 12),
+   and ``EGR_DISCARD`` reads 13. We believe the design is right, and the
+   scoreboard should raise its upper bound for these copies. The interface
+   specification should say whether a partial packet purged at a disabled
+   output counts in ``EGR_DISCARD``.
+3. **top_disable_mc_only at RADIX 4 (testbench).** The test disables port
+   ``RADIX - 3`` as the only member of the group of input 1, and at RADIX 4
+   that is input 1 itself. The input is then reinitialized rather than its
+   packets retired, so at every seed the test stops with "no packet left to
+   retire, the case is not reached" at cycle 496. The test needs a port that
+   is neither its input nor a member of its second group (port 0).
+4. **Credit returned by the reservation walk (matcher).** In a pass the
+   sequencer returns the reservations of admitted multicast packets row by
+   row during its walk, up to ``RADIX + CELL_BEATS`` cycles before the
+   strobes, and the matcher returns them at the strobe (see Weaknesses). A
+   hold reservation or an admission decided in between can use credit that
+   the matcher does not have yet. In ``top_port_disable_load_r4_s318`` the
+   walk for input 3 returns 10 credits to output 1 at cycle 2162, and the
+   sequencer reserves there the 8-cell hold of input 2 (class 2) in the next
+   cycle. The matcher gets the credits at the strobe in cycle 2168, so for
+   the snapshot at 2167 the hold is unreserved, and the matchings differ
+   from cell time 272 (output 1 goes to input 2's first cell in the design
+   and to input 0's multicast cell in the matcher). The length event that
+   the matcher then finds for full slots, and its 268 credits at idle,
+   follow from that divergence. The scoreboard finds every packet
+   delivered. In ``top_port_disable_two_r8_s314`` the walk for input 2
+   returns 4 credits to output 4 at cycle 3529, and an admission at 3533
+   uses them. We believe the matcher is wrong, because the architecture
+   places these returns in the walk.
+
+We made both corrections in a copy of the model, which is not part of the
+repository: ``pend`` taken only from the request each tile presents, and
+the upper bound of ``EGR_DISCARD`` raised for every copy that a
+reinitialization loses with some cells across at a disabled output. With
+them the 47 runs of groups 1 and 2 pass, and the ten RADIX 4 runs of
+``top_disable_mc_only`` fail on group 3 alone.
+
+A second batch ran seeds 311 to 320 of the same tests (without
+``top_disable_mc_only`` at RADIX 4) on that corrected copy, so that only
+other kinds of failure would show. 267 of 270 passed, and the three that
+failed are group 4. With the model as it stands they also show group 2, and
+they are in the suite as well. The other seeds of the second batch are not
+in the suite, because groups 1 and 2 were hidden in them.
+
+The ``Seen`` column gives, for group 1, the first failing admission with
+the matcher's room and, in parentheses, the room without the unpresented
+first cell, for group 2 the ``EGR_DISCARD`` read at the end against the
+scoreboard's range, and for group 4 the first error of the matcher.
+
+==================================== ===== ==========================================================================================================================
+Test                                 Group Seen
+==================================== ===== ==========================================================================================================================
+``top_multicast_r8_s303``            1     cycle 4089: lane 1 of input 3, 3 cells at output 5, room -41 (31)
+``top_multicast_r8_s309``            1     cycle 3962: lane 1 of input 3, 1 cell at output 3, room -70 (2)
+``top_port_disable_load_r8_s304``    2     output 5 reads 13, range 11 to 12
+``top_port_disable_load_r8_s308``    1     cycle 1889: lane 1 of input 0, 1 cell at output 6, room -34 (38)
+``top_port_disable_load_r8_s309``    2     output 5 reads 26, range 24 to 25
+``top_port_disable_load_r8_s310``    1     cycle 1627: lane 0 of input 4, 37 cells at output 4, room 15 (87)
+``top_port_disable_stalled_r8_s301`` 1     cycle 8093: lane 1 of input 1, 1 cell at output 4, room -59 (13)
+``top_port_disable_stalled_r8_s302`` 1     cycle 5475: lane 1 of input 3, 1 cell at output 5, room -41 (31)
+``top_port_disable_stalled_r8_s304`` 2     output 5 reads 13, range 11 to 12
+``top_port_disable_stalled_r8_s308`` 1     cycle 1889: lane 1 of input 0, 1 cell at output 6, room -34 (38)
+``top_port_disable_stalled_r8_s309`` 2     output 5 reads 26, range 24 to 25
+``top_port_disable_stalled_r8_s310`` 1     cycle 1627: lane 0 of input 4, 37 cells at output 4, room 15 (87)
+``top_port_disable_two_r8_s302``     2     output 2 reads 9, range 7 to 8
+``top_port_disable_two_r8_s303``     2     output 2 reads 2, range 0 to 1
+``top_port_disable_two_r8_s304``     2     output 2 reads 9, range 7 to 8; output 5 reads 13, range 11 to 12
+``top_port_disable_two_r8_s307``     2     output 2 reads 7, range 5 to 6
+``top_port_disable_two_r8_s308``     1, 2  cycle 1889: lane 1 of input 0, 1 cell at output 6, room -34 (38); output 2 reads 22, range 20
+``top_port_disable_two_r8_s309``     2     output 2 reads 3, range 1 to 2; output 5 reads 26, range 24 to 25
+``top_port_disable_two_r8_s310``     1     cycle 1627: lane 0 of input 4, 37 cells at output 4, room 15 (87)
+``top_disable_mc_only_r4_s301``      2, 3  output 1 reads 1, range 0; case not reached
+``top_disable_mc_only_r4_s302``      2, 3  output 1 reads 1, range 0; case not reached
+``top_disable_mc_only_r4_s303``      2, 3  output 1 reads 1, range 0; case not reached
+``top_disable_mc_only_r4_s304``      2, 3  output 1 reads 1, range 0; case not reached
+``top_disable_mc_only_r4_s305``      2, 3  output 1 reads 1, range 0; case not reached
+``top_disable_mc_only_r4_s306``      2, 3  output 1 reads 1, range 0; case not reached
+``top_disable_mc_only_r4_s307``      2, 3  output 1 reads 1, range 0; case not reached
+``top_disable_mc_only_r4_s308``      2, 3  output 1 reads 1, range 0; case not reached
+``top_disable_mc_only_r4_s309``      2, 3  output 1 reads 1, range 0; case not reached
+``top_disable_mc_only_r4_s310``      2, 3  output 1 reads 1, range 0; case not reached
+``top_mc_load_r4_s302``              1     cycle 2505: lane 1 of input 0, 4 cells at output 0, room -27 (45)
+``top_mc_load_r4_s304``              1     cycle 1169: lane 1 of input 3, 1 cell at output 3, room -14 (58)
+``top_mc_load_r4_s305``              1     cycle 2771: lane 1 of input 1, 1 cell at output 2, room -69 (3)
+``top_mc_load_r4_s306``              1     cycle 2586: lane 1 of input 3, 1 cell at output 3, room -71 (1)
+``top_multicast_r4_s303``            1     cycle 4073: lane 1 of input 1, 2 cells at output 2, room -70 (2)
+``top_port_disable_load_r4_s302``    1     cycle 7121: lane 1 of input 2, 1 cell at output 0, room -71 (1)
+``top_port_disable_load_r4_s303``    1, 2  cycle 2130: lane 0 of input 2, 11 cells at output 0, room 5 (77); output 3 reads 16, range 13
+``top_port_disable_load_r4_s305``    1, 2  cycle 2609: lane 1 of input 0, 4 cells at output 1, room 2 (74); output 3 reads 8, range 3 to 6
+``top_port_disable_load_r4_s306``    1     cycle 1993: lane 1 of input 0, 25 cells at output 3, room -30 (42)
+``top_port_disable_load_r4_s307``    2     output 3 reads 5, range 1 to 3
+``top_port_disable_load_r4_s308``    2     output 3 reads 7, range 5 to 6
+``top_port_disable_load_r4_s310``    1     cycle 1084: lane 1 of input 3, 3 cells at output 2, room -15 (57)
+``top_port_disable_stalled_r4_s303`` 1, 2  cycle 2130: lane 0 of input 2, 11 cells at output 0, room 5 (77); output 3 reads 16, range 13
+``top_port_disable_stalled_r4_s305`` 1, 2  cycle 2609: lane 1 of input 0, 4 cells at output 1, room 2 (74); output 3 reads 8, range 3 to 6
+``top_port_disable_stalled_r4_s306`` 1     cycle 1993: lane 1 of input 0, 25 cells at output 3, room -30 (42)
+``top_port_disable_stalled_r4_s307`` 2     output 3 reads 5, range 1 to 3
+``top_port_disable_stalled_r4_s308`` 2     output 3 reads 7, range 5 to 6
+``top_port_disable_stalled_r4_s310`` 1     cycle 1084: lane 1 of input 3, 3 cells at output 2, room -15 (57)
+``top_port_disable_two_r4_s301``     2     output 2 reads 3, range 2
+``top_port_disable_two_r4_s302``     2     output 2 reads 6, range 4 to 5
+``top_port_disable_two_r4_s303``     1, 2  cycle 2130: lane 0 of input 2, 11 cells at output 0, room 5 (77); output 2 reads 10, range 8; output 3 reads 16, range 13
+``top_port_disable_two_r4_s304``     1     cycle 7425: lane 1 of input 1, 1 cell at output 3, room -39 (33)
+``top_port_disable_two_r4_s305``     2     output 2 reads 7, range 4 to 6; output 3 reads 8, range 3 to 6
+``top_port_disable_two_r4_s306``     1     cycle 1993: lane 1 of input 0, 25 cells at output 3, room -30 (42)
+``top_port_disable_two_r4_s307``     1, 2  cycle 8345: lane 1 of input 0, 1 cell at output 0, room -71 (1); output 2 reads 6, range 4; output 3 reads 5, range 1 to 3
+``top_port_disable_two_r4_s308``     2     output 2 reads 3, range 0 to 2; output 3 reads 7, range 5 to 6
+``top_port_disable_two_r4_s309``     2     output 2 reads 8, range 7
+``top_port_disable_two_r4_s310``     1     cycle 1084: lane 1 of input 3, 3 cells at output 2, room -15 (57)
+``top_port_disable_two_r8_s314``     2, 4  cycle 3533: lane 1 of input 7, 1 cell at output 4, room -3; output 2 reads 14, range 9 to 11
+``top_port_disable_load_r4_s318``    2, 4  cycle 2172: length event for full slots of VOQ (2, 1, 2), 688 errors in all; output 3 reads 4, range 0 to 3
+``top_port_disable_stalled_r4_s318`` 2, 4  cycle 2172: length event for full slots of VOQ (2, 1, 2), 639 errors in all; output 3 reads 4, range 0 to 3
+==================================== ===== ==========================================================================================================================
 
 Targets missed
 --------------
@@ -148,3 +308,7 @@ Weaknesses
   does not say whether a packet with a broken header is dropped. The
   top-level header tests flip two bits of SRC, which the buffer overwrites,
   so they do not reach this.
+* At RADIX 4 ``top_disable_mc_member`` disables its witness output
+  (``RADIX - 1`` is port 3, the disabled port), so it passes without showing
+  that the other members keep serving the packet. It reaches its case from
+  RADIX 8.
