@@ -25,6 +25,7 @@ module sxb_egr_chk #(
     input wire xb_eg_sop,
     input wire hdr_first,
     input wire hdr_last,
+    input wire hdr_err,
     input wire [8:0] hdr_len,
     input wire arr_alloc,
     input wire [$clog2(EGR_CELLS)-1:0] arr_new_cell,
@@ -147,8 +148,9 @@ module sxb_egr_chk #(
   assert property (arr_alloc && hdr_first |-> !ctx_active[arr_ctx] || ctx_clear[arr_ctx])
   else $error("first cell for context %0d over a partial packet", arr_ctx);
 
-  // A whole packet holds exactly the length its first cell brought, which is
-  // the length the scheduler reserved and a purge would return
+  // The egress ends a packet after the length its first cell brought, which
+  // is the length the scheduler reserved and a purge would return. The LAST
+  // flag of every header without ERR must agree with that count.
   localparam NUM_CTX = 2 * RADIX * NUM_CLASSES;
   int ctx_len  [NUM_CTX];
   int ctx_cells[NUM_CTX];
@@ -158,13 +160,15 @@ module sxb_egr_chk #(
       if (hdr_first) begin
         ctx_len[arr_ctx]   = int'(hdr_len);
         ctx_cells[arr_ctx] = 1;
+        if (hdr_len == '0) $error("first cell for context %0d with no length", arr_ctx);
       end else begin
         ctx_cells[arr_ctx]++;
       end
-      if (hdr_last && ctx_cells[arr_ctx] != ctx_len[arr_ctx])
+      if (!hdr_err && hdr_last != (ctx_cells[arr_ctx] == ctx_len[arr_ctx]))
         $error(
-            "packet of context %0d ends after %0d cells, its header gave %0d",
+            "context %0d: LAST is %b at cell %0d of a packet of %0d",
             arr_ctx,
+            hdr_last,
             ctx_cells[arr_ctx],
             ctx_len[arr_ctx]
         );
@@ -285,7 +289,8 @@ bind sxb_egr sxb_egr_chk #(
     .m_tuser(m_tuser),
     .xb_eg_sop(xb_eg_sop),
     .hdr_first(hdr_first),
-    .hdr_last(hdr_last),
+    .hdr_last(xb_eg_hdr[HDR_LAST_BIT]),
+    .hdr_err(hdr_err),
     .hdr_len(hdr_len),
     .arr_alloc(arr_alloc),
     .arr_new_cell(arr_new_cell),

@@ -26,6 +26,7 @@ module tb_egr;
     int bytes;
     int cells;
     int err_cell;
+    bit hdr_broken;
     int sent_cells;
     int done_cycle;
   } pkt_t;
@@ -114,6 +115,7 @@ module tb_egr;
   int ready_percent = 100;
   int idle_percent = 10;
   int err_percent = 0;
+  int broken_percent = 0;
   int mc_percent = 30;
   int max_cells = 6;
   int min_cells = 1;
@@ -150,8 +152,10 @@ module tb_egr;
     int cell_index;
     int valid_bytes;
     int valid_beats;
+    bit broken;
     logic [HDR_W-1:0] hdr;
     cell_index = (id >= 0) ? pkts[id].sent_cells : 0;
+    broken = (id >= 0) && pkts[id].hdr_broken && (cell_index == pkts[id].err_cell);
     valid_bytes = (id >= 0) ? cell_bytes(id, cell_index) : 0;
     valid_beats = (valid_bytes + BEAT_BYTES - 1) / BEAT_BYTES;
     hdr = '0;
@@ -165,9 +169,18 @@ module tb_egr;
       hdr[HDR_LEN_LSB+:HDR_LEN_W] = HDR_LEN_W'(pkts[id].cells);
       hdr[HDR_DEST_LSB+:HDR_DEST_W] = 8'd3;
       hdr[HDR_ERR_BIT] = (cell_index == pkts[id].err_cell);
+      // An uncorrectable header word: ERR from beat 0, and LAST and BYTES as
+      // the buffer read them. The buffer sends every beat of such a cell.
+      if (broken) begin
+        hdr[HDR_LAST_BIT] = !hdr[HDR_LAST_BIT];
+        hdr[HDR_BYTES_LSB+:HDR_BYTES_W] = hdr[HDR_BYTES_LSB+:HDR_BYTES_W] ^ 10'd48;
+      end
     end
     for (int beat = 0; beat < CELL_BEATS; beat++) begin
-      if (id >= 0 && beat < valid_beats) begin
+      if (broken) begin
+        xb_eg_valid = 1'b1;
+        for (int k = 0; k < DATA_W; k += 32) xb_eg_data[k+:32] = $urandom();
+      end else if (id >= 0 && beat < valid_beats) begin
         xb_eg_valid = 1'b1;
         for (int k = 0; k < BEAT_BYTES; k++) begin
           xb_eg_data[k*8+:8] = data_byte(id, cell_index * CELL_BYTES + beat * BEAT_BYTES + k);
@@ -181,7 +194,7 @@ module tb_egr;
       // The buffer finds a late word's error after beat 0, so ERR shows only
       // on the cell's last data beat here
       xb_eg_hdr = hdr;
-      if (beat < valid_beats - 1) xb_eg_hdr[HDR_ERR_BIT] = 1'b0;
+      if (!broken && beat < valid_beats - 1) xb_eg_hdr[HDR_ERR_BIT] = 1'b0;
       @(negedge clk);
       // The packet is complete once the valid beats of its last cell are in
       if (id >= 0 && beat == valid_beats - 1) cell_arrived(id);
@@ -234,6 +247,7 @@ module tb_egr;
     pkt.cells = (pkt.bytes + CELL_BYTES - 1) / CELL_BYTES;
     if (pkt.cells > credit) return (active.size() > 0) ? active[0] : -1;
     pkt.err_cell = ($urandom_range(99) < err_percent) ? $urandom_range(pkt.cells - 1) : -1;
+    pkt.hdr_broken = ($urandom_range(99) < broken_percent);
     pkt.sent_cells = 0;
     credit -= pkt.cells;
     id = pkts.size();
@@ -406,6 +420,7 @@ module tb_egr;
     pkt.bytes = bytes;
     pkt.cells = (bytes + CELL_BYTES - 1) / CELL_BYTES;
     pkt.err_cell = -1;
+    pkt.hdr_broken = 1'b0;
     pkt.sent_cells = 0;
     credit -= pkt.cells;
     id = pkts.size();
@@ -469,6 +484,48 @@ module tb_egr;
     err_percent   = 25;
     run_to_end(400);
     err_percent = 0;
+  endtask
+
+  // Cells with a broken header word. The egress must end each packet after
+  // the cells its first cell reserved, whatever the LAST flag says, drop it
+  // whole and take the next packet of the same context. First a 3-cell
+  // packet broken on its middle and then on its last cell, each followed by
+  // a packet of the same context, then random traffic.
+  task automatic scenario_broken_headers();
+    int drops_before;
+    int delivered_before;
+    $display("scenario: cells with an uncorrectable header");
+    ready_percent = 100;
+    idle_percent = 0;
+    for (int bad_index = 1; bad_index < 3; bad_index++) begin
+      for (int cast = 0; cast < 2; cast++) begin
+        int id;
+        drops_before = err_drops_seen;
+        delivered_before = delivered;
+        id = new_packet(4 % RADIX, NUM_CLASSES - 1, cast[0], 3 * CELL_BYTES - 9);
+        pkts[id].err_cell = bad_index;
+        pkts[id].hdr_broken = 1'b1;
+        repeat (3) force_cells.push_back(id);
+        while (force_cells.size() > 0) @(negedge clk);
+        id = new_packet(4 % RADIX, NUM_CLASSES - 1, cast[0], 2 * CELL_BYTES);
+        repeat (2) force_cells.push_back(id);
+        while (force_cells.size() > 0) @(negedge clk);
+        drain(20000);
+        if (err_drops_seen - drops_before != 1 || delivered - delivered_before != 1)
+          fail($sformatf("broken header on cell %0d: %0d drops and %0d packets sent, expected 1 and 1",
+                         bad_index, err_drops_seen - drops_before, delivered - delivered_before));
+        if (credit != EGR_CELLS)
+          fail($sformatf("broken header on cell %0d: credit %0d, expected %0d", bad_index, credit,
+                         EGR_CELLS));
+      end
+    end
+    ready_percent = 80;
+    idle_percent = 10;
+    err_percent = 25;
+    broken_percent = 100;
+    run_to_end(400);
+    err_percent = 0;
+    broken_percent = 0;
   endtask
 
   // Runs traffic, then finishes started packets and drains
@@ -759,6 +816,7 @@ module tb_egr;
     scenario_line_rate();
     scenario_slow_sink();
     scenario_errors();
+    scenario_broken_headers();
     scenario_purge();
     scenario_purge_stalled();
     scenario_disable();

@@ -357,6 +357,11 @@ module tb_voq #(
   int deq_budget;
   bit xb_check;
 
+  // Cell whose header word is broken, and the bits flipped in it
+  int broken_id;
+  int broken_index;
+  logic [HDR_W-1:0] broken_flip;
+
   function automatic int voq_index(input int out, input int cls);
     return out * NUM_CLASSES + cls;
   endfunction
@@ -780,6 +785,18 @@ module tb_voq #(
     hdr[HDR_BYTES_LSB+:HDR_BYTES_W] = cell_bytes;
     hdr[HDR_LEN_LSB+:HDR_LEN_W] = pkts[id].cells;
     hdr[HDR_DEST_LSB+:HDR_DEST_W] = pkts[id].dest;
+    // A broken header leaves with ERR. Only LAST, BYTES, DEST and the LEN of
+    // a continuation come from the word, the rest from the buffer's state.
+    if (id == broken_id && cell_index == broken_index) begin
+      logic [HDR_W-1:0] from_word;
+      from_word = '0;
+      from_word[HDR_LAST_BIT] = 1'b1;
+      from_word[HDR_BYTES_LSB+:HDR_BYTES_W] = '1;
+      from_word[HDR_DEST_LSB+:HDR_DEST_W] = '1;
+      if (cell_index != 0) from_word[HDR_LEN_LSB+:HDR_LEN_W] = '1;
+      hdr = hdr ^ (broken_flip & from_word);
+      hdr[HDR_ERR_BIT] = 1'b1;
+    end
     for (int b = 0; b < CELL_BEATS; b++) begin
       beat_t beat;
       beat.check_data = (b < beats);
@@ -929,6 +946,9 @@ module tb_voq #(
     deq_skip_port = -1;
     deq_budget = -1;
     xb_check = 1'b1;
+    broken_id = -1;
+    broken_index = -1;
+    broken_flip = '0;
     seq_reinit = 1'b0;
     seq_flush_valid = 1'b0;
     seq_flush_port = '0;
@@ -1562,6 +1582,120 @@ module tb_voq #(
     step_traffic_after("two broken headers");
   endtask
 
+  typedef enum int {
+    FLIP_FIRST,
+    FLIP_LAST,
+    FLIP_CLASS,
+    FLIP_BYTES
+  } hdr_flip_t;
+
+  // Double-bit error in the header of the middle or the last cell of a
+  // 3-cell packet, with two 2-cell packets queued behind it in the same VOQ
+  // or lane. The cell leaves with ERR and the fields the buffer knows, and
+  // the cells read after it until the reinitialization keep their own
+  // headers. Each flip pairs the field with a bit of SRC, which the buffer
+  // replaces, except in CLASS and BYTES where both bits are in the field.
+  task automatic step_broken_header(input bit mc, input hdr_flip_t field, input bit on_last);
+    string step;
+    int dest;
+    int cls;
+    int bad_index;
+    int bad_cell;
+    int bit_a;
+    int bit_b;
+    int expected;
+    int lane;
+    int first_id;
+    int waited;
+    step = $sformatf("%s header %s on the %s cell", mc ? "multicast" : "unicast", field.name(),
+                     on_last ? "last" : "middle");
+    reset_all();
+    cls = (NUM_CLASSES > 1) ? 1 : 0;
+    lane = (cls != 0);
+    dest = mc ? 5 : (PORT_ID + 1) % RADIX;
+    if (mc) begin
+      csr_grp_live[15:0] = '1;
+      adm_fanout = 1;
+    end
+    first_id = next_id;
+    send_packet(mc, dest, cls, 2 * CELL_BYTES + BEAT_BYTES + 8);
+    send_packet(mc, dest, cls, 2 * CELL_BYTES);
+    send_packet(mc, dest, cls, CELL_BYTES + 16);
+    wait_cycles(8);
+    check_outcomes(step);
+
+    bad_index = on_last ? 2 : 1;
+    bad_cell = alloc_log[bad_index];
+    case (field)
+      FLIP_FIRST: begin
+        bit_a = HDR_FIRST_BIT;
+        bit_b = HDR_SRC_LSB + 1;
+      end
+      FLIP_LAST: begin
+        bit_a = HDR_LAST_BIT;
+        bit_b = HDR_SRC_LSB + 1;
+      end
+      FLIP_CLASS: begin
+        bit_a = HDR_CLASS_LSB;
+        bit_b = HDR_CLASS_LSB + 1;
+      end
+      default: begin
+        bit_a = HDR_BYTES_LSB + 4;
+        bit_b = HDR_BYTES_LSB + 5;
+      end
+    endcase
+    u_voq.u_read.u_hdr_ram.u_inject.inject(bad_cell, bit_a, bit_b, 1'b1);
+    broken_id = first_id;
+    broken_index = bad_index;
+    broken_flip = '0;
+    broken_flip[bit_a] = 1'b1;
+    broken_flip[bit_b] = 1'b1;
+
+    // The broken cell and the two after it are read, as the cell times in
+    // flight allow at most before the row is masked
+    ecc_allowed = 1'b1;
+    deq_budget = bad_index + 3;
+    deq_enable = 1'b1;
+    waited = 0;
+    while (deq_budget != 0 && waited < 100 * CELL_BEATS) begin
+      @(negedge clk);
+      waited++;
+    end
+    if (deq_budget != 0) fail($sformatf("%s: %0d cells never read", step, deq_budget));
+    wait_drain();
+    deq_enable = 1'b0;
+    if (beat_expected.size() != 0) fail($sformatf("%s: cells still expected", step));
+    check_ecc(step, 1'b1, 1, ECC_MEM_HDR, bad_cell);
+    if (reinit_requests() != 1)
+      fail($sformatf("%s: %0d reinitialization requests", step, reinit_requests()));
+    if (u_voq.u_links.broken_q !== 1'b1) fail($sformatf("%s: free list still in use", step));
+
+    // Every cell not read is counted once, and the buffer is empty after
+    if (mc) begin
+      stop_admissions();
+      expected = held_total - ((lane_pkts[lane].size() > 0) ? lane_cell[lane] : 0);
+      pulse_reinit();
+      model_forget_all();
+    end else begin
+      expected = model_unsent(-1);
+      model_drop_queues(-1);
+      pulse_reinit();
+    end
+    wait_cycles(4);
+    if (flush_seen != expected)
+      fail($sformatf("%s: reinitialization counted %0d cells, expected %0d", step, flush_seen,
+                     expected));
+    check_empty(step);
+    $display("tb_voq: %s sent with ERR, %0d cells lost", step, flush_seen);
+    ecc_seen.delete();
+    ecc_allowed = 1'b0;
+    deq_budget = -1;
+    broken_id = -1;
+    adm_enable = 1'b1;
+    adm_fanout = -1;
+    step_traffic_after(step);
+  endtask
+
   // Single-bit errors in the data word and the header of one cell, found in
   // the same cycle
   task automatic step_two_errors();
@@ -1898,6 +2032,13 @@ module tb_voq #(
     step_link_error(MEM_PKT_NEXT);
     step_free_error();
     step_two_broken_headers();
+    for (int on_last = 0; on_last < 2; on_last++) begin
+      step_broken_header(1'b0, FLIP_FIRST, on_last[0]);
+      step_broken_header(1'b0, FLIP_LAST, on_last[0]);
+      step_broken_header(1'b0, FLIP_CLASS, on_last[0]);
+      step_broken_header(1'b0, FLIP_BYTES, on_last[0]);
+      step_broken_header(1'b1, FLIP_LAST, on_last[0]);
+    end
     step_two_errors();
     step_reinit_mc();
     step_reinit_retire();

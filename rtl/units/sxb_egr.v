@@ -122,17 +122,19 @@ module sxb_egr #(
   wire [CLASS_W-1:0] hdr_class = xb_eg_hdr[HDR_CLASS_LSB+:CLASS_W];
   wire hdr_mc = xb_eg_hdr[HDR_MC_BIT];
   wire hdr_first = xb_eg_hdr[HDR_FIRST_BIT];
-  wire hdr_last = xb_eg_hdr[HDR_LAST_BIT];
   wire [HDR_BYTES_W-1:0] hdr_bytes = xb_eg_hdr[HDR_BYTES_LSB+:HDR_BYTES_W];
   wire [LEN_W-1:0] hdr_len = xb_eg_hdr[HDR_LEN_LSB+:LEN_W];
   wire hdr_err = xb_eg_hdr[HDR_ERR_BIT];
   wire [CELL_BYTE_W-1:0] hdr_bytes_less = hdr_bytes[CELL_BYTE_W-1:0] - 1'b1;
   wire [BEAT_IDX_W-1:0] hdr_last_beat = hdr_bytes_less[BEAT_SHIFT+:BEAT_IDX_W];
 
-  // Fields the egress does not use
+  // Fields the egress does not use. A packet ends when the cells its first
+  // cell reserved have arrived, because the LAST flag of a broken header
+  // can be wrong.
   wire unused_inputs = ^{
     seq_phase[PHASE_W-1:1],
     xb_eg_hdr[HDR_SRC_LSB+PORT_W+:HDR_SRC_W-PORT_W],
+    xb_eg_hdr[HDR_LAST_BIT],
     xb_eg_hdr[HDR_DEST_LSB+:HDR_DEST_W],
     hdr_bytes[HDR_BYTES_W-1:CELL_BYTE_W]
   };
@@ -189,7 +191,6 @@ module sxb_egr #(
   reg arr_valid_s1;
   reg [EGR_CELL_W-1:0] arr_cell_s1;
   reg arr_first_s1;
-  reg arr_last_s1;
   reg arr_err_s1;
   reg [CRED_W-1:0] arr_len_s1;
   reg [CTX_W-1:0] arr_ctx_s1;
@@ -211,7 +212,6 @@ module sxb_egr #(
     if (arr_alloc) begin
       arr_cell_s1 <= arr_new_cell;
       arr_first_s1 <= hdr_first;
-      arr_last_s1 <= hdr_last;
       arr_err_s1 <= hdr_err;
       arr_len_s1 <= len_to_cred(hdr_len);
       arr_ctx_s1 <= arr_ctx;
@@ -219,7 +219,6 @@ module sxb_egr #(
       arr_class_s1 <= hdr_class;
       arr_mc_s1 <= hdr_mc;
       cell_bytes_less[arr_new_cell] <= hdr_bytes_less;
-      cell_last[arr_new_cell] <= hdr_last;
     end
   end
 
@@ -253,6 +252,7 @@ module sxb_egr #(
   wire [CRED_W-1:0] arr_count = arr_first_s1 ? {{(CRED_W - 1) {1'b0}}, 1'b1} : ctx_old_count + 1'b1;
   wire [CRED_W-1:0] arr_len = arr_first_s1 ? arr_len_s1 : ctx_old_len;
   wire arr_err = arr_err_s1 || (!arr_first_s1 && ctx_old_err);
+  wire arr_last = (arr_count == arr_len);
   wire [CTX_REC_W-1:0] arr_ctx_rec = {arr_err, arr_len, arr_count, arr_cell_s1, arr_head};
 
   // Completion of the arriving cell, held until its last word is written
@@ -268,7 +268,8 @@ module sxb_egr #(
 
   always @(posedge clk) begin
     if (arr_valid_s1) begin
-      cmp_last <= arr_last_s1;
+      cell_last[arr_cell_s1] <= arr_last;
+      cmp_last <= arr_last;
       cmp_err <= arr_err;
       cmp_head <= arr_head;
       cmp_tail <= arr_cell_s1;

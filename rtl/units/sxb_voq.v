@@ -237,7 +237,8 @@ module sxb_voq #(
   wire mc_take = deq_slot && seq_deq_mc && mc_deq_ok;
   wire deq_first;
   wire [ING_CELL_W-1:0] deq_cell;
-  wire release_valid = xpt_row_acc_valid && !xpt_row_acc_mc && xpt_row_acc_first;
+  wire uc_acc_valid = xpt_row_acc_valid && !xpt_row_acc_mc;
+  wire release_valid = uc_acc_valid && xpt_row_acc_first;
   wire [VOQ_W-1:0] release_voq = {xpt_row_acc_out, xpt_row_acc_class[CLS_IDX_W-1:0]};
 
   // A unicast first cell carries in its header the length the tile reserved,
@@ -260,7 +261,6 @@ module sxb_voq #(
   wire deq_len_single;
   wire deq_len_double;
   wire hdr_check;
-  wire [HDR_W-1:0] hdr_fixed;
   wire hdr_link_used;
   reg [VOQ_W-1:0] rd_voq_q;
   reg rd_uc_q;
@@ -287,6 +287,8 @@ module sxb_voq #(
       .chain_we(chain_we),
       .chain_addr(chain_addr),
       .chain_next(chain_next),
+      .acc_valid(uc_acc_valid),
+      .acc_first(xpt_row_acc_first),
       .release_valid(release_valid),
       .release_voq(release_voq),
       .deq_take(deq_take),
@@ -295,7 +297,6 @@ module sxb_voq #(
       .deq_cell(deq_cell),
       .hdr_valid(hdr_check && rd_uc_q),
       .hdr_voq(rd_voq_q),
-      .hdr_last(hdr_fixed[HDR_LAST_BIT]),
       .hdr_next(deq_next),
       .hdr_link_used(hdr_link_used),
       .flush_start(seq_flush_valid && !reinit),
@@ -413,6 +414,7 @@ module sxb_voq #(
       .hdr_data(ing_hdr_data),
       .cmd_start(rd_start),
       .cmd_first(dq_first_q),
+      .cmd_mc(!dq_uc_q),
       .cmd_free(dq_free_q),
       .cmd_class(dq_class_q),
       .cmd_cell(dq_cell_q),
@@ -424,7 +426,6 @@ module sxb_voq #(
       .free_cell(free_start_cell),
       .free_class(free_start_class),
       .hdr_valid(hdr_check),
-      .hdr_fixed(hdr_fixed),
       .data_single(data_single),
       .data_double(data_double),
       .hdr_single(hdr_single),
@@ -450,7 +451,8 @@ module sxb_voq #(
   // list tail, the link of a last cell with nothing queued behind it and the
   // packet link of the newest packet hold no value.
   wire [ING_CELL_W-1:0] rd_cell_addr = rdata_addr_q[DATA_ADDR_W-1:WORD_IDX_W];
-  wire deq_link_check = hdr_check && (rd_uc_q ? hdr_link_used : !hdr_fixed[HDR_LAST_BIT]);
+  wire mc_link_used;
+  wire deq_link_check = rd_uc_q ? hdr_link_used : mc_link_used;
 
   sxb_voq_ecc #(
       .ING_CELLS  (ING_CELLS),
@@ -545,8 +547,8 @@ module sxb_voq #(
       .deq_done(mc_deq_done),
       .deq_ok(mc_deq_ok),
       .hdr_valid(hdr_check),
-      .hdr_last(hdr_fixed[HDR_LAST_BIT]),
       .hdr_next(deq_next),
+      .hdr_link_used(mc_link_used),
       .seq_reinit(seq_reinit),
       .seq_flush_valid(seq_flush_valid),
       .xpt_row_flush_adj(xpt_row_flush_adj),

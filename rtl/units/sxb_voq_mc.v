@@ -63,8 +63,8 @@ module sxb_voq_mc #(
 
     // Header of the cell read, and the link behind it
     input wire hdr_valid,
-    input wire hdr_last,
     input wire [$clog2(ING_CELLS)-1:0] hdr_next,
+    output wire hdr_link_used,
 
     // Flush of an output and reinitialization of this input
     input wire seq_reinit,
@@ -372,7 +372,6 @@ module sxb_voq_mc #(
   reg [NUM_LANES-1:0] act_first_q;
   reg [NUM_LANES-1:0] act_done_q;
   reg [NUM_LANES-1:0] act_drop_q;
-  reg [NUM_LANES-1:0] act_link_last_q;
   reg [ING_CELL_W-1:0] act_cell_q[0:NUM_LANES-1];
   reg [ING_CELL_W-1:0] act_link_q[0:NUM_LANES-1];
   reg [ING_CELL_W-1:0] act_tail_q[0:NUM_LANES-1];
@@ -437,6 +436,13 @@ module sxb_voq_mc #(
 
   wire lane_adv = hdr_valid && hdr_pend_q;
 
+  // The lane counts the cells it has sent against the admitted length and
+  // ends the packet from that count, not from the header's LAST flag, which
+  // may be broken.
+  wire [NUM_LANES-1:0] cell_last;
+
+  assign hdr_link_used = lane_adv && !cell_last[hdr_lane_q];
+
   // Chains to free, at most two per lane after a flush
   reg [NUM_LANES-1:0] job_head_q;
   reg [NUM_LANES-1:0] job_second_q;
@@ -484,9 +490,11 @@ module sxb_voq_mc #(
       wire drop = act_valid_q[lane] && act_drop_q[lane] && !dead;
       wire settle = dead || drop;
       wire [LEN_W-1:0] dead_cells = act_len_q[lane] - act_sent_q[lane];
-      wire drop_step = drop && !act_link_last_q[lane];
+      wire drop_step = drop && !cell_last[lane];
 
-      wire pkt_end = (adv && hdr_last) || dead || (drop && act_link_last_q[lane]);
+      assign cell_last[lane] = (dead_cells == LEN_ONE);
+
+      wire pkt_end = (adv && cell_last[lane]) || dead || (drop && cell_last[lane]);
       wire act_free = !act_valid_q[lane] || pkt_end;
       wire pop = act_free && waiting;
       wire push = admit && !(act_free && !waiting);
@@ -552,7 +560,6 @@ module sxb_voq_mc #(
           act_first_q[lane] <= 1'b0;
           act_done_q[lane] <= 1'b0;
           act_drop_q[lane] <= 1'b0;
-          act_link_last_q[lane] <= 1'b0;
           act_cell_q[lane] <= {ING_CELL_W{1'b0}};
           act_link_q[lane] <= {ING_CELL_W{1'b0}};
           act_tail_q[lane] <= {ING_CELL_W{1'b0}};
@@ -570,7 +577,6 @@ module sxb_voq_mc #(
         end else begin
           if (hdr_mine) begin
             act_link_q[lane] <= hdr_next;
-            act_link_last_q[lane] <= hdr_last;
           end
 
           if (take) begin
@@ -583,7 +589,7 @@ module sxb_voq_mc #(
           act_drop_q[lane] <= adj_left && !take && (left_adj == {PORT_CNT_W{1'b0}});
 
           // Next cell of the packet, or the next packet after the last cell
-          if ((adv && !hdr_last) || drop_step) begin
+          if ((adv && !cell_last[lane]) || drop_step) begin
             act_cell_q[lane]  <= drop_step ? act_link_q[lane] : hdr_next;
             act_first_q[lane] <= 1'b0;
             act_sent_q[lane]  <= act_sent_q[lane] + LEN_ONE;

@@ -30,7 +30,9 @@ module sxb_voq_queue #(
     output wire [$clog2(ING_CELLS)-1:0] chain_addr,
     output wire [$clog2(ING_CELLS)-1:0] chain_next,
 
-    // Length slot consumed by the tile
+    // Unicast accept report, and the length slot a first cell consumed
+    input wire acc_valid,
+    input wire acc_first,
     input wire release_valid,
     input wire [VOQ_W-1:0] release_voq,
 
@@ -43,7 +45,6 @@ module sxb_voq_queue #(
     // Header of the cell read, and the link behind it
     input wire hdr_valid,
     input wire [VOQ_W-1:0] hdr_voq,
-    input wire hdr_last,
     input wire [$clog2(ING_CELLS)-1:0] hdr_next,
     output wire hdr_link_used,
 
@@ -190,13 +191,13 @@ module sxb_voq_queue #(
   assign chain_addr = tail_mem[commit_voq_q];
   assign chain_next = commit_first_q;
 
-  // The link of a last cell leads to the next packet only if that packet was
-  // committed before the cell left the queue. Otherwise the commit has set
-  // the head itself, and the link must not overwrite it.
+  // The link of a cell leads on only if a cell was queued behind it before
+  // it left. Otherwise the queue is empty, or a commit to the empty queue has
+  // set the head itself, and the link must not overwrite it. We decide this
+  // from the counts, not from the header's LAST flag, which may be broken.
+  // A commit in the header cycle sets the head only when the count is zero.
   wire [ING_CNT_W-1:0] hdr_cells = cells_q[hdr_voq*ING_CNT_W+:ING_CNT_W];
-  wire hdr_commit_same = commit_head && (commit_voq_q == hdr_voq);
-  wire hdr_take_link = hdr_valid && !hdr_commit_same &&
-      (!hdr_last || ((hdr_cells != COUNT_NONE) && !head_set_q[hdr_voq]));
+  wire hdr_take_link = hdr_valid && (hdr_cells != COUNT_NONE) && !head_set_q[hdr_voq];
 
   assign hdr_link_used = hdr_take_link;
 
@@ -220,8 +221,11 @@ module sxb_voq_queue #(
       if (commit_head) begin
         head_set_q[commit_voq_q] <= 1'b1;
       end
-      if (hdr_valid) begin
-        in_pkt_q[hdr_voq] <= !hdr_last;
+      // The accept report comes in the round before its dequeue and says
+      // whether the cell is a first cell. A broken LAST flag in the header
+      // of the cell before cannot change it.
+      if (acc_valid) begin
+        in_pkt_q[release_voq] <= !acc_first;
       end
       if (flush_step) begin
         cells_q[flush_voq*ING_CNT_W+:ING_CNT_W] <= COUNT_NONE;

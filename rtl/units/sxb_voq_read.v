@@ -29,6 +29,7 @@ module sxb_voq_read #(
     // Read command
     input wire cmd_start,
     input wire cmd_first,
+    input wire cmd_mc,
     input wire cmd_free,
     input wire [2:0] cmd_class,
     input wire [$clog2(ING_CELLS)-1:0] cmd_cell,
@@ -42,7 +43,6 @@ module sxb_voq_read #(
     output wire [$clog2(ING_CELLS)-1:0] free_cell,
     output wire [2:0] free_class,
     output wire hdr_valid,
-    output wire [41:0] hdr_fixed,
 
     // Errors
     output wire data_single,
@@ -74,6 +74,7 @@ module sxb_voq_read #(
   reg rd_busy_q;
   reg [WORD_IDX_W-1:0] rd_word_q;
   reg rd_first_q;
+  reg rd_mc_q;
   reg rd_free_q;
   reg [LEN_W-1:0] rd_len_q;
   reg [CLASS_W-1:0] rd_class_q;
@@ -91,6 +92,7 @@ module sxb_voq_read #(
       rd_word_q  <= {WORD_IDX_W{1'b0}};
       rd_cell_q  <= {ING_CELL_W{1'b0}};
       rd_first_q <= 1'b0;
+      rd_mc_q    <= 1'b0;
       rd_free_q  <= 1'b0;
       rd_len_q   <= {LEN_W{1'b0}};
       rd_class_q <= {CLASS_W{1'b0}};
@@ -100,6 +102,7 @@ module sxb_voq_read #(
       if (cmd_start) begin
         rd_cell_q  <= cmd_cell;
         rd_first_q <= cmd_first;
+        rd_mc_q    <= cmd_mc;
         rd_free_q  <= cmd_free;
         rd_len_q   <= cmd_len;
         rd_class_q <= cmd_class;
@@ -163,6 +166,7 @@ module sxb_voq_read #(
 
   wire [HDR_CHECK_W-1:0] hdr_wcheck;
   wire [  HDR_RAM_W-1:0] hdr_rdata;
+  wire [      HDR_W-1:0] hdr_fixed;
 
   sxb_secded_enc #(
       .DATA_W (HDR_W),
@@ -231,11 +235,13 @@ module sxb_voq_read #(
   wire [ WORD_IDX_W-1:0] hdr_last_word = hdr_last_byte[WORD_BYTES_SHIFT+:WORD_IDX_W];
   reg  [ WORD_IDX_W-1:0] used_last_q;
 
+  // A broken header gives no byte count, so only word 0 is checked. The
+  // cell leaves with ERR and its packet is dropped at the output anyway.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       used_last_q <= {WORD_IDX_W{1'b0}};
     end else if (hdr_check) begin
-      used_last_q <= hdr_last_word;
+      used_last_q <= hdr_double ? {WORD_IDX_W{1'b0}} : hdr_last_word;
     end
   end
 
@@ -247,14 +253,20 @@ module sxb_voq_read #(
   assign data_single = word_check && (lane_single != {LANES{1'b0}});
   assign hdr_valid   = hdr_check;
 
+  // Every field we know from our own state replaces the word's, so a broken
+  // header cannot move the cell to another context or packet. BYTES, LAST
+  // and DEST stay as read, and a broken word sets ERR.
   reg [HDR_W-1:0] cell_hdr;
   always @(*) begin
     cell_hdr = hdr_fixed;
     cell_hdr[HDR_SRC_LSB+:HDR_SRC_W] = SRC_ID;
+    cell_hdr[HDR_CLASS_LSB+:HDR_CLASS_W] = rd_class_q;
+    cell_hdr[HDR_MC_BIT] = rd_mc_q;
+    cell_hdr[HDR_FIRST_BIT] = rd_first_q;
     if (rd_first_q) begin
       cell_hdr[HDR_LEN_LSB+:HDR_LEN_W] = rd_len_q;
     end
-    cell_hdr[HDR_ERR_BIT] = data_double;
+    cell_hdr[HDR_ERR_BIT] = data_double || hdr_double;
   end
 
   reg xb_valid_q;
