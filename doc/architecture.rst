@@ -543,10 +543,25 @@ Dequeue
 In the cell time after its round, a matched input reads the head cell of the
 named queue in the odd slots, corrects each word and streams the beats with
 the header on the first beat (``voq_xb_sop``). The header and the cell's
-link come back in phase 4, and the link becomes the VOQ's new head. The link
-of a packet's last cell leads to the next packet only if that packet was
-committed while the cell was still queued. When the queue was empty at the
-commit, the commit sets the head itself and the link read is ignored.
+link come back in phase 4, and the link becomes the VOQ's new head if cells
+are still queued behind the cell. The link of a packet's last cell leads to
+the next packet only if that packet was committed while the cell was still
+queued. When the queue was empty at the commit, the commit sets the head
+itself and the link read is ignored. The buffer decides this from its counts
+and the flag the commit left, not from the header's LAST flag.
+
+The header word itself supplies only BYTES, LAST and DEST. SRC is the port,
+CLASS and MC come from the dequeue command, and FIRST comes from the queue or
+the lane. A unicast queue learns whether its head cell is a first cell from
+the row accept report of the round (``xpt_row_acc_first``), and a multicast
+lane counts the cells it has sent against the admitted length, which also
+tells it where the packet ends. An uncorrectable header word therefore
+changes no state of the buffer. It sets ``ERR`` from beat 0, and only word 0
+of the cell is checked for data errors, because the byte count is not known.
+Until the reinitialization every chain and the free list stay as they would
+have been without the error, and the free list gives out only never-used
+cells anyway (see Flush and reinitialization), so no cell is freed, linked
+or handed out twice.
 
 The header of a unicast first cell carries the length that the column
 reserved, which the buffer keeps from the row accept report of the round
@@ -580,8 +595,11 @@ Reassembly
 
 ``sxb_egr`` writes arriving words into its reassembly memory on even slots
 and links them per context (source, class and cast), with its own free list.
-A context knows the reserved length of its packet. When the last cell
-arrives the packet joins the completion queue. The sender (``sxb_egr_tx``)
+A context knows the reserved length of its packet and counts its cells. When
+that many cells have arrived the packet joins the completion queue. The
+header's LAST flag is not used, because it may come from a broken header
+word, and a checker asserts that it agrees with the count on every cell
+without ``ERR``. The sender (``sxb_egr_tx``)
 reads on odd slots through a small prefetch buffer, so ``tvalid`` has no gaps
 inside a packet. A cell goes back to the free list once its last word has
 been read, and every freed cell returns one credit on ``egr_cred_valid`` and

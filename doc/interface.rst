@@ -197,11 +197,11 @@ SRC         8     input port
 CLASS       3     class
 MC          1     multicast
 FIRST       1     first cell of its packet
-LAST        1     last cell of its packet
+LAST        1     last cell of its packet (the output counts cells instead)
 BYTES       10    valid bytes in this cell, 1 to CELL_BYTES
 LEN         9     packet length in cells (meaningful on the first cell)
 DEST        8     destination port or group
-ERR         1     uncorrectable data error in this cell
+ERR         1     uncorrectable data or header error in this cell
 =========== ===== ===========================================================
 
 The header lane layout is in ``rtl/include/sxb_consts.vh``.
@@ -463,10 +463,29 @@ double-bit error, data             cell sent with ERR set, its packet dropped
                                    output), ECC_UNCORR of the input counted,
                                    ECC_UNCORR_LOG written, IRQ_ECC_UNCORR,
                                    IRQ_EGR_ERR at the drop
-double-bit error, link, header,    the input is reinitialized (below), its
-packet link or multicast record    lost cells counted in FLUSH_CELLS,
+double-bit error, cell header      cell sent with ERR set and its packet
+                                   dropped whole at the output (EGR_ERR_DROP,
+                                   IRQ_EGR_ERR) unless the reinitialization
+                                   purges it first, and the input
+                                   reinitialized, counted and logged as in
+                                   the row below
+double-bit error, link, packet     the input is reinitialized (below), its
+link or multicast record           lost cells counted in FLUSH_CELLS,
                                    ECC_UNCORR counted and logged, IRQ_REINIT
 ================================== ============================================
+
+A cell whose header word is uncorrectable takes every header field that the
+input knows without the word from its own state: SRC (the input port), CLASS
+and MC (the dequeue), FIRST (the queue or multicast lane) and, on a first
+cell, LEN (the length the outputs reserved). BYTES, LAST and DEST stay as
+read. The output ends a packet when it has received the LEN cells its first
+cell gave and does not use LAST or DEST, so the broken cell stays in its own
+packet, which is then dropped whole. Only the first data word of such a cell
+is checked, because its byte count is not known. For example, a header whose
+LAST flag breaks on the second cell of a 3-cell packet still leaves that
+packet open at the output. Its third cell arrives if it was matched before
+the input was masked, and the packet is dropped as ``EGR_ERR_DROP``.
+Otherwise the purge at the reinitialization discards it.
 
 A multicast record is checked when its packet is offered for admission and
 when the packet is admitted. An input with an uncorrectable record offers no

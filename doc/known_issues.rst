@@ -131,11 +131,3 @@ Weaknesses
   again. Nothing in the block enforces it.
 * Every flush pass walks all RADIX rows, a reinitialization pass included,
   so a pass takes ``4 * CELL_BEATS + RADIX + 15`` cycles.
-* A double-bit error in a cell header is found as the cell leaves, and the
-  cell goes to the egress with the header as read, except that the buffer
-  puts in its own port as SRC and the reserved length as LEN. A broken
-  CLASS, MC, FIRST, LAST or BYTES field can put the cell into another
-  context, end a packet early or change its length, and the specification
-  does not say whether a packet with a broken header is dropped. The
-  top-level header tests flip two bits of SRC, which the buffer overwrites,
-  so they do not reach this.
