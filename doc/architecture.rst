@@ -551,8 +551,8 @@ itself and the link read is ignored. The buffer decides this from its counts
 and the flag the commit left, not from the header's LAST flag.
 
 The header word itself supplies only BYTES, LAST and DEST. SRC is the port,
-CLASS and MC come from the dequeue command, and FIRST comes from the queue or
-the lane. A unicast queue learns whether its head cell is a first cell from
+CLASS and MC come from the dequeue command, FIRST comes from the queue or the
+lane, and LEN of a first cell from the reservation (below). A unicast queue learns whether its head cell is a first cell from
 the row accept report of the round (``xpt_row_acc_first``), and a multicast
 lane counts the cells it has sent against the admitted length, which also
 tells it where the packet ends. An uncorrectable header word therefore
@@ -599,9 +599,8 @@ A context knows the reserved length of its packet and counts its cells. When
 that many cells have arrived the packet joins the completion queue. The
 header's LAST flag is not used, because it may come from a broken header
 word, and a checker asserts that it agrees with the count on every cell
-without ``ERR``. The sender (``sxb_egr_tx``)
-reads on odd slots through a small prefetch buffer, so ``tvalid`` has no gaps
-inside a packet. A cell goes back to the free list once its last word has
+without ``ERR``. The sender (``sxb_egr_tx``) reads on odd slots through a
+small prefetch buffer, so ``tvalid`` has no gaps inside a packet. A cell goes back to the free list once its last word has
 been read, and every freed cell returns one credit on ``egr_cred_valid`` and
 ``egr_cred_cnt``. A packet with ``ERR`` on any beat is dropped whole when its
 last cell has been written: its chain is spliced onto the free list in one
