@@ -1589,17 +1589,15 @@ module tb_voq #(
     FLIP_BYTES
   } hdr_flip_t;
 
-  // Double-bit error in the header of the middle or the last cell of a
-  // 3-cell packet, with two 2-cell packets queued behind it in the same VOQ
-  // or lane. The cell leaves with ERR and the fields the buffer knows, and
+  // Double-bit error in the header of one cell of a 3-cell packet, with a
+  // 2-cell packet and a 1-cell packet behind it in the same VOQ or lane. The cell leaves with ERR and the fields the buffer knows, and
   // the cells read after it until the reinitialization keep their own
   // headers. Each flip pairs the field with a bit of SRC, which the buffer
   // replaces, except in CLASS and BYTES where both bits are in the field.
-  task automatic step_broken_header(input bit mc, input hdr_flip_t field, input bit on_last);
+  task automatic step_broken_header(input bit mc, input hdr_flip_t field, input int bad_index);
     string step;
     int dest;
     int cls;
-    int bad_index;
     int bad_cell;
     int bit_a;
     int bit_b;
@@ -1607,8 +1605,8 @@ module tb_voq #(
     int lane;
     int first_id;
     int waited;
-    step = $sformatf("%s header %s on the %s cell", mc ? "multicast" : "unicast", field.name(),
-                     on_last ? "last" : "middle");
+    step = $sformatf("%s header %s on cell %0d of 3", mc ? "multicast" : "unicast", field.name(),
+                     bad_index);
     reset_all();
     cls = (NUM_CLASSES > 1) ? 1 : 0;
     lane = (cls != 0);
@@ -1620,11 +1618,10 @@ module tb_voq #(
     first_id = next_id;
     send_packet(mc, dest, cls, 2 * CELL_BYTES + BEAT_BYTES + 8);
     send_packet(mc, dest, cls, 2 * CELL_BYTES);
-    send_packet(mc, dest, cls, CELL_BYTES + 16);
+    send_packet(mc, dest, cls, CELL_BYTES);
     wait_cycles(8);
     check_outcomes(step);
 
-    bad_index = on_last ? 2 : 1;
     bad_cell = alloc_log[bad_index];
     case (field)
       FLIP_FIRST: begin
@@ -2032,12 +2029,13 @@ module tb_voq #(
     step_link_error(MEM_PKT_NEXT);
     step_free_error();
     step_two_broken_headers();
-    for (int on_last = 0; on_last < 2; on_last++) begin
-      step_broken_header(1'b0, FLIP_FIRST, on_last[0]);
-      step_broken_header(1'b0, FLIP_LAST, on_last[0]);
-      step_broken_header(1'b0, FLIP_CLASS, on_last[0]);
-      step_broken_header(1'b0, FLIP_BYTES, on_last[0]);
-      step_broken_header(1'b1, FLIP_LAST, on_last[0]);
+    for (int index = 0; index < 3; index++) begin
+      for (int mc = 0; mc < 2; mc++) begin
+        step_broken_header(mc[0], FLIP_FIRST, index);
+        step_broken_header(mc[0], FLIP_LAST, index);
+        step_broken_header(mc[0], FLIP_CLASS, index);
+        step_broken_header(mc[0], FLIP_BYTES, index);
+      end
     end
     step_two_errors();
     step_reinit_mc();
