@@ -152,28 +152,33 @@ module sxb_egr_chk #(
   // is the length the scheduler reserved and a purge would return. The LAST
   // flag of every header without ERR must agree with that count.
   localparam NUM_CTX = 2 * RADIX * NUM_CLASSES;
-  int ctx_len  [NUM_CTX];
-  int ctx_cells[NUM_CTX];
+  int   ctx_len   [NUM_CTX];
+  int   ctx_cells [NUM_CTX];
+  logic count_last;
+
+  always_comb begin
+    if (hdr_first) count_last = (int'(hdr_len) == 1);
+    else count_last = (ctx_cells[arr_ctx] + 1 == ctx_len[arr_ctx]);
+  end
 
   always @(posedge clk) begin
     if (rst_n && arr_alloc) begin
       if (hdr_first) begin
         ctx_len[arr_ctx]   = int'(hdr_len);
         ctx_cells[arr_ctx] = 1;
-        if (hdr_len == '0) $error("first cell for context %0d with no length", arr_ctx);
       end else begin
         ctx_cells[arr_ctx]++;
       end
-      if (!hdr_err && hdr_last != (ctx_cells[arr_ctx] == ctx_len[arr_ctx]))
-        $error(
-            "context %0d: LAST is %b at cell %0d of a packet of %0d",
-            arr_ctx,
-            hdr_last,
-            ctx_cells[arr_ctx],
-            ctx_len[arr_ctx]
-        );
     end
   end
+
+  a_first_len :
+  assert property (arr_alloc && hdr_first |-> hdr_len != '0)
+  else $error("first cell for context %0d with no length", arr_ctx);
+
+  a_last_count :
+  assert property (arr_alloc && !hdr_err |-> hdr_last == count_last)
+  else $error("context %0d: LAST is %b where the count gives %b", arr_ctx, hdr_last, count_last);
 
   // Cells held, kept from the allocations and frees
   logic [EGR_CELLS-1:0] stored;
