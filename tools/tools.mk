@@ -33,3 +33,5 @@ EQUIV_CMD = eqcheck
 
 # Versions, for the record
 TOOL_VERSIONS = poppy --version; gatesyn --version; eqcheck --version; laypnr -version
+
+include tools/pnr.mk

@@ -1,0 +1,58 @@
+# Command lines of make pnr: synthesis for layout, the flow with laypnr as its
+# OpenROAD, the report of a routed block and eqcheck of the routed netlist. The Makefile includes this file through tools.mk
+# and uses only the variables below.
+
+pnr_comma := ,
+pnr_space := $(subst ,, )
+
+PNR_LIB_DIR = $(FLOW_HOME)/platforms/asap7/lib/NLDM
+PNR_CELL_LIBS = $(foreach name,AO_RVT_SS_nldm_211120.lib.gz INVBUF_RVT_SS_nldm_220122.lib.gz \
+  OA_RVT_SS_nldm_211120.lib.gz SEQ_RVT_SS_nldm_220123.lib SIMPLE_RVT_SS_nldm_211120.lib.gz, \
+  $(PNR_LIB_DIR)/asap7sc7p5t_$(name))
+PNR_MACRO_LIBS = $(foreach macro,$(MACROS),$(PNR_LIB_DIR)/$(macro).lib)
+PNR_SOURCES = $(addprefix -G ,$(2)) $(addprefix --blackbox ,$(MACROS)) -f $(abspath $(3)) \
+  $(abspath $(MACRO_STUBS))
+
+# Synthesis of one block at the slow corner, with the stages that guide the
+# equivalence check: $(call PNR_SYNTH_CMD,top,parameters,file list,folder)
+PNR_SYNTH_CMD = gatesyn --top $(1) $(addprefix --lib ,$(PNR_CELL_LIBS) $(PNR_MACRO_LIBS)) \
+  --dont-use '*x1p*_ASAP7*' --dont-use '*xp*_ASAP7*' --dont-use 'SDF*' --dont-use 'ICG*' \
+  $(addprefix --sdc ,$(PNR_SDC) $(PNR_SYNTH_SDC)) --same-polarity --threads $(PNR_THREADS) \
+  --stages $(4)/stages -o $(4)/$(1).v $(PNR_SOURCES)
+
+# The flow to a routed and reported block: $(call PNR_FLOW_CMD,config.mk,work folder),
+# with PNR_UNIT and PNR_NETLIST in the environment
+PNR_FLOW_CMD = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+  DESIGN_CONFIG=$(abspath $(1)) WORK_HOME=$(abspath $(2)) FLOW_HOME=$(FLOW_HOME) \
+  OPENROAD_EXE=$(shell command -v laypnr) NUM_CORES=$(PNR_THREADS) finish
+
+# Routed figures of a block at both corners:
+# $(call PNR_REPORT_CMD,results folder,reports folder,output)
+PNR_BC_LIBS = $(subst _SS_,_FF_,$(PNR_CELL_LIBS))
+PNR_REPORT_CMD = env PNR_RESULTS=$(abspath $(1)) PNR_REPORTS=$(abspath $(2)) PNR_OUT=$(abspath $(3)) \
+  PNR_WC_LIBS='$(PNR_CELL_LIBS) $(PNR_MACRO_LIBS)' PNR_BC_LIBS='$(PNR_BC_LIBS) $(PNR_MACRO_LIBS)' \
+  laypnr -exit $(PNR_REPORT_TCL)
+
+# Equivalence of a routed netlist with its RTL. The checker refuses inputs in
+# its working folder, so the job runs in FOLDER with its files in FOLDER/in:
+# $(call PNR_REF_CMD,top,parameters,file list,FOLDER) writes the reference,
+# $(call PNR_EQUIV_JOB,top,FOLDER) the job, with the stages of synthesis as hints, and
+# $(call PNR_EQUIV_CMD,FOLDER) proves it.
+PNR_REF_CMD = gatesyn ref --top $(1) -o $(abspath $(4))/in/ref.v $(PNR_SOURCES)
+PNR_EQUIV_JOB = { \
+  echo "input_paths:"; \
+  echo "  - ['in/ref.v', 'in/ref.v.boxes']"; \
+  echo "  - ['in/routed.v', 'in/ref.v.boxes']"; \
+  echo "verilog_design1_top: '$(1)'"; \
+  echo "verilog_design2_top: '$(1)'"; \
+  echo "liberty_files: [$(subst $(pnr_space),$(pnr_comma) ,$(foreach lib,$(PNR_CELL_LIBS),'$(lib)'))]"; \
+  echo "mode: replace"; \
+  echo "golden_x: free"; \
+  echo "coarse_cells: true"; \
+  echo "clock: ['clk']"; \
+  echo "hints: ['in/stages']"; \
+  echo "report_json: 'report.json'"; \
+  echo "log_file: 'equiv.log'"; \
+  echo "budget_wall_s: $(PNR_EQUIV_SECONDS)"; \
+  } > $(2)/job.yaml
+PNR_EQUIV_CMD = cd $(1) && eqcheck --config job.yaml
