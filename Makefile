@@ -91,7 +91,7 @@ SIM_PARAM_verilator := -G{name}={value}
 SUITES := dv/tests/suite_*.txt
 KNOWN_FAIL := dv/tests/known_fail.txt
 
-.PHONY: all lint lint-verilator lint-slang format format-check elab test synth versions clean
+.PHONY: all lint lint-verilator lint-slang format format-check elab test synth pnr versions clean
 
 all: lint elab test
 
@@ -307,6 +307,72 @@ synth-model-$(1):
 endef
 
 $(foreach r,$(SYNTH_RUNS),$(eval $(call synth_rule,$(r))))
+
+# Place and route, not part of CI. Each block is synthesized, laid out to a
+# routed and filled layout by the flow of syn/pnr/CONFIG/config.mk, timed at
+# both corners and proved equal to its RTL. doc/synthesis.rst says why the
+# RADIX 8 build goes unit by unit and the array at a reduced size.
+
+PNR_DIR := $(BUILD)/pnr
+PNR_SDC := syn/pnr/sxb_pnr.sdc
+PNR_SYNTH_SDC := syn/pnr/reset_cut.sdc
+PNR_REPORT_TCL := syn/pnr/report.tcl
+PNR_THREADS ?= 4
+PNR_MAX_GB ?= 10
+PNR_MAX_MINUTES ?= 120
+PNR_EQUIV_SECONDS ?= 1800
+
+PNR_CONFIGS := r8 xpt16
+PNR_PARAMS_r8 := RADIX=8 ING_CELLS=64 EGR_CELLS=128 MAX_PKT_BYTES=8192
+PNR_FILES_r8 := $(RTL_F)
+PNR_UNITS_r8 := sxb_ing sxb_voq sxb_egr sxb_xbar sxb_seq sxb_csr
+PNR_PARAMS_xpt16 := RADIX=4
+PNR_FILES_xpt16 := $(SCHED_F)
+PNR_UNITS_xpt16 := sxb_xpt
+PNR_BLOCKS := $(foreach c,$(PNR_CONFIGS),$(addprefix $(c).,$(PNR_UNITS_$(c))))
+
+pnr_limited = python3 syn/run_limited.py --max-gb $(PNR_MAX_GB) --max-minutes $(PNR_MAX_MINUTES) \
+  --log $(1).log --usage $(1).usage --
+
+pnr:
+	@mkdir -p $(PNR_DIR)
+	@status=0; \
+	for block in $(PNR_BLOCKS); do $(MAKE) --no-print-directory pnr-$$block || status=1; done; \
+	python3 syn/pnr/summary.py --out $(PNR_DIR)/summary.txt $(addprefix $(PNR_DIR)/,$(subst .,/,$(PNR_BLOCKS))) \
+	  || status=1; \
+	[ $$status -eq 0 ] || { echo "FAIL pnr"; exit 1; }; \
+	echo "pnr passed"
+
+define pnr_rule
+.PHONY: pnr-$(1).$(2)
+pnr-$(1).$(2):
+	@rm -rf $(PNR_DIR)/$(1)/$(2)
+	@mkdir -p $(PNR_DIR)/$(1)/$(2)/synth $(PNR_DIR)/$(1)/$(2)/equiv/in
+	@echo "pnr $(1) $(2): synthesis"
+	@$(call pnr_limited,$(PNR_DIR)/$(1)/$(2)/synth) \
+	  $(call PNR_SYNTH_CMD,$(2),$(PNR_PARAMS_$(1)),$(PNR_FILES_$(1)),$(PNR_DIR)/$(1)/$(2)/synth) \
+	  || { tail -20 $(PNR_DIR)/$(1)/$(2)/synth.log; exit 1; }
+	@echo "pnr $(1) $(2): layout"
+	@env PNR_UNIT=$(2) PNR_NETLIST=$(abspath $(PNR_DIR)/$(1)/$(2)/synth/$(2).v) \
+	  $(call pnr_limited,$(PNR_DIR)/$(1)/$(2)/flow) \
+	  $(call PNR_FLOW_CMD,syn/pnr/$(1)/config.mk,$(PNR_DIR)/$(1)/$(2)) \
+	  || { tail -20 $(PNR_DIR)/$(1)/$(2)/flow.log; exit 1; }
+	@echo "pnr $(1) $(2): timing"
+	@$(call pnr_limited,$(PNR_DIR)/$(1)/$(2)/report) \
+	  $(call PNR_REPORT_CMD,$(PNR_DIR)/$(1)/$(2)/results/asap7/$(1)_$(2)/base,$(PNR_DIR)/$(1)/$(2)/reports/asap7/$(1)_$(2)/base,$(PNR_DIR)/$(1)/$(2)/figures.txt) \
+	  || { tail -20 $(PNR_DIR)/$(1)/$(2)/report.log; exit 1; }
+	@echo "pnr $(1) $(2): equivalence"
+	@cp $(PNR_DIR)/$(1)/$(2)/results/asap7/$(1)_$(2)/base/6_final.v $(PNR_DIR)/$(1)/$(2)/equiv/in/routed.v
+	@cp -r $(PNR_DIR)/$(1)/$(2)/synth/stages $(PNR_DIR)/$(1)/$(2)/equiv/in/stages
+	@$(call PNR_REF_CMD,$(2),$(PNR_PARAMS_$(1)),$(PNR_FILES_$(1)),$(PNR_DIR)/$(1)/$(2)/equiv) \
+	  > $(PNR_DIR)/$(1)/$(2)/equiv/ref.log 2>&1 || { tail -20 $(PNR_DIR)/$(1)/$(2)/equiv/ref.log; exit 1; }
+	@$(call PNR_EQUIV_JOB,$(2),$(PNR_DIR)/$(1)/$(2)/equiv)
+	@status=0; ( $(call PNR_EQUIV_CMD,$(PNR_DIR)/$(1)/$(2)/equiv) ) > $(PNR_DIR)/$(1)/$(2)/equiv/run.log 2>&1 \
+	  || status=$$$$?; echo $$$$status > $(PNR_DIR)/$(1)/$(2)/equiv/exit; \
+	  [ $$$$status -eq 0 ] || { tail -20 $(PNR_DIR)/$(1)/$(2)/equiv/run.log; exit 1; }
+endef
+
+$(foreach c,$(PNR_CONFIGS),$(foreach u,$(PNR_UNITS_$(c)),$(eval $(call pnr_rule,$(c),$(u)))))
 
 versions:
 	@$(TOOL_VERSIONS); verilator --version; slang --version; verible-verilog-format --version | head -1

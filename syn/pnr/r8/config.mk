@@ -1,0 +1,36 @@
+# Whole subsystem at RADIX 8 with 64-cell input and 128-cell reassembly
+# buffers. The build has about 830,000 cells, so make pnr lays it out unit by
+# unit: PNR_UNIT names the unit and PNR_NETLIST its synthesized netlist, and
+# every unit shares this file and the constraints beside it.
+PNR_DIR := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))..)
+
+export PLATFORM = asap7
+export DESIGN_NAME = $(PNR_UNIT)
+export DESIGN_NICKNAME = r8_$(PNR_UNIT)
+export SYNTH_NETLIST_FILES = $(PNR_NETLIST)
+export SDC_FILE = $(PNR_DIR)/sxb_pnr.sdc
+
+# Slow corner for the flow, both corners for every timing report
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# SRAM macros of the input and reassembly buffers
+PNR_MACROS = fakeram7_256x256 fakeram7_256x32 fakeram7_64x256 fakeram7_128x64
+export ADDITIONAL_LEFS = $(foreach macro,$(PNR_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(PNR_MACROS),$(LIB_DIR)/$(macro).lib)
+export GDS_ALLOW_EMPTY = fake.*
+export MACRO_PLACE_HALO = 2 2
+
+export CORE_UTILIZATION = 40
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN = 2
+
+# Hold is repaired with 20 ps to spare, because the estimate that the repair
+# works from reads a few ps more optimistic than the extracted wires
+export HOLD_SLACK_MARGIN = 20
+
+# Reset cut from timing while the floorplan repairs, see reset_cut.sdc
+export PRE_FLOORPLAN_TCL = $(PNR_DIR)/reset_cut.sdc
+export POST_FLOORPLAN_TCL = $(PNR_DIR)/reset_timed.tcl

@@ -1,0 +1,17 @@
+# Layout constraints of every block that make pnr builds
+set clk_period 1739
+set clk_port [get_ports clk]
+create_clock -name clk -period $clk_period $clk_port
+set_clock_uncertainty 50 [get_clocks clk]
+
+# Port budgets
+set io_max_share 0.33
+set io_min_share 0.02
+set inputs [lsearch -inline -all -not -exact [all_inputs] $clk_port]
+set_input_delay -clock clk -max [expr {$io_max_share * $clk_period}] $inputs
+set_input_delay -clock clk -min [expr {$io_min_share * $clk_period}] $inputs
+set_output_delay -clock clk -max [expr {$io_max_share * $clk_period}] [all_outputs]
+set_output_delay -clock clk -min [expr {$io_min_share * $clk_period}] [all_outputs]
+
+set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $inputs
+set_load 2.0 [all_outputs]

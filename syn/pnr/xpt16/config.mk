@@ -1,0 +1,27 @@
+# Crosspoint array with its arbiters alone. At RADIX 16 the array has about
+# 475,000 cells, so make pnr lays it out at RADIX 4 (16 tiles), the largest
+# array under 40,000 cells, from the same RTL and constraints.
+PNR_DIR := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))..)
+
+export PLATFORM = asap7
+export DESIGN_NAME = $(PNR_UNIT)
+export DESIGN_NICKNAME = xpt16_$(PNR_UNIT)
+export SYNTH_NETLIST_FILES = $(PNR_NETLIST)
+export SDC_FILE = $(PNR_DIR)/sxb_pnr.sdc
+
+# Slow corner for the flow, both corners for every timing report
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES)
+
+export CORE_UTILIZATION = 50
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN = 2
+
+# Hold is repaired with 20 ps to spare, as in the RADIX 8 build
+export HOLD_SLACK_MARGIN = 20
+
+# Reset cut from timing while the floorplan repairs, see reset_cut.sdc
+export PRE_FLOORPLAN_TCL = $(PNR_DIR)/reset_cut.sdc
+export POST_FLOORPLAN_TCL = $(PNR_DIR)/reset_timed.tcl
