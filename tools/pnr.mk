@@ -1,6 +1,7 @@
 # Command lines of make pnr: synthesis for layout, the flow with laypnr as its
-# OpenROAD, the report of a routed block and eqcheck of the routed netlist. The Makefile includes this file through tools.mk
-# and uses only the variables below.
+# OpenROAD, the report of a routed block, eqcheck of the routed netlist and the
+# netlist test on poppy. The Makefile includes this file through tools.mk and
+# uses only the variables below.
 
 pnr_comma := ,
 pnr_space := $(subst ,, )
@@ -13,12 +14,14 @@ PNR_MACRO_LIBS = $(foreach macro,$(MACROS),$(PNR_LIB_DIR)/$(macro).lib)
 PNR_SOURCES = $(addprefix -G ,$(2)) $(addprefix --blackbox ,$(MACROS)) -f $(abspath $(3)) \
   $(abspath $(MACRO_STUBS))
 
-# Synthesis of one block at the slow corner, with the stages that guide the
-# equivalence check: $(call PNR_SYNTH_CMD,top,parameters,file list,folder)
-PNR_SYNTH_CMD = gatesyn --top $(1) $(addprefix --lib ,$(PNR_CELL_LIBS) $(PNR_MACRO_LIBS)) \
+# Synthesis of one block at the slow corner:
+# $(call PNR_SYNTH_TOP_CMD,top,parameters,file list,folder) writes FOLDER/TOP.v,
+# and PNR_SYNTH_CMD also the stages that guide the equivalence check
+PNR_SYNTH_TOP_CMD = gatesyn --top $(1) $(addprefix --lib ,$(PNR_CELL_LIBS) $(PNR_MACRO_LIBS)) \
   --dont-use '*x1p*_ASAP7*' --dont-use '*xp*_ASAP7*' --dont-use 'SDF*' --dont-use 'ICG*' \
   $(addprefix --sdc ,$(PNR_SDC) $(PNR_SYNTH_SDC)) --same-polarity --threads $(PNR_THREADS) \
-  --stages $(4)/stages -o $(4)/$(1).v $(PNR_SOURCES)
+  -o $(4)/$(1).v $(PNR_SOURCES)
+PNR_SYNTH_CMD = $(PNR_SYNTH_TOP_CMD) --stages $(4)/stages
 
 # The flow to a routed and reported block: $(call PNR_FLOW_CMD,config.mk,work folder),
 # with PNR_UNIT and PNR_NETLIST in the environment
@@ -56,3 +59,10 @@ PNR_EQUIV_JOB = { \
   echo "budget_wall_s: $(PNR_EQUIV_SECONDS)"; \
   } > $(2)/job.yaml
 PNR_EQUIV_CMD = cd $(1) && eqcheck --config job.yaml
+
+# Netlist test on the ASAP7 cell models, from unknown state:
+# $(call PNR_SIM_CMD,file list,top,seed,netlist and plusargs)
+PNR_CELL_MODELS = $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
+  $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
+PNR_SIM_CMD = poppy sim -nospecify $(addprefix -v ,$(PNR_CELL_MODELS)) -f $(1) --top $(2) \
+  --seed $(3) --threads 1 $(4)
