@@ -334,14 +334,36 @@ PNR_BLOCKS := $(foreach c,$(PNR_CONFIGS),$(addprefix $(c).,$(PNR_UNITS_$(c))))
 pnr_limited = python3 syn/run_limited.py --max-gb $(PNR_MAX_GB) --max-minutes $(PNR_MAX_MINUTES) \
   --log $(1).log --usage $(1).usage --
 
+PNR_TEST_F := dv/tb/top_netlist.f
+PNR_TEST_ARGS := +pkts=12 +seed=2
+PNR_TEST_DIR := $(PNR_DIR)/r8/sxb_top
+
 pnr:
 	@mkdir -p $(PNR_DIR)
 	@status=0; \
 	for block in $(PNR_BLOCKS); do $(MAKE) --no-print-directory pnr-$$block || status=1; done; \
-	python3 syn/pnr/summary.py --out $(PNR_DIR)/summary.txt $(addprefix $(PNR_DIR)/,$(subst .,/,$(PNR_BLOCKS))) \
-	  || status=1; \
+	$(MAKE) --no-print-directory pnr-netlist || status=1; \
+	python3 syn/pnr/summary.py --out $(PNR_DIR)/summary.txt --test $(PNR_TEST_DIR)/test.log \
+	  $(addprefix $(PNR_DIR)/,$(subst .,/,$(PNR_BLOCKS))) || status=1; \
 	[ $$status -eq 0 ] || { echo "FAIL pnr"; exit 1; }; \
 	echo "pnr passed"
+
+# The whole RADIX 8 build synthesized flat, for the netlist test. The test
+# starts from unknown state and checks that every control output is known
+# after reset before it sends its packets.
+.PHONY: pnr-netlist
+pnr-netlist:
+	@rm -rf $(PNR_TEST_DIR)
+	@mkdir -p $(PNR_TEST_DIR)/synth
+	@echo "pnr r8 sxb_top: synthesis"
+	@$(call pnr_limited,$(PNR_TEST_DIR)/synth) \
+	  $(call PNR_SYNTH_TOP_CMD,sxb_top,$(PNR_PARAMS_r8),$(RTL_F),$(PNR_TEST_DIR)/synth) \
+	  || { tail -20 $(PNR_TEST_DIR)/synth.log; exit 1; }
+	@echo "pnr r8 sxb_top: netlist test"
+	@$(call pnr_limited,$(PNR_TEST_DIR)/test) \
+	  $(call PNR_SIM_CMD,$(PNR_TEST_F),tb_netlist,1,$(PNR_TEST_DIR)/synth/sxb_top.v $(PNR_TEST_ARGS)) \
+	  || { tail -20 $(PNR_TEST_DIR)/test.log; exit 1; }
+	@grep -q '^TEST PASSED' $(PNR_TEST_DIR)/test.log || { tail -20 $(PNR_TEST_DIR)/test.log; exit 1; }
 
 define pnr_rule
 .PHONY: pnr-$(1).$(2)

@@ -36,6 +36,20 @@ def drc_count(block):
     return count
 
 
+def netlist_test(path):
+    """The result line of the netlist test, and what is wrong with it."""
+    try:
+        with open(path) as handle:
+            text = handle.read().splitlines()
+    except OSError as error:
+        return "netlist test: no log", f"netlist test: {error}"
+    result = [line for line in text if line.startswith("netlist:")]
+    passed = "TEST PASSED" in text
+    line = f"netlist test: {result[-1][len('netlist:'):].strip() if result else 'no result'}, " + \
+        ("passed" if passed else "failed")
+    return line, None if passed and result else "netlist test did not pass"
+
+
 def block_row(block):
     """One row of figures and the list of targets it misses."""
     unit = os.path.basename(block)
@@ -79,6 +93,7 @@ def block_row(block):
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--out", required=True)
+    parser.add_argument("--test", required=True, help="log of the netlist test")
     parser.add_argument("blocks", nargs="+")
     args = parser.parse_args()
 
@@ -108,6 +123,10 @@ def main():
     lines = ["  ".join(text.ljust(width) for text, width in zip(line, widths))
              for line in [header] + rows]
     lines.append("slack as worst / total negative")
+    test_line, test_problem = netlist_test(args.test)
+    lines.append(test_line)
+    if test_problem:
+        failures.append(test_problem)
     lines.extend(f"FAIL {failure}" for failure in failures)
     text = "\n".join(lines) + "\n"
     sys.stdout.write(text)

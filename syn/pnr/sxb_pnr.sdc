@@ -2,7 +2,11 @@
 set clk_period 1739
 set clk_port [get_ports clk]
 create_clock -name clk -period $clk_period $clk_port
-set_clock_uncertainty 50 [get_clocks clk]
+set_clock_uncertainty -setup 50 [get_clocks clk]
+
+# Hold compares launch and capture on the same edge, so jitter drops out and
+# the propagated tree already carries the skew. The 10 ps left is margin.
+set_clock_uncertainty -hold 10 [get_clocks clk]
 
 # Port budgets
 set io_max_share 0.33

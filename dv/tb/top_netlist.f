@@ -1,0 +1,14 @@
++incdir+dv/models
+dv/models/fakeram7_128x64.sv
+dv/models/fakeram7_2048x39.sv
+dv/models/fakeram7_256x256.sv
+dv/models/fakeram7_256x32.sv
+dv/models/fakeram7_256x34.sv
+dv/models/fakeram7_64x21.sv
+dv/models/fakeram7_64x25.sv
+dv/models/fakeram7_64x256.sv
+dv/models/fakeram7_64x28.sv
+dv/bfm/sxb_axis_source.sv
+dv/bfm/sxb_axis_sink.sv
+dv/bfm/sxb_apb_master.sv
+syn/pnr/tb_netlist.sv
