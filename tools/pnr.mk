@@ -24,10 +24,15 @@ PNR_SYNTH_TOP_CMD = gatesyn --top $(1) $(addprefix --lib ,$(PNR_CELL_LIBS) $(PNR
 PNR_SYNTH_CMD = $(PNR_SYNTH_TOP_CMD) --stages $(4)/stages
 
 # The flow to a routed and reported block: $(call PNR_FLOW_CMD,config.mk,work folder),
-# with PNR_UNIT and PNR_NETLIST in the environment
+# with PNR_UNIT and PNR_NETLIST in the environment. The hook pnr_align.tcl
+# keeps the source latency of the port clock at the clock's arrival at the
+# registers from global placement on. laypnr keeps that setting in the .odb,
+# so later steps and the report follow it too. The flow's variable for it,
+# PNR_ALIGN_VIRTUAL_CLOCKS=1, did not reach the steps.
 PNR_FLOW_CMD = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
   DESIGN_CONFIG=$(abspath $(1)) WORK_HOME=$(abspath $(2)) FLOW_HOME=$(FLOW_HOME) \
-  OPENROAD_EXE=$(shell command -v laypnr) NUM_CORES=$(PNR_THREADS) finish
+  OPENROAD_EXE=$(shell command -v laypnr) NUM_CORES=$(PNR_THREADS) \
+  PRE_GLOBAL_PLACE_SKIP_IO_TCL=$(abspath tools/pnr_align.tcl) finish
 
 # Routed figures of a block at both corners:
 # $(call PNR_REPORT_CMD,results folder,reports folder,output)
