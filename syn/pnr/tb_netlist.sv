@@ -314,6 +314,7 @@ module tb_netlist;
     // and unknown data through the reset and after it
     repeat (2) @(negedge clk);
     start_unknown = $isunknown({s_axis_tready, m_axis_tvalid, pready, pslverr, irq});
+    if (!start_unknown) fail("control outputs known before the reset, so the start is not unknown");
     rst_n = 1'b0;
     repeat (RESET_CYCLES) @(posedge clk);
     rst_n = 1'b1;
