@@ -62,6 +62,7 @@ PNR_EQUIV_JOB = { \
   echo "report_json: 'report.json'"; \
   echo "log_file: 'equiv.log'"; \
   echo "budget_wall_s: $(PNR_EQUIV_SECONDS)"; \
+  echo "budget_rss_gb: $(PNR_MAX_GB)"; \
   } > $(2)/job.yaml
 PNR_EQUIV_CMD = cd $(1) && eqcheck --config job.yaml
 
