@@ -49,9 +49,9 @@ Targets missed
   slang only. ``make lint-full`` adds the Verilator run and has not
   completed here. Verilator does not lint ``sxb_xpt`` at RADIX 128 (slang
   does), and the array's RADIX 128 test runs on the simulator only.
-* ``make pnr``, line and branch coverage, and the formal proofs are not part
-  of this release. With port disable and reinitialization built, they are
-  the next steps.
+* Line and branch coverage and the formal proofs are not part of this
+  release. With port disable and reinitialization built, they are the next
+  steps.
 
 Mutants
 -------
@@ -126,5 +126,19 @@ Weaknesses
   its reservation walk, earlier in the pass.
 * Software must wait for ``FLUSH_DONE`` before it enables a disabled port
   again. Nothing in the block enforces it.
+* ``make pnr`` lays out the RADIX 8 build unit by unit, each unit against
+  port budgets of a third of the period, so a path from one unit into
+  another is never timed in full after layout. The synthesis of the
+  default build shows such paths failing (doc/synthesis.rst, Failing
+  paths).
+* The tile array is laid out at RADIX 4 only. Neither the array of the
+  RADIX 8 build (119,500 cells) nor the array at RADIX 16 (475,217 cells)
+  was laid out, and the grant step's column prefix tree is 4 tiles long in
+  the layout against 8 and 16 in those builds.
+* The top-level RTL testbench reaches into the design by hierarchical
+  names and does not build on a netlist. The synthesized RADIX 8 netlist
+  runs a testbench of its own (unicast traffic and the start from unknown
+  state), without the scoreboard, the reference matcher, multicast, drops,
+  register tests or error injection.
 * Every flush pass walks all RADIX rows, a reinitialization pass included,
   so a pass takes ``4 * CELL_BEATS + RADIX + 15`` cycles.

@@ -192,3 +192,219 @@ Some of these need care when read:
 * The grant step in the default build fails by 1041 ps, more than in the
   array run, because there the row's matched state and the rooms come from
   the real sequencer and its unbuffered broadcasts instead of port budgets.
+
+Place and route
+---------------
+
+``make pnr`` takes two configurations through synthesis and the stock
+OpenROAD-flow-scripts on ASAP7 to a routed, filled layout, outside CI. The
+first is the whole subsystem at RADIX 8 with 64-cell input and 128-cell
+reassembly buffers (``ING_CELLS`` 64, ``EGR_CELLS`` 128, the other
+parameters at their defaults but ``MAX_PKT_BYTES`` 8192, the largest packet
+that 64 input cells hold), whose data memories sit on the fakeram7 SRAM
+macros. The second is the crosspoint array with its
+arbiters alone. Each configuration has its own ``config.mk`` in
+``syn/pnr/`` (``r8``, ``xpt16``), written in the flow's variables, and both
+read the constraints of ``syn/pnr/sxb_pnr.sdc``. tools/README.rst names the
+tools and their command lines.
+
+For every block the target runs these steps, each under a limit of 10 GB
+and 120 minutes (``PNR_MAX_GB``, ``PNR_MAX_MINUTES``):
+
+#. Synthesis at the slow corner with the layout constraints.
+#. The flow to ``finish`` on ``PNR_THREADS`` cores (4 by default), with the
+   netlist as ``SYNTH_NETLIST_FILES``, corners WC (SS, 0.63 V, 100 C) and
+   BC (FF, 0.77 V, 25 C), and the macros' LEF and Liberty files as
+   ``ADDITIONAL_LEFS`` and ``ADDITIONAL_LIBS``.
+#. A timing report of ``6_final.odb`` with the extracted parasitics at both
+   corners (``syn/pnr/report.tcl``): cells without fillers, taps and decaps,
+   signal nets with two pins or more and how many of them have wires, core
+   utilization, and worst and total negative slack of setup and hold at WC
+   and BC.
+#. An equivalence check of the routed netlist against the block's RTL.
+
+After the blocks it synthesizes the whole RADIX 8 build flat and runs the
+netlist test, and ``syn/pnr/summary.py`` prints the table to
+``build/pnr/summary.txt``. The target fails on a block without figures, a
+signal net without wires, any router DRC violation, a negative setup or
+hold slack at either corner, an equivalence check that does not end with a
+proof, or a netlist test that does not pass.
+
+Sizes
+~~~~~
+
+We counted the cells of synthesis first. The RADIX 8 build has about
+827,000 cells flat and the array at RADIX 16 has 475,217, so both are past
+the 40,000 cells up to which the specification asks for a block whole. We
+lay the RADIX 8 build out unit by unit and the array at a reduced size.
+The counts of the laid-out blocks are those of ``make pnr``'s own
+synthesis, the others are from trial syntheses with the same constraints:
+
+========================= ============== ============================================
+Block                     Synthesis      Laid out as
+                          cells
+========================= ============== ============================================
+RADIX 8 build, flat       about 827,000  its units, from ``r8/config.mk``
+``sxb_ing``               5,377          whole
+``sxb_voq``               45,331         whole
+``sxb_egr``               28,684         whole
+``sxb_xbar``              12,824         whole
+``sxb_seq``               6,763          whole
+``sxb_csr``               27,138         whole
+``sxb_xpt`` at RADIX 8    119,500        not laid out, see the array below
+array at RADIX 16         475,217        the array at RADIX 4 (16 tiles), 29,732
+                                         cells, from ``xpt16/config.mk``
+========================= ============== ============================================
+
+Every unit of the RADIX 8 build comes from the same ``config.mk`` and
+constraints, with the unit's name in ``PNR_UNIT``. ``sxb_ing``, ``sxb_voq``
+and ``sxb_egr`` are laid out once, for port 0, because ``PORT_ID`` only
+selects a constant (the port's own enable bit, its source number and its
+own multicast member). ``sxb_top`` holds no logic of its own. ``sxb_voq``
+is 13% over the 40,000 cells and is still taken whole, because its parts
+share the input buffer's memories and its read pipeline, and a split would
+put budgets on paths that stay inside one unit. The array is the only
+part that grows with RADIX squared, and RADIX 4 is the largest array under
+40,000 cells. It has every kind of tile and prefix tree of the RADIX 16
+array, but a column prefix tree of 4 tiles instead of 16, so its grant
+step is shorter than at RADIX 16.
+
+Constraints
+~~~~~~~~~~~
+
+``syn/pnr/sxb_pnr.sdc`` sets the clock and a separate minimum and maximum
+delay on every port but the clock, the reset included:
+
+=========================== =================================================
+Constraint                  Value
+=========================== =================================================
+clock ``clk``               1739 ps
+port clock ``vclk``         virtual, 1739 ps, source latency kept at the
+                            clock's arrival at the block's registers
+clock uncertainty           50 ps for setup, 10 ps for hold
+input and output delay      33% of the period at most, 2% at least, on
+                            ``vclk``
+input drive, output load    ``BUFx2_ASAP7_75t_R``, 2 fF
+=========================== =================================================
+
+The port delays are given on a virtual clock because the unit on the other
+side of a port hangs on the same clock tree as the block. The router keeps
+the virtual clock's source latency equal to the arrival of ``clk`` at the
+block's registers, from placement to the final report, so that a port is
+timed as if the neighbour's register were clocked like the block's own.
+In a first run with the delays on ``clk`` itself, the insertion delay of
+the tree (about 120 to 250 ps) went against every input path in hold and
+every output path in setup. The crossbar then failed hold by 122 ps at WC
+on its input registers, and ``sxb_voq`` failed setup by 114 ps on its
+admission outputs, with 254 ps of its path spent in the clock tree.
+
+Hold is checked on one clock edge, so jitter does not enter it and the
+propagated clock tree already carries the skew. We therefore keep 10 ps of
+uncertainty for hold. In the first run, with 50 ps for hold as well, the
+hold repair of ``sxb_ing`` stopped at its buffer limit with 1,584 failing
+endpoints. The flow repairs hold with 20 ps to spare
+(``HOLD_SLACK_MARGIN``), because the routed parasitics came out a few ps
+worse than the estimate that the repair works from.
+
+The reset has no buffer tree before placement. It is cut from timing
+(``syn/pnr/reset_cut.sdc``) in synthesis and in the floorplan's timing
+repair, so that neither works on a net of some thousand loads with a
+nanosecond slew. The floorplan's last hook puts it back
+(``reset_timed.tcl``) before the flow writes its constraints, and from
+global placement on the recovery and removal checks of the reset are timed
+like every other path. This is the only timing exception.
+
+The units are timed alone, so a path that crosses from one unit to another
+is timed as two halves against the port budgets, not in full. The failing
+paths between units in the synthesis results above are not covered here.
+
+Netlist test
+~~~~~~~~~~~~
+
+The RTL testbench of the top reaches inside the design by hierarchical
+names (the memories of each input for error injection, and the scheduler's
+wires for the scoreboard and the reference matcher), which a flat netlist
+does not have. The netlist test is therefore a testbench of its own,
+``syn/pnr/tb_netlist.sv``, built from the file list ``dv/tb/top_netlist.f``
+with the AXI4-Stream and APB models of ``dv/bfm`` and the macro models of
+``dv/models``. It runs on the ASAP7 cell models, whose flip-flops start
+unknown, in two parts:
+
+#. Start from unknown state. The clock runs for two cycles with the reset
+   high before the reset comes, and the test fails unless some control
+   output is unknown then. The reset is held low for 16 cycles with idle
+   handshakes (``TVALID``, ``TREADY``, ``PSEL`` and ``PENABLE``
+   low) and unknown data, and released. From the first edge after the
+   release on, ``s_axis_tready``, ``m_axis_tvalid``, ``pready``,
+   ``pslverr`` and ``irq`` must be known in every cycle, and so must
+   ``tlast``, ``tkeep``, ``tdest`` and ``tuser`` of an output whenever its
+   ``tvalid`` is high. The data inputs stay unknown for 200 cycles after
+   the release.
+#. Traffic. The test reads the ID register through APB and sends 12
+   unicast packets of 64 to 1,024 bytes from every input to random outputs
+   and classes, with 10% bubbles at the sources and 80% ready at the sinks.
+   Every packet must come out of its output once, with the bytes it went
+   in with, in order per input, output and class, and the sinks check the
+   AXI4-Stream rules.
+
+The expected packets are taken at the input ports of the netlist, not from
+the design. As a check of the test, a copy of an earlier netlist with two
+data bits of output 0 swapped failed it (two packets reported as
+different), while the unchanged netlist passed.
+
+Results
+~~~~~~~
+
+Every figure below comes from one run of ``make pnr`` with
+``PNR_THREADS=4`` on RTL commit ``25c5ff0``, on the shared 8-core machine
+at a load average of about 50. Slacks are in ps, as worst / total
+negative, from the extracted parasitics of the routed layout. Cells are
+those of the routed layout without fillers, taps and decaps, so they
+include the buffers of the resizer, the clock tree and the hold repair.
+Utilization is the cell area over the core area, macros and taps
+included. Minutes count synthesis, the flow and the timing report, and
+the equivalence check follows in seconds.
+
+============== ====== ===== =========== ========== =========== ========== ====== =========== ======= =========
+Block          Cells  Util  Setup WC    Hold WC    Setup BC    Hold BC    DRC    Equivalence Minutes Equiv (s)
+============== ====== ===== =========== ========== =========== ========== ====== =========== ======= =========
+``sxb_ing``    6,942  0.47  +37 / 0     +37 / 0    +268 / 0    +24 / 0    0      equal       2.4     13
+``sxb_voq``    51,340 0.43  +18 / 0     +33 / 0    +338 / 0    +23 / 0    0      equal       12.2    123
+``sxb_egr``    31,005 0.42  +271 / 0    +32 / 0    +366 / 0    +19 / 0    0      equal       6.3     53
+``sxb_xbar``   23,681 0.58  +817 / 0    +44 / 0    +906 / 0    +16 / 0    0      equal       6.5     23
+``sxb_seq``    8,789  0.48  +70 / 0     +30 / 0    +545 / 0    +23 / 0    0      equal       3.1     19
+``sxb_csr``    32,225 0.44  +161 / 0    +52 / 0    +601 / 0    +22 / 0    0      equal       5.4     55
+array, RADIX 4 32,405 0.53  +110 / 0    +39 / 0    +296 / 0    +24 / 0    0      equal       10.0    98
+============== ====== ===== =========== ========== =========== ========== ====== =========== ======= =========
+
+``sxb_voq`` and ``sxb_egr`` hold two macros each (``fakeram7_256x256``
+and ``fakeram7_256x32`` for the cell data of the input buffer, two
+``fakeram7_256x256`` for the reassembly buffer). Every signal net of every
+block has wires, the router reports no DRC violation and no antenna
+violation, and every routed netlist was proved equal to its RTL. No block
+has a negative slack at either corner. The closest paths are the
+admission outputs of ``sxb_voq`` (``voq_adm_group``, ``voq_adm_len``,
++18 ps at WC against a third of the period outside the port), the same
+paths that failed by 114 ps with the port delays on ``clk``. Between its
+own registers ``sxb_voq`` has +40 ps.
+
+What was run and what was not
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make pnr`` ran in full once as described. Two earlier runs of the first
+blocks, with the port delays on ``clk`` and with 50 ps of hold
+uncertainty, gave the figures quoted under Constraints and were then
+stopped. The equivalence checks compare each routed netlist with its RTL
+in mode ``replace`` with registers free (tools/README.rst), so they prove
+that every power-up of the netlist acts as one of the RTL, and the macros
+are compared at their pins.
+
+These were not run or not checked:
+
+* A DRC of the final GDS outside the router, and LVS. The flow writes
+  ``6_final.gds``, in which the fakeram macros are empty cells.
+* The IR-drop analysis that the flow runs in its final report is not read.
+* The routed netlists run in no simulation. The netlist test runs on the
+  flat synthesized netlist of the whole build, with zero-delay cell models
+  (no SDF).
+* The array of the RADIX 8 build and the array at RADIX 16, see Sizes.
