@@ -233,18 +233,19 @@ proof, or a netlist test that does not pass.
 Sizes
 ~~~~~
 
-We counted the cells of synthesis first. The RADIX 8 build has about
-827,000 cells flat and the array at RADIX 16 has 475,217, so both are past
+We counted the cells of synthesis first. The RADIX 8 build has 791,253
+cells flat and the array at RADIX 16 has 475,217, so both are past
 the 40,000 cells up to which the specification asks for a block whole. We
 lay the RADIX 8 build out unit by unit and the array at a reduced size.
-The counts of the laid-out blocks are those of ``make pnr``'s own
-synthesis, the others are from trial syntheses with the same constraints:
+The counts are those of ``make pnr``'s own synthesis, but for the two
+arrays, which come from trial syntheses (the array at RADIX 16 with the
+constraints of ``syn/sxb.sdc``):
 
 ========================= ============== ============================================
 Block                     Synthesis      Laid out as
                           cells
 ========================= ============== ============================================
-RADIX 8 build, flat       about 827,000  its units, from ``r8/config.mk``
+RADIX 8 build, flat       791,253        its units, from ``r8/config.mk``
 ``sxb_ing``               5,377          whole
 ``sxb_voq``               45,331         whole
 ``sxb_egr``               28,684         whole
@@ -292,7 +293,7 @@ side of a port hangs on the same clock tree as the block. The router keeps
 the virtual clock's source latency equal to the arrival of ``clk`` at the
 block's registers, from placement to the final report, so that a port is
 timed as if the neighbour's register were clocked like the block's own.
-In a first run with the delays on ``clk`` itself, the insertion delay of
+In an earlier run with the delays on ``clk`` itself, the insertion delay of
 the tree (about 120 to 250 ps) went against every input path in hold and
 every output path in setup. The crossbar then failed hold by 122 ps at WC
 on its input registers, and ``sxb_voq`` failed setup by 114 ps on its
@@ -333,8 +334,8 @@ unknown, in two parts:
 #. Start from unknown state. The clock runs for two cycles with the reset
    high before the reset comes, and the test fails unless some control
    output is unknown then. The reset is held low for 16 cycles with idle
-   handshakes (``TVALID``, ``TREADY``, ``PSEL`` and ``PENABLE``
-   low) and unknown data, and released. From the first edge after the
+   handshakes (``TVALID``, ``TREADY``, ``PSEL`` and ``PENABLE`` low) and
+   unknown data, and released. From the first edge after the
    release on, ``s_axis_tready``, ``m_axis_tvalid``, ``pready``,
    ``pslverr`` and ``irq`` must be known in every cycle, and so must
    ``tlast``, ``tkeep``, ``tdest`` and ``tuser`` of an output whenever its
@@ -357,8 +358,11 @@ Results
 
 Every figure below comes from one run of ``make pnr`` with
 ``PNR_THREADS=4`` on RTL commit ``25c5ff0``, on the shared 8-core machine
-at a load average of about 50. Slacks are in ps, as worst / total
-negative, from the extracted parasitics of the routed layout. Cells are
+at a load average of about 50. The whole target took 64 minutes. No
+synthesis, flow, report or simulation step went above 2.5 GB, and the
+equivalence checks, which run under their own limit of 10 GB, were not
+measured. Slacks are in ps, as worst / total negative, from the extracted
+parasitics of the routed layout. Cells are
 those of the routed layout without fillers, taps and decaps, so they
 include the buffers of the resizer, the clock tree and the hold repair.
 Utilization is the cell area over the core area, macros and taps
@@ -391,9 +395,14 @@ own registers ``sxb_voq`` has +40 ps.
 What was run and what was not
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
+The netlist test passed on the flat synthesized build (9.2 minutes of
+synthesis, 0.9 minutes of simulation): the control outputs were unknown
+before the reset and known in every cycle after it, and all 96 packets
+came out intact in 1,144 cycles.
+
 ``make pnr`` ran in full once as described. Two earlier runs of the first
-blocks, with the port delays on ``clk`` and with 50 ps of hold
-uncertainty, gave the figures quoted under Constraints and were then
+blocks, one with 50 ps of hold uncertainty and both with the port delays
+on ``clk``, gave the figures quoted under Constraints and were then
 stopped. The equivalence checks compare each routed netlist with its RTL
 in mode ``replace`` with registers free (tools/README.rst), so they prove
 that every power-up of the netlist acts as one of the RTL, and the macros
