@@ -310,8 +310,9 @@ $(foreach r,$(SYNTH_RUNS),$(eval $(call synth_rule,$(r))))
 
 # Place and route, not part of CI. Each block is synthesized, laid out to a
 # routed and filled layout by the flow of syn/pnr/CONFIG/config.mk, timed at
-# both corners and proved equal to its RTL. doc/synthesis.rst says why the
-# RADIX 8 build goes unit by unit and the array at a reduced size.
+# both corners and proved equal to its RTL. The synthesis document (Place and
+# route) says why the RADIX 8 build goes unit by unit and the array at a
+# reduced size.
 
 PNR_DIR := $(BUILD)/pnr
 PNR_SDC := syn/pnr/sxb_pnr.sdc

@@ -129,7 +129,7 @@ Weaknesses
 * ``make pnr`` lays out the RADIX 8 build unit by unit, each unit against
   port budgets of a third of the period, so a path from one unit into
   another is never timed in full after layout. The synthesis of the
-  default build shows such paths failing (doc/synthesis.rst, Failing
+  default build shows such paths failing (Sullana-XBAR synthesis, Failing
   paths).
 * The tile array is laid out at RADIX 4 only. Neither the array of the
   RADIX 8 build (119,500 cells) nor the array at RADIX 16 (475,217 cells)

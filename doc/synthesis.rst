@@ -205,11 +205,12 @@ that 64 input cells hold), whose data memories sit on the fakeram7 SRAM
 macros. The second is the crosspoint array with its
 arbiters alone. Each configuration has its own ``config.mk`` in
 ``syn/pnr/`` (``r8``, ``xpt16``), written in the flow's variables, and both
-read the constraints of ``syn/pnr/sxb_pnr.sdc``. tools/README.rst names the
-tools and their command lines.
+read the constraints of ``syn/pnr/sxb_pnr.sdc``. The page in ``tools/``
+names the tools and their command lines.
 
 For every block the target runs these steps, each under a limit of 10 GB
-and 120 minutes (``PNR_MAX_GB``, ``PNR_MAX_MINUTES``):
+(``PNR_MAX_GB``) and of 120 minutes (``PNR_MAX_MINUTES``), or 30 minutes
+for the equivalence check (``PNR_EQUIV_SECONDS``):
 
 #. Synthesis at the slow corner with the layout constraints.
 #. The flow to ``finish`` on ``PNR_THREADS`` cores (4 by default), with the
@@ -404,7 +405,7 @@ came out intact in 1,144 cycles.
 blocks, one with 50 ps of hold uncertainty and both with the port delays
 on ``clk``, gave the figures quoted under Constraints and were then
 stopped. The equivalence checks compare each routed netlist with its RTL
-in mode ``replace`` with registers free (tools/README.rst), so they prove
+in mode ``replace`` with registers free (Tools, Layout), so they prove
 that every power-up of the netlist acts as one of the RTL, and the macros
 are compared at their pins.
 

@@ -1,5 +1,5 @@
 # Whole subsystem at RADIX 8 with 64-cell input and 128-cell reassembly
-# buffers. The build has about 830,000 cells, so make pnr lays it out unit by
+# buffers. The build has about 790,000 cells, so make pnr lays it out unit by
 # unit: PNR_UNIT names the unit and PNR_NETLIST its synthesized netlist, and
 # every unit shares this file and the constraints beside it.
 PNR_DIR := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))..)
