@@ -327,7 +327,7 @@ The RTL testbench of the top reaches inside the design by hierarchical
 names (the memories of each input for error injection, and the scheduler's
 wires for the scoreboard and the reference matcher), which a flat netlist
 does not have. The netlist test is therefore a testbench of its own,
-``syn/pnr/tb_netlist.sv``, built from the file list ``dv/tb/top_netlist.f``
+``dv/tb/tb_netlist.sv``, built from the file list ``dv/tb/top_netlist.f``
 with the AXI4-Stream and APB models of ``dv/bfm`` and the macro models of
 ``dv/models``. It runs on the ASAP7 cell models, whose flip-flops start
 unknown, in two parts:

@@ -11,4 +11,4 @@ dv/models/fakeram7_64x28.sv
 dv/bfm/sxb_axis_source.sv
 dv/bfm/sxb_axis_sink.sv
 dv/bfm/sxb_apb_master.sv
-syn/pnr/tb_netlist.sv
+dv/tb/tb_netlist.sv
