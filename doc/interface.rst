@@ -397,6 +397,16 @@ hold at ``o`` owned by someone else, counted for lane 0 only when that hold
 belongs to class 0. If the admission owns the reserved hold at ``o``, ``o``
 fits and the hold becomes the packet's reservation.
 
+Of the unicast requests of one input at ``o``, only the best-ranked eligible
+one can be granted in a round, so ``pend[o]`` counts a first cell only when
+it is that request. A first cell ranked below a continuation or another first
+cell of the same input and output does not count. Multicast requests are left
+out of this comparison, so a first cell that is its input's best unicast
+request at ``o`` counts even when a multicast request of that input ranks
+above it. For example, input 11 with a class 1 continuation and an eligible
+class 2 first cell for output 10, with class 1 ranked higher, sets no
+``pend[10]``.
+
 If every member fits, the packet is admitted: each member's credit falls by
 ``A`` (except where the admission's own reserved hold is used) and the
 fanout is the member set. Otherwise, when no admission owns holds, this

@@ -8,11 +8,6 @@ dv/tests/known_fail.txt, run in CI and are reported as known failures.
 Failing tests
 -------------
 
-* ``top_port_disable_load_r16``: the reference matcher reports at cycle 665
-  (seed 9), long before the disable at cycle 2741, that an admission of
-  input 1 on lane 1, one cell long, over-commits output 10 (room -9). The
-  scoreboard scores the flush itself without an error. The cause, in the
-  sequencer's admission or in the matcher, has not been found.
 * ``top_ecc_pkt_double_r8``: after packet-link errors reinitialize input 1,
   output 2 rests at 254 credits at idle (cycle 9488 at seed 65). The
   matcher, which adds every credit return it sees, also ends at 254, so

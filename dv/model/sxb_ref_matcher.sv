@@ -580,18 +580,15 @@ module sxb_ref_matcher #(
         for (int c = 0; c < NC; c++) begin
           bit elig;
           bit cand;
-          bit first;
           int len;
           ui = voq(i, o, c);
           elig = 0;
           cand = 0;
-          first = 0;
           if (pending[ui] == 0) continue;
           if (left[ui] > 0) begin
             elig = 1;
           end else if (slot_count[ui] > 0) begin
-            first = 1;
-            len   = slot_len[ui][0];
+            len = slot_len[ui][0];
             if (uc_owner(o, i, c) && !hold_used[o]) begin
               elig = hold_rsv[o];
             end else if (len <= ((c == 0) ? room0[o] : roomn[o])) begin
@@ -616,8 +613,12 @@ module sxb_ref_matcher #(
             el_cls[n] = c;
             el_mc[n]  = 0;
           end
-          if (elig && first) first_pend[o] = 1;
         end
+
+        // Only the pair's best eligible unicast request can be granted in
+        // this round, so a first cell ranked below it leaves pend clear
+        if (el_key[n] != NONE && left[voq(i, o, el_cls[n])] == 0) first_pend[o] = 1;
+
         for (int l = 0; l < 2; l++) begin
           if (!snap_residue[i][l][o]) continue;
           key = rank_key(o, snap_class[i][l], 1);
