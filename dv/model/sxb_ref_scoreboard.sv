@@ -852,7 +852,9 @@ module sxb_ref_scoreboard #(
   // is lost, and every cell in use at the input is counted
   task automatic reinit_input(input int src);
     int low_cells[int];
+    bit own_flush;
     reinits++;
+    own_flush = (seq_flush_valid === 1'b1) && (int'(seq_flush_port) == src);
 
     // Multicast packets waiting for admission with no member to go to
     for (int c = 0; c < 8; c++) begin
@@ -886,6 +888,12 @@ module sxb_ref_scoreboard #(
               kept_cells += split[i];
               continue;
             end
+
+            // At a disable the port's own egress purges this partial copy
+            // too, and counts it, but flush_output runs after us and no
+            // longer finds it
+            if (out == src && split[i] > 0 && own_flush) discard_max[out]++;
+
             if (mc == 0) begin
               flush_cells[src] += pk_cells[n] - split[i];
               pk_free(n, pk_cells[n] - split[i], FLUSH_GRACE);
