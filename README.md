@@ -49,8 +49,7 @@ What works and is tested at the top level:
   software header is `sw/sxb_regs.h`.
 
 doc/known_issues.rst lists the tests that still fail (a reservation of two
-cells not returned after a packet-link error, an admission the reference
-matcher finds over-committed in one RADIX 16 run, and no top-level path for
+cells not returned after a packet-link error, and no top-level path for
 multicast-record errors), the missed clock at RADIX 64 and every other open
 point.
 
