@@ -404,8 +404,8 @@ cell of the same input and output does not count. Multicast requests are left
 out of this comparison, so a first cell that is its input's best unicast
 request at ``o`` counts even when a multicast request of that input ranks
 above it. For example, input 11 with a class 1 continuation and an eligible
-class 2 first cell for output 10, with class 1 ranked higher, sets no
-``pend[10]``.
+class 2 first cell for output 10, with class 1 ranked higher, does not by
+itself set ``pend[10]``.
 
 If every member fits, the packet is admitted: each member's credit falls by
 ``A`` (except where the admission's own reserved hold is used) and the
