@@ -852,9 +852,7 @@ module sxb_ref_scoreboard #(
   // is lost, and every cell in use at the input is counted
   task automatic reinit_input(input int src);
     int low_cells[int];
-    bit own_flush;
     reinits++;
-    own_flush = (seq_flush_valid === 1'b1) && (int'(seq_flush_port) == src);
 
     // Multicast packets waiting for admission with no member to go to
     for (int c = 0; c < 8; c++) begin
@@ -889,10 +887,10 @@ module sxb_ref_scoreboard #(
               continue;
             end
 
-            // At a disable the port's own egress purges this partial copy
-            // too, and counts it, but flush_output runs after us and no
-            // longer finds it
-            if (out == src && split[i] > 0 && own_flush) discard_max[out]++;
+            // A disabled output counts a partial packet it loses here in its
+            // EGR_DISCARD. Its own flush, later or in this cycle, no longer
+            // finds the packet.
+            if (split[i] > 0 && !port_en[out]) discard_max[out]++;
 
             if (mc == 0) begin
               flush_cells[src] += pk_cells[n] - split[i];
