@@ -527,14 +527,6 @@ sink is finished once the sink takes it, and no packet starts on a disabled
 output after the disable takes effect. Packets discarded at a disable stay
 discarded when the port is enabled again.
 
-A disabled output counts in ``EGR_DISCARD`` every packet it loses from the
-disable to its own flush, including a partial packet purged earlier because
-its source was flushed or reinitialized. An enabled output does not count the
-partial packets it purges for a source. For example, with ports 9 and 2
-disabled one round apart, a packet from input 9 that has sent 36 of its 42
-cells to output 2 is purged at the pass of port 9. It counts once in
-``EGR_DISCARD`` of output 2 and is not counted again at the pass of port 2.
-
 Then ``FLUSH_DONE`` of the port and ``IRQ_FLUSH_DONE`` are set. Setting
 ``PORT_EN`` again and applying brings the port back from the next round.
 Software must wait for ``FLUSH_DONE`` before it enables the port again.
@@ -549,6 +541,14 @@ the passes that end after that apply, its own included. With two ports
 disabled one round apart on an otherwise quiet block at the defaults, the
 first is done within 114 cycles of its apply and the second within 225
 cycles of its own.
+
+A disabled output counts in ``EGR_DISCARD`` every packet it loses from the
+disable to its own flush, including a partial packet purged earlier because
+its source was disabled or reinitialized. An enabled output does not count the
+partial packets it purges for a source. For example, with ports 9 and 2
+disabled one round apart, a packet from input 9 that has sent 36 of its 42
+cells to output 2 is purged at the pass of port 9. It counts once in
+``EGR_DISCARD`` of output 2 and is not counted again at the pass of port 2.
 
 Registers
 ---------
