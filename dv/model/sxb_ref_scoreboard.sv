@@ -790,12 +790,16 @@ module sxb_ref_scoreboard #(
   // packet not yet admitted keeps P until its admission reads the members.
   task automatic flush_output(input int out);
     int keep_key;
-    bit started;
+    bit shown;
     flushes++;
     keep_key = -1;
-    started  = tx_busy[out] || m_tvalid[out] === 1'b1;
+
+    // A beat taken in this cycle was scored before the flush, so only a
+    // first beat still waiting for its sink marks a packet on the stream. A
+    // last beat taken now belongs to a packet that has already left.
+    shown = m_tvalid[out] === 1'b1 && m_tready[out] !== 1'b1;
     if (tx_busy[out]) keep_key = key_of(tx_src[out], out, tx_class[out], tx_mc[out]);
-    else if (m_tvalid[out] === 1'b1 && m_tdest[out*8+:8] < RADIX && m_tuser[out*4+:3] < NUM_CLASSES)
+    else if (shown && m_tdest[out*8+:8] < RADIX && m_tuser[out*4+:3] < NUM_CLASSES)
       keep_key = key_of(m_tdest[out*8+:8], out, m_tuser[out*4+:3], m_tuser[out*4+3]);
     for (int src = 0; src < RADIX; src++) begin
       for (int cls = 0; cls < NUM_CLASSES; cls++) begin
