@@ -452,6 +452,11 @@ gets its 10 credits back at the flush, and outputs 2 and 5 keep serving the
 packet. If its input is reinitialized instead, output 5 gets 10 credits back
 from the reinitialization, and output 2 returns 10 when it purges the input.
 
+The first two kinds of return are made by the pass before the cycle of the
+flush or reinitialization, one input after another, so a round can see them
+some cycles before that cycle. The reservation walk under Flush and
+reinitialization in the architecture description gives the order.
+
 Errors
 ------
 

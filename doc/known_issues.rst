@@ -16,6 +16,29 @@ Failing tests
   no path into the multicast-record memory. The record SECDED and the
   reinitialization after an uncorrectable record are tested only in
   ``tb_voq``.
+* ``top_port_disable_two_r8_seed571``: the matching differs from the
+  matcher's in cell times 438 and 439, and again in 739 and 740. During the
+  pass of port 2, the reservation walk gives output 4 back the 5 cells of an
+  admitted multicast packet of input 2 at cycle 3489, and output 4 reserves
+  the 72-cell hold of input 0 in the next cycle. The matcher returns those
+  credits only at the flush strobe (cycle 3496), so its snapshot at cycle
+  3495 still sees the hold unreserved and it grants the jumbo's first cell
+  two cell times after the design does. The matcher cannot follow the walk,
+  because the testbench does not pass ``seq_walk_valid`` and
+  ``seq_walk_row`` to it.
+* ``top_port_disable_two_r16_seed522``: the same cause. The walk of port 2
+  gives output 10 back 22 cells at cycle 3145, and the matcher, 22 cells
+  short until the flush strobe, reports the three admissions that follow
+  in cycles 3146 to 3148 as over-committing output 10 (room -2, -5 and -8).
+  The matchings then differ from cell time 396 on.
+* ``top_port_disable_stalled_r16_seed511``: the test gives up at cycle
+  42109 because input 2 never holds a cell for port 9 before the disable.
+  Every group of the test contains port 9, whose sink is stalled, so
+  multicast packets waiting for admission fill the buffer of input 2, and
+  all 107 of its later unicast packets to port 9 are dropped as
+  ``DROP_NOBUF``. The scoreboard agrees with every one of these drops. The
+  test needs another way to reach its starting state, such as a group
+  without the port.
 
 Targets missed
 --------------
@@ -118,7 +141,9 @@ Weaknesses
   top (``csr_port_en``, ``seq_deq_*``, ``seq_xb_*``) and flushes from
   ``seq_flush_*`` and ``seq_reinit``. The matcher returns multicast
   reservations at the flush strobe, where the sequencer returns them during
-  its reservation walk, earlier in the pass.
+  its reservation walk, earlier in the pass. A round or an admission in
+  between can then differ (``top_port_disable_two_r8_seed571`` and
+  ``top_port_disable_two_r16_seed522``).
 * Software must wait for ``FLUSH_DONE`` before it enables a disabled port
   again. Nothing in the block enforces it.
 * Every flush pass walks all RADIX rows, a reinitialization pass included,
