@@ -397,6 +397,16 @@ hold at ``o`` owned by someone else, counted for lane 0 only when that hold
 belongs to class 0. If the admission owns the reserved hold at ``o``, ``o``
 fits and the hold becomes the packet's reservation.
 
+Of the unicast requests of one input at ``o``, only the best-ranked eligible
+one can be granted in a round, so ``pend[o]`` counts a first cell only when
+it is that request. A first cell ranked below a continuation or another first
+cell of the same input and output does not count. Multicast requests are left
+out of this comparison, so a first cell that is its input's best unicast
+request at ``o`` counts even when a multicast request of that input ranks
+above it. For example, input 11 with a class 1 continuation and an eligible
+class 2 first cell for output 10, with class 1 ranked higher, does not by
+itself set ``pend[10]``.
+
 If every member fits, the packet is admitted: each member's credit falls by
 ``A`` (except where the admission's own reserved hold is used) and the
 fanout is the member set. Otherwise, when no admission owns holds, this
@@ -441,6 +451,11 @@ cells to output 2 and none to 3 and 5 when output 3 is disabled. Output 3
 gets its 10 credits back at the flush, and outputs 2 and 5 keep serving the
 packet. If its input is reinitialized instead, output 5 gets 10 credits back
 from the reinitialization, and output 2 returns 10 when it purges the input.
+
+The first two kinds of return are made by the pass before the cycle of the
+flush or reinitialization, one input after another, so a round can see them
+some cycles before that cycle. The reservation walk under Flush and
+reinitialization in the architecture description gives the order.
 
 Errors
 ------
@@ -550,6 +565,14 @@ the passes that end after that apply, its own included. With two ports
 disabled one round apart on an otherwise quiet block at the defaults, the
 first is done within 114 cycles of its apply and the second within 225
 cycles of its own.
+
+A disabled output counts in ``EGR_DISCARD`` every packet it loses from the
+disable to its own flush, including a partial packet purged earlier because
+its source was disabled or reinitialized. An enabled output does not count the
+partial packets it purges for a source. For example, with ports 9 and 2
+disabled one round apart, a packet from input 9 that has sent 36 of its 42
+cells to output 2 is purged at the pass of port 9. It counts once in
+``EGR_DISCARD`` of output 2 and is not counted again at the pass of port 2.
 
 Registers
 ---------
