@@ -15,18 +15,18 @@ boundary that the reference model follows cycle by cycle.
 Parameters
 ----------
 
-=============== ======= =============== ==========================================
-Parameter       Default Legal values    Meaning
-=============== ======= =============== ==========================================
-RADIX           64      4 to 128, 2^n   ports
-DATA_W          128     64, 128, 256    TDATA width
-CELL_BEATS      8       4, 8, 16        beats per cell, cycles per cell time
-NUM_CLASSES     4       1 to 8          traffic classes, class 0 strict priority
-ITERATIONS      4       1 to CELL_BEATS/2  iSLIP iterations per cell time
-ING_CELLS       128     16 to 256, 2^n  cells of buffer per input
-EGR_CELLS       256     32 to 512, 2^n  cells of reassembly memory per output
-MAX_PKT_BYTES   9216    64 and up       longest accepted packet
-=============== ======= =============== ==========================================
+=============== ======= ================= ==========================================
+Parameter       Default Legal values      Meaning
+=============== ======= ================= ==========================================
+RADIX           64      4 to 128, 2^n     ports
+DATA_W          128     64, 128, 256      TDATA width
+CELL_BEATS      8       4, 8, 16          beats per cell, cycles per cell time
+NUM_CLASSES     4       1 to 8            traffic classes, class 0 strict priority
+ITERATIONS      4       1 to CELL_BEATS/2 iSLIP iterations per cell time
+ING_CELLS       128     16 to 256, 2^n    cells of buffer per input
+EGR_CELLS       256     32 to 512, 2^n    cells of reassembly memory per output
+MAX_PKT_BYTES   9216    64 and up         longest accepted packet
+=============== ======= ================= ==========================================
 
 Derived values used below:
 

@@ -149,7 +149,71 @@ the matcher's room and, in parentheses, the room without the unpresented
 first cell, for group 2 the ``EGR_DISCARD`` read at the end against the
 scoreboard's range, and for group 4 the first error of the matcher.
 
-==================================== ===== ===================================================================================================================
+==================================== ===== ==========================================================================================================================
+Test                                 Group Seen
+==================================== ===== ==========================================================================================================================
+``top_multicast_r8_s303``            1     cycle 4089: lane 1 of input 3, 3 cells at output 5, room -41 (31)
+``top_multicast_r8_s309``            1     cycle 3962: lane 1 of input 3, 1 cell at output 3, room -70 (2)
+``top_port_disable_load_r8_s304``    2     output 5 reads 13, range 11 to 12
+``top_port_disable_load_r8_s308``    1     cycle 1889: lane 1 of input 0, 1 cell at output 6, room -34 (38)
+``top_port_disable_load_r8_s309``    2     output 5 reads 26, range 24 to 25
+``top_port_disable_load_r8_s310``    1     cycle 1627: lane 0 of input 4, 37 cells at output 4, room 15 (87)
+``top_port_disable_stalled_r8_s301`` 1     cycle 8093: lane 1 of input 1, 1 cell at output 4, room -59 (13)
+``top_port_disable_stalled_r8_s302`` 1     cycle 5475: lane 1 of input 3, 1 cell at output 5, room -41 (31)
+``top_port_disable_stalled_r8_s304`` 2     output 5 reads 13, range 11 to 12
+``top_port_disable_stalled_r8_s308`` 1     cycle 1889: lane 1 of input 0, 1 cell at output 6, room -34 (38)
+``top_port_disable_stalled_r8_s309`` 2     output 5 reads 26, range 24 to 25
+``top_port_disable_stalled_r8_s310`` 1     cycle 1627: lane 0 of input 4, 37 cells at output 4, room 15 (87)
+``top_port_disable_two_r8_s302``     2     output 2 reads 9, range 7 to 8
+``top_port_disable_two_r8_s303``     2     output 2 reads 2, range 0 to 1
+``top_port_disable_two_r8_s304``     2     output 2 reads 9, range 7 to 8; output 5 reads 13, range 11 to 12
+``top_port_disable_two_r8_s307``     2     output 2 reads 7, range 5 to 6
+``top_port_disable_two_r8_s308``     1, 2  cycle 1889: lane 1 of input 0, 1 cell at output 6, room -34 (38); output 2 reads 22, range 20
+``top_port_disable_two_r8_s309``     2     output 2 reads 3, range 1 to 2; output 5 reads 26, range 24 to 25
+``top_port_disable_two_r8_s310``     1     cycle 1627: lane 0 of input 4, 37 cells at output 4, room 15 (87)
+``top_disable_mc_only_r4_s301``      2, 3  output 1 reads 1, range 0; case not reached
+``top_disable_mc_only_r4_s302``      2, 3  output 1 reads 1, range 0; case not reached
+``top_disable_mc_only_r4_s303``      2, 3  output 1 reads 1, range 0; case not reached
+``top_disable_mc_only_r4_s304``      2, 3  output 1 reads 1, range 0; case not reached
+``top_disable_mc_only_r4_s305``      2, 3  output 1 reads 1, range 0; case not reached
+``top_disable_mc_only_r4_s306``      2, 3  output 1 reads 1, range 0; case not reached
+``top_disable_mc_only_r4_s307``      2, 3  output 1 reads 1, range 0; case not reached
+``top_disable_mc_only_r4_s308``      2, 3  output 1 reads 1, range 0; case not reached
+``top_disable_mc_only_r4_s309``      2, 3  output 1 reads 1, range 0; case not reached
+``top_disable_mc_only_r4_s310``      2, 3  output 1 reads 1, range 0; case not reached
+``top_mc_load_r4_s302``              1     cycle 2505: lane 1 of input 0, 4 cells at output 0, room -27 (45)
+``top_mc_load_r4_s304``              1     cycle 1169: lane 1 of input 3, 1 cell at output 3, room -14 (58)
+``top_mc_load_r4_s305``              1     cycle 2771: lane 1 of input 1, 1 cell at output 2, room -69 (3)
+``top_mc_load_r4_s306``              1     cycle 2586: lane 1 of input 3, 1 cell at output 3, room -71 (1)
+``top_multicast_r4_s303``            1     cycle 4073: lane 1 of input 1, 2 cells at output 2, room -70 (2)
+``top_port_disable_load_r4_s302``    1     cycle 7121: lane 1 of input 2, 1 cell at output 0, room -71 (1)
+``top_port_disable_load_r4_s303``    1, 2  cycle 2130: lane 0 of input 2, 11 cells at output 0, room 5 (77); output 3 reads 16, range 13
+``top_port_disable_load_r4_s305``    1, 2  cycle 2609: lane 1 of input 0, 4 cells at output 1, room 2 (74); output 3 reads 8, range 3 to 6
+``top_port_disable_load_r4_s306``    1     cycle 1993: lane 1 of input 0, 25 cells at output 3, room -30 (42)
+``top_port_disable_load_r4_s307``    2     output 3 reads 5, range 1 to 3
+``top_port_disable_load_r4_s308``    2     output 3 reads 7, range 5 to 6
+``top_port_disable_load_r4_s310``    1     cycle 1084: lane 1 of input 3, 3 cells at output 2, room -15 (57)
+``top_port_disable_stalled_r4_s303`` 1, 2  cycle 2130: lane 0 of input 2, 11 cells at output 0, room 5 (77); output 3 reads 16, range 13
+``top_port_disable_stalled_r4_s305`` 1, 2  cycle 2609: lane 1 of input 0, 4 cells at output 1, room 2 (74); output 3 reads 8, range 3 to 6
+``top_port_disable_stalled_r4_s306`` 1     cycle 1993: lane 1 of input 0, 25 cells at output 3, room -30 (42)
+``top_port_disable_stalled_r4_s307`` 2     output 3 reads 5, range 1 to 3
+``top_port_disable_stalled_r4_s308`` 2     output 3 reads 7, range 5 to 6
+``top_port_disable_stalled_r4_s310`` 1     cycle 1084: lane 1 of input 3, 3 cells at output 2, room -15 (57)
+``top_port_disable_two_r4_s301``     2     output 2 reads 3, range 2
+``top_port_disable_two_r4_s302``     2     output 2 reads 6, range 4 to 5
+``top_port_disable_two_r4_s303``     1, 2  cycle 2130: lane 0 of input 2, 11 cells at output 0, room 5 (77); output 2 reads 10, range 8; output 3 reads 16, range 13
+``top_port_disable_two_r4_s304``     1     cycle 7425: lane 1 of input 1, 1 cell at output 3, room -39 (33)
+``top_port_disable_two_r4_s305``     2     output 2 reads 7, range 4 to 6; output 3 reads 8, range 3 to 6
+``top_port_disable_two_r4_s306``     1     cycle 1993: lane 1 of input 0, 25 cells at output 3, room -30 (42)
+``top_port_disable_two_r4_s307``     1, 2  cycle 8345: lane 1 of input 0, 1 cell at output 0, room -71 (1); output 2 reads 6, range 4; output 3 reads 5, range 1 to 3
+``top_port_disable_two_r4_s308``     2     output 2 reads 3, range 0 to 2; output 3 reads 7, range 5 to 6
+``top_port_disable_two_r4_s309``     2     output 2 reads 8, range 7
+``top_port_disable_two_r4_s310``     1     cycle 1084: lane 1 of input 3, 3 cells at output 2, room -15 (57)
+``top_port_disable_two_r8_s314``     2, 4  cycle 3533: lane 1 of input 7, 1 cell at output 4, room -3; output 2 reads 14, range 9 to 11
+``top_port_disable_load_r4_s318``    2, 4  cycle 2172: length event for full slots of VOQ (2, 1, 2), 688 errors in all; output 3 reads 4, range 0 to 3
+``top_port_disable_stalled_r4_s318`` 2, 4  cycle 2172: length event for full slots of VOQ (2, 1, 2), 639 errors in all; output 3 reads 4, range 0 to 3
+==================================== ===== ==========================================================================================================================
+
 Targets missed
 --------------
 
