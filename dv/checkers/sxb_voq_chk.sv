@@ -77,7 +77,25 @@ module sxb_voq_chk #(
     input wire [$clog2(ING_CELLS)-1:0] ret_tail,
     input wire [$clog2(ING_CELLS)-1:0] mc_retire_first,
     input wire [$clog2(ING_CELLS)-1:0] mc_retire_tail,
-    input wire [$clog2(ING_CELLS+1)-1:0] mc_retire_cells
+    input wire [$clog2(ING_CELLS+1)-1:0] mc_retire_cells,
+    input wire uc_commit,
+    input wire mc_commit,
+    input wire [VOQ_W-1:0] uc_commit_voq,
+    input wire [$clog2(ING_CELLS)-1:0] commit_head,
+    input wire [8:0] commit_cells,
+    input wire commit_q,
+    input wire [$clog2(ING_CELLS+1)-1:0] commit_len_q,
+    input wire [$clog2(ING_CELLS+1)-1:0] chain_cells,
+    input wire abort_return,
+    input wire [$clog2(ING_CELLS)-1:0] deq_cell,
+    input wire mc_take_done,
+    input wire splice_take,
+    input wire [$clog2(ING_CELLS)-1:0] splice_head,
+    input wire [$clog2(ING_CELLS)-1:0] splice_tail,
+    input wire [$clog2(ING_CELLS+1)-1:0] splice_cells,
+    input wire [$clog2(ING_CELLS+1)-1:0] mc_return_cells,
+    input wire flush_valid,
+    input wire [$clog2(ING_CELLS+1)-1:0] flush_cells
 );
 
   `include "sxb_defs.vh"
@@ -92,6 +110,13 @@ module sxb_voq_chk #(
     int sum;
     sum = 0;
     for (int c = 0; c < NUM_CLASSES; c++) sum += int'(counts[c*ING_CNT_W+:ING_CNT_W]);
+    return sum;
+  endfunction
+
+  function automatic int queued_cells(input logic [NUM_VOQ*ING_CNT_W-1:0] counts);
+    int sum;
+    sum = 0;
+    for (int v = 0; v < NUM_VOQ; v++) sum += int'(counts[v*ING_CNT_W+:ING_CNT_W]);
     return sum;
   endfunction
 
@@ -204,17 +229,32 @@ module sxb_voq_chk #(
 
   // Cell ownership, from the link writes the buffer makes. A cell is taken
   // only while it is free, and every chain given back is walked here from
-  // its head, through cells in use, to its tail.
+  // its head, through cells in use, to its tail. Each unicast VOQ keeps its
+  // cells in order, from the chain of every packet committed to it.
   bit cell_free[ING_CELLS];
   int link_shadow[ING_CELLS];
   int shadow_free;
+  int cell_owner[ING_CELLS];
+  int voq_order[NUM_VOQ][$];
+  int voq_head[NUM_VOQ];
+  int voq_tail[NUM_VOQ];
+  int voq_size[NUM_VOQ];
+  bit return_clash;
+  int return_clash_cell;
+  bit commit_clash;
+  int commit_clash_cell;
+  int reading;
+  int mc_held;
 
   function automatic void give_back(input int head, input int tail, input int cells,
                                     input string what);
     int index;
     index = head;
     for (int n = 0; n < cells; n++) begin
-      if (cell_free[index]) $error("%s: index %0d given back while free", what, index);
+      if (cell_free[index]) begin
+        return_clash = 1'b1;
+        return_clash_cell = index;
+      end
       cell_free[index] = 1'b1;
       shadow_free++;
       if (n == cells - 1) begin
@@ -226,20 +266,56 @@ module sxb_voq_chk #(
     end
   endfunction
 
+  function automatic void queue_update(input int voq);
+    voq_size[voq] = voq_order[voq].size();
+    voq_head[voq] = (voq_size[voq] != 0) ? voq_order[voq][0] : -1;
+    voq_tail[voq] = (voq_size[voq] != 0) ? voq_order[voq][$] : -1;
+  endfunction
+
+  // The packet's chain, from its head through the links as written by now
+  function automatic void queue_commit(input int voq, input int head, input int cells);
+    int index;
+    index = head;
+    for (int n = 0; n < cells; n++) begin
+      if (cell_free[index] || cell_owner[index] >= 0) begin
+        commit_clash = 1'b1;
+        commit_clash_cell = index;
+      end
+      cell_owner[index] = voq;
+      voq_order[voq].push_back(index);
+      if (n != cells - 1) index = link_shadow[index];
+    end
+    queue_update(voq);
+  endfunction
+
+  function automatic void queue_clear(input int voq);
+    for (int n = 0; n < voq_order[voq].size(); n++) cell_owner[voq_order[voq][n]] = -1;
+    voq_order[voq].delete();
+    queue_update(voq);
+  endfunction
+
   always @(posedge clk or negedge rst_n) begin
+    return_clash = 1'b0;
+    commit_clash = 1'b0;
     if (!rst_n || reinit) begin
       foreach (cell_free[c]) cell_free[c] = 1'b1;
+      foreach (cell_owner[c]) cell_owner[c] = -1;
+      for (int v = 0; v < NUM_VOQ; v++) queue_clear(v);
       shadow_free = ING_CELLS;
+      reading = 0;
+      mc_held = 0;
     end else begin
       if (alloc_take) begin
-        if (!cell_free[alloc_cell]) $error("cell %0d handed out while in use", alloc_cell);
         if (!alloc_from_free) begin
           cell_free[alloc_cell] = 1'b0;
           shadow_free--;
         end
       end
       if (free_start && !broken) begin
-        if (cell_free[free_start_cell]) $error("cell %0d freed twice", free_start_cell);
+        if (cell_free[free_start_cell]) begin
+          return_clash = 1'b1;
+          return_clash_cell = free_start_cell;
+        end
         cell_free[free_start_cell] = 1'b1;
         shadow_free++;
       end
@@ -250,10 +326,118 @@ module sxb_voq_chk #(
         cell_free[alloc_cell] = 1'b0;
         shadow_free--;
       end
+
+      // Cells between dequeue and release, and multicast cells not yet back
+      reading += int'(deq_take) + int'(mc_take_done) - int'(free_start);
+      if (mc_commit) mc_held += int'(commit_cells);
+      if (mc_take_done) mc_held--;
+      if (ret_capture) mc_held -= int'(mc_retire_cells);
+
+      // Unicast order: a dequeue takes the head, a flush the whole queue
+      if (deq_take && voq_size[deq_voq] != 0) begin
+        cell_owner[voq_order[deq_voq][0]] = -1;
+        void'(voq_order[deq_voq].pop_front());
+        queue_update(deq_voq);
+      end
+      if (splice_take) queue_clear(flush_voq);
     end
     if (link_a_we) link_shadow[link_a_addr] = link_a_next;
     if (link_b_we) link_shadow[link_b_addr] = link_b_next;
+    if (rst_n && !reinit && uc_commit && !broken)
+      queue_commit(uc_commit_voq, commit_head, commit_cells);
   end
+
+  // Exclusive ownership: a cell is allocated only while it is free and in
+  // no queue, joins one queue at a time, and is given back only once
+  bit alloc_cell_free;
+  int alloc_cell_owner;
+  always_comb begin
+    alloc_cell_free  = cell_free[alloc_cell];
+    alloc_cell_owner = cell_owner[alloc_cell];
+  end
+
+  a_alloc_owned :
+  assert property (alloc_take && !broken |-> alloc_cell_free && alloc_cell_owner < 0)
+  else $error("cell %0d allocated while in use (VOQ %0d)", alloc_cell, alloc_cell_owner);
+  a_commit_owned :
+  assert property (!commit_clash)
+  else $error("cell %0d committed while free or already queued", commit_clash_cell);
+  a_return_once :
+  assert property (!return_clash)
+  else $error("cell %0d given back while free", return_clash_cell);
+
+  // Order within a VOQ, and a flush takes exactly its cells
+  a_deq_head :
+  assert property (deq_take && !broken |-> voq_size[deq_voq] != 0 && deq_cell == voq_head[deq_voq])
+  else
+    $error(
+        "VOQ %0d gave cell %0d, its head is %0d", deq_voq, deq_cell, $sampled(voq_head[deq_voq])
+    );
+  a_flush_chain :
+  assert property (splice_take && !broken |->
+                   int'(splice_cells) == voq_size[flush_voq] && splice_head == voq_head[flush_voq] &&
+                   splice_tail == voq_tail[flush_voq])
+  else
+    $error(
+        "flush of VOQ %0d spliced %0d cells %0d to %0d, it holds %0d cells %0d to %0d",
+        flush_voq,
+        splice_cells,
+        splice_head,
+        splice_tail,
+        $sampled(
+            voq_size[flush_voq]
+        ),
+        $sampled(
+            voq_head[flush_voq]
+        ),
+        $sampled(
+            voq_tail[flush_voq]
+        )
+    );
+
+  // Free-list conservation by parts: free cells and cells on their way to
+  // the free list, cells queued or being read, and the arriving packet add
+  // up to the buffer in every cycle, flushes and reinitializations included
+  int free_part;
+  int queued_part;
+  always_comb begin
+    free_part = int'(fl_count) + ING_CELLS - int'(never_used) + int'(free_pend) +
+        (ret_pend ? int'(ret_cells) : 0);
+    queued_part = queued_cells(queue_cells) + (commit_q ? int'(commit_len_q) : 0) + reading +
+        mc_held;
+  end
+
+  a_conserve_parts :
+  assert property (free_part + queued_part + int'(chain_cells) == ING_CELLS)
+  else
+    $error(
+        "free %0d, queued %0d and arriving %0d cells do not add up to %0d",
+        free_part,
+        queued_part,
+        chain_cells,
+        ING_CELLS
+    );
+
+  // A reinitialization reports every cell in use once: queued, held by
+  // multicast, or arriving, but not a chain already on its way back
+  int reinit_expected;
+  always_comb
+    reinit_expected = queued_part - int'(mc_return_cells) + (abort_return ? 0 : int'(chain_cells));
+
+  a_reinit_count :
+  assert property (reinit |=> flush_valid == ($past(
+      reinit_expected
+  ) != 0) && (!flush_valid || int'(flush_cells) == $past(
+      reinit_expected
+  )))
+  else
+    $error(
+        "reinitialization reported %0d cells, %0d were in use", flush_cells, $past(reinit_expected)
+    );
+  a_reinit_empty :
+  assert property (reinit |=> fl_count == '0 && never_used == '0 && queued_part == 0 &&
+                   chain_cells == '0)
+  else $error("buffer not empty after a reinitialization");
 
   a_chain_port :
   assert property (!(alloc_link && queue_link))
@@ -365,5 +549,23 @@ bind sxb_voq sxb_voq_chk #(
     .ret_tail(u_links.ret_tail_q),
     .mc_retire_first(mc_retire_first),
     .mc_retire_tail(mc_retire_tail),
-    .mc_retire_cells(u_links.retire_cells_wide[ING_CNT_W-1:0])
+    .mc_retire_cells(u_links.retire_cells_wide[ING_CNT_W-1:0]),
+    .uc_commit(uc_commit),
+    .mc_commit(mc_commit),
+    .uc_commit_voq({ing_pkt_dest[PORT_W-1:0], ing_pkt_class[CLS_IDX_W-1:0]}),
+    .commit_head(chain_head_now),
+    .commit_cells(ing_pkt_cells),
+    .commit_q(u_queue.commit_q),
+    .commit_len_q(u_queue.commit_len_q[ING_CNT_W-1:0]),
+    .chain_cells(u_links.chain_cells_q),
+    .abort_return(u_links.abort_return),
+    .deq_cell(deq_cell),
+    .mc_take_done(mc_take && mc_deq_done),
+    .splice_take(splice_take),
+    .splice_head(splice_head),
+    .splice_tail(splice_tail),
+    .splice_cells(splice_cells),
+    .mc_return_cells(mc_return_cells),
+    .flush_valid(voq_flush_valid),
+    .flush_cells(voq_flush_cells)
 );
