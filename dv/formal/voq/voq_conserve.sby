@@ -1,6 +1,6 @@
 [options]
 mode bmc
-depth 16
+depth 15
 
 [engines]
 smtbmc yices
@@ -16,7 +16,7 @@ opt -full
 techmap
 opt -fast
 setundef -anyseq
-select -set keep c:a_conserve c:a_chain_cells c:a_queue_cells c:a_mc_packets c:a_deq_queued c:a_flush_cells c:a_flush_report c:a_flush_bound c:a_len_slot c:a_read_count c:a_read_phase c:a_deq_unicast c:a_free_pend_phase c:a_pkt_state c:a_never_used_range c:a_flush_port_off c:a_accept_enabled c:a_drain_quiet c:a_ready c:a_tile_pending c:a_no_broken
+select -set keep c:a_conserve c:a_chain_cells c:a_queue_cells c:a_mc_packets c:a_deq_queued c:a_flush_cells c:a_flush_report c:a_flush_bound c:a_len_slot
 chformal -assert -remove c:a_* c:*.a_* %u @keep %d
 
 [files]

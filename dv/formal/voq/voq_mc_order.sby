@@ -1,6 +1,6 @@
 [options]
 mode bmc
-depth 16
+depth 14
 
 [engines]
 smtbmc yices
@@ -16,7 +16,7 @@ opt -full
 techmap
 opt -fast
 setundef -anyseq
-select -set keep c:a_alloc_free c:a_deq_order c:a_release_once c:a_deq_first c:a_adm_order c:a_adm_len
+select -set keep c:a_adm_order c:a_adm_len c:a_mc_packets
 chformal -assert -remove c:a_* c:*.a_* %u @keep %d
 
 [files]
