@@ -95,7 +95,11 @@ module sxb_voq_chk #(
     input wire [$clog2(ING_CELLS+1)-1:0] splice_cells,
     input wire [$clog2(ING_CELLS+1)-1:0] mc_return_cells,
     input wire flush_valid,
-    input wire [$clog2(ING_CELLS+1)-1:0] flush_cells
+    input wire [$clog2(ING_CELLS+1)-1:0] flush_cells,
+    input wire [2:0] commit_class,
+    input wire mc_adm_take,
+    input wire [2:0] mc_adm_class,
+    input wire [$clog2(ING_CELLS)-1:0] mc_adm_first
 );
 
   `include "sxb_defs.vh"
@@ -245,6 +249,9 @@ module sxb_voq_chk #(
   int commit_clash_cell;
   int reading;
   int mc_held;
+  bit cell_first[ING_CELLS];
+  int mc_order[NUM_CLASSES][$];
+  int mc_head[NUM_CLASSES];
 
   function automatic void give_back(input int head, input int tail, input int cells,
                                     input string what);
@@ -277,6 +284,7 @@ module sxb_voq_chk #(
     int index;
     index = head;
     for (int n = 0; n < cells; n++) begin
+      cell_first[index] = (n == 0);
       if (cell_free[index] || cell_owner[index] >= 0) begin
         commit_clash = 1'b1;
         commit_clash_cell = index;
@@ -301,6 +309,10 @@ module sxb_voq_chk #(
       foreach (cell_free[c]) cell_free[c] = 1'b1;
       foreach (cell_owner[c]) cell_owner[c] = -1;
       for (int v = 0; v < NUM_VOQ; v++) queue_clear(v);
+      for (int c = 0; c < NUM_CLASSES; c++) begin
+        mc_order[c].delete();
+        mc_head[c] = -1;
+      end
       shadow_free = ING_CELLS;
       reading = 0;
       mc_held = 0;
@@ -340,6 +352,13 @@ module sxb_voq_chk #(
         queue_update(deq_voq);
       end
       if (splice_take) queue_clear(flush_voq);
+
+      // Multicast packets leave their class queue in commit order
+      if (mc_adm_take && mc_order[mc_adm_class].size() != 0)
+        void'(mc_order[mc_adm_class].pop_front());
+      if (mc_commit) mc_order[commit_class].push_back(int'(commit_head));
+      for (int c = 0; c < NUM_CLASSES; c++)
+      mc_head[c] = (mc_order[c].size() != 0) ? mc_order[c][0] : -1;
     end
     if (link_a_we) link_shadow[link_a_addr] = link_a_next;
     if (link_b_we) link_shadow[link_b_addr] = link_b_next;
@@ -372,6 +391,26 @@ module sxb_voq_chk #(
   else
     $error(
         "VOQ %0d gave cell %0d, its head is %0d", deq_voq, deq_cell, $sampled(voq_head[deq_voq])
+    );
+  bit deq_cell_first;
+  always_comb deq_cell_first = cell_first[deq_cell];
+
+  a_deq_first_cell :
+  assert property (deq_take && !broken |-> deq_first == deq_cell_first)
+  else
+    $error(
+        "cell %0d dequeued with first %0d, its packet says %0d", deq_cell, deq_first, deq_cell_first
+    );
+  a_mc_order :
+  assert property (mc_adm_take && !broken |-> mc_adm_first == mc_head[mc_adm_class])
+  else
+    $error(
+        "class %0d admitted the packet at %0d, the oldest is at %0d",
+        mc_adm_class,
+        mc_adm_first,
+        $sampled(
+            mc_head[mc_adm_class]
+        )
     );
   a_flush_chain :
   assert property (splice_take && !broken |->
@@ -567,5 +606,9 @@ bind sxb_voq sxb_voq_chk #(
     .splice_cells(splice_cells),
     .mc_return_cells(mc_return_cells),
     .flush_valid(voq_flush_valid),
-    .flush_cells(voq_flush_cells)
+    .flush_cells(voq_flush_cells),
+    .commit_class(ing_pkt_class),
+    .mc_adm_take(u_mc.adm_take),
+    .mc_adm_class(u_mc.adm_take_class),
+    .mc_adm_first(u_mc.adm_first)
 );
