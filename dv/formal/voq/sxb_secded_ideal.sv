@@ -1,6 +1,7 @@
-// Error-free stand-ins for the SECDED encoder and decoder, read by the proofs
-// in place of the RTL ones. No memory word is ever corrupted in the proofs,
-// so we spare the solver the syndrome trees.
+// Error-free SECDED stand-ins for the input buffer proofs
+
+// No memory word is corrupted in the proofs, so we spare the solver the
+// syndrome trees
 module sxb_secded_enc #(
     parameter DATA_W  = 64,
     parameter CHECK_W = $clog2(DATA_W + $clog2(DATA_W) + 1) + 1

@@ -1,9 +1,4 @@
-// Formal harness of sxb_voq at RADIX 4 and ING_CELLS 16.
-// The ingress, the sequencer and the tiles of the row are small models driven
-// by free inputs, held to the rules of the interface and architecture
-// documents. One cell, picked freely and held for the whole run, is followed
-// from allocation to its return, and the ghost counts below follow every
-// queue from the events at the boundary, never from the buffer's own state.
+// Formal harness of sxb_voq with ingress, sequencer and tile models on free inputs
 module sxb_voq_fv #(
     parameter MULTICAST = 1
 ) (
@@ -769,7 +764,7 @@ module sxb_voq_fv #(
   assert property (@(posedge clk) !rst_n || !w_adm_here || (w_ahead_q != GHOST_ZERO) ||
                    (adm_len[GHOST_W-1:0] == w_len_q));
 
-  // Invariants that carry the counts through an induction step
+  // Read, drain and flush invariants
   wire [1:0] read_held = ((u_dut.dq_valid_q && u_dut.dq_free_q && phase_q[1]) ? 2'd1 : 2'd0) +
       ((u_dut.u_read.rd_busy_q && u_dut.u_read.rd_free_q) ? 2'd1 : 2'd0);
 
