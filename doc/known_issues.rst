@@ -126,5 +126,16 @@ Weaknesses
   its reservation walk, earlier in the pass.
 * Software must wait for ``FLUSH_DONE`` before it enables a disabled port
   again. Nothing in the block enforces it.
+* The input buffer's proofs are bounded at 15 to 18 cycles from reset
+  (Verification plan, Formal proofs), and an induction on conservation did
+  not close. A cell that comes back through a read is first allocated again
+  at step 16, which the unicast proofs reach and the proof of conservation
+  with multicast does not. The proofs replace the SECDED code by error-free
+  stand-ins and dequeue no multicast cell, so the never-used allocation
+  after an uncorrectable error and the multicast lanes are checked only by
+  simulation.
+* No test or proof makes a freed cell wait for the free list in the same
+  cycle as an abort's return. A planted fault that drops the freed cell then
+  survived tb_voq and the 17-cycle conservation proof.
 * Every flush pass walks all RADIX rows, a reinitialization pass included,
   so a pass takes ``4 * CELL_BEATS + RADIX + 15`` cycles.

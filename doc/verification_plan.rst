@@ -536,6 +536,153 @@ counter flops (``u_stats.g_port[p].g_cnt[k].cnt_q``), because counting to
 2^32 by events would take hours. The suite runs at RADIX 4, 8, 16 and 64,
 with one and eight classes, and with 4 and 16 beats per cell.
 
+Formal proofs
+-------------
+
+Input buffer
+~~~~~~~~~~~~
+
+The harness ``sxb_voq_fv`` in dv/formal/voq/ holds one ``sxb_voq`` at
+RADIX 4 and ING_CELLS 16, with two classes, four beats per cell, two
+iterations, DATA_W 64, EGR_CELLS 32 and MAX_PKT_BYTES 512. Small models in
+the harness stand in for the ingress, the sequencer and the tiles of the
+row. They are driven by free inputs and keep to these rules:
+
+* The ingress allocates only while ``voq_free_valid`` is set and at least
+  CELL_BEATS cycles after its last allocation. A packet has 1 to 16 cells
+  and commits in the cycle of its last allocation or later. It aborts only
+  after its first allocation and never in a cycle that allocates. A unicast
+  packet starts and commits only to an output that was enabled a cycle
+  earlier. The header of each cell is written in the next even phase with
+  its first and last flags. A packet still open at a reinitialization ends
+  with ``ing_abort_keep``.
+* The tiles keep the pending cells and the two length slots of every VOQ
+  from the row events. At most one unicast cell is accepted per round, in an
+  accept phase, for an enabled output whose VOQ has a pending cell and a
+  known length. The row report follows one cycle later and the dequeue
+  command is presented at the end of phase 0 of the next cell time.
+* A flush of an output is raised only when the output has been disabled for
+  two cell times, and at least 12 cycles (4 x NUM_CLASSES + 4) after the
+  previous flush. A reinitialization is raised only after a drain of three
+  cell times without an accept. The tiles forget the output, or the row, at
+  the strobe.
+* Multicast packets are committed to the class queues. An admission for this
+  input is presented only for a lane that requested in the cycle before, and
+  it always retires the packet, as for a group with no enabled member.
+  Admissions of other inputs may come in any cycle. No multicast cell is
+  dequeued, so the lanes and the flush counts of multicast are not covered.
+
+The proofs read the buffer's RTL with two changes, both in the harness's
+script. The data memory's output is a free value, because no property reads
+data. The SECDED encoders and decoders are replaced by error-free stand-ins
+(dv/formal/voq/sxb_secded_ideal.sv), since the solver would otherwise spend
+its time in the syndrome trees of words that are never corrupted. Every
+memory starts with arbitrary contents. Uncorrectable errors, and the
+never-used allocation that follows them, are therefore covered only by the
+simulation tests.
+
+The expected values come from the harness. Ghost counts follow every
+unicast VOQ from commits, dequeues and splices, every multicast class from
+commits and admissions, and the cells between dequeue and release. One cell
+is picked freely during reset and followed from its allocation through its
+packet, its queue and its read back to the free list, which is how order
+and ownership are stated for every cell at once.
+
+Each proof is a bounded model check of the depth given, in cycles from
+reset, and is run as ``sby -f -d <build dir> <name>.sby`` from
+dv/formal/voq/. The proofs marked unicast leave multicast out, which keeps
+them fast enough to reach a cell that comes back through a read (step 16 of
+voq_cover). The times are the processor time of each run on the shared
+machine, which ran at a load of 40 to 60 on 8 cores, so the runs took three
+to five times as long on the clock.
+
+=============================== ========================= ============ ===== ====== ======
+Property                        Harness                   Engine       Depth  Time  Result
+=============================== ========================= ============ ===== ====== ======
+free-list conservation          voq_conserve              smtbmc yices 15    313 s  pass
+free-list conservation          voq_conserve_uc (unicast) smtbmc yices 17    236 s  pass
+exclusive ownership             voq_alloc (unicast)       smtbmc yices 18    158 s  pass
+order within a VOQ              voq_order (unicast)       smtbmc yices 17    121 s  pass
+multicast queue order           voq_mc_order              smtbmc yices 17    157 s  pass
+read and drain invariants       voq_invariants (unicast)  smtbmc yices 17    228 s  pass
+reachability                    voq_cover                 smtbmc yices 20    55 s   pass
+=============================== ========================= ============ ===== ====== ======
+
+The harness assertions behind each row are these:
+
+* voq_conserve, and voq_conserve_uc with unicast traffic only: free, queued
+  and arriving cells add up to ING_CELLS in every
+  cycle, flushes and reinitializations included (``a_conserve``). The
+  packet chain, the VOQ counts and the multicast packet counts equal the
+  ghost counts (``a_chain_cells``, ``a_queue_cells``, ``a_mc_packets``), a
+  dequeue finds a cell (``a_deq_queued``), a flush splices exactly the
+  queued cells and ends within 12 cycles (``a_flush_cells``,
+  ``a_flush_bound``), ``voq_flush_cells`` reports exactly the spliced cells
+  or, at a reinitialization, the cells in use (``a_flush_report``), and the
+  tile is never given a third length (``a_len_slot``).
+* voq_alloc: the watched cell is allocated only while free, never while it
+  is in a packet, a queue or a read (``a_alloc_free``), and it is released
+  after a read only once and only while being read (``a_release_once``).
+* voq_order: a dequeue yields the watched cell exactly when its turn in its
+  VOQ has come, so no cell is skipped, repeated or taken from another VOQ
+  (``a_deq_order``), and a first cell exactly at a packet boundary
+  (``a_deq_first``).
+* voq_mc_order: an admission takes the packets of a class in commit order
+  with their lengths (``a_adm_order``, ``a_adm_len``).
+* voq_invariants: the cells being read match the read pipeline, a freed cell
+  joins the free list within the cell time, nothing of a flushed output is
+  accepted, dequeued or committed, the drain before a reinitialization is
+  long enough, the tile counts equal the VOQ counts, and with unicast only
+  the multicast side stays idle (14 assertions, ``a_read_count`` to
+  ``a_mc_idle``).
+* voq_cover: a cell is allocated again after an abort (step 7) and after a
+  read (step 16), a flush (step 12) and a reinitialization (step 4) find the
+  watched cell queued, and a retired multicast packet reaches the free list
+  (step 7).
+
+An unbounded proof of conservation for unicast traffic was tried by
+k-induction at k = 8, with the invariants of voq_invariants as its
+strengthening. The base case passed and the induction step had not finished
+after 20 minutes, so the proofs above stay bounded. abc pdr on conservation
+and on order, on an earlier form of the harness, ran 10 minutes each without
+converging.
+
+The same properties are concurrent assertions of ``sxb_voq_chk``, which is
+bound into every ``sxb_voq`` of tb_voq and tb_top and keeps the cells of
+each VOQ in order from the chains it sees committed:
+
+=============================== =================================================
+Harness assertion               Checker assertion
+=============================== =================================================
+a_conserve                      a_conserve_parts, a_reinit_empty
+a_flush_report                  a_reinit_count
+a_flush_cells                   a_flush_chain
+a_flush_bound                   a_flush_bound
+a_deq_queued                    a_deq_queued
+a_len_slot                      a_slots_max
+a_alloc_free                    a_alloc_owned
+a_release_once                  a_return_once
+a_deq_order                     a_deq_head, a_commit_owned
+a_deq_first                     a_deq_first_cell
+a_adm_order                     a_mc_order
+=============================== =================================================
+
+The checker covers more than the harness, because it also follows
+multicast cells through the lanes. A cell read for its last output, and a
+chain given up by a lane, leave its multicast count when the buffer frees
+them.
+
+The checker was run in the whole tb_voq suite (and voq_radix4 on
+Verilator), in top_ecc_*, top_port_disable_load_r8 and top_random_r8, and in
+the port disable and multicast tests at RADIX 8. Its assertions hold in all
+of them, and the three ECC tests that fail do so for the reasons given in
+Known issues only. Planted faults on copies of the RTL (a flush that splices
+to the wrong tail, a last cell whose link is always taken, a free list that
+does not count allocations, a dequeue that calls every cell a first cell)
+each made tb_voq fail on these assertions. One planted fault was caught by
+neither: a freed cell dropped when an abort returns its chain in the same
+cycle survived tb_voq at seed 10 and voq_conserve_uc at 17 cycles.
+
 Not covered yet
 ---------------
 
