@@ -605,7 +605,7 @@ exclusive ownership             voq_alloc (unicast)       smtbmc yices 18    158
 order within a VOQ              voq_order (unicast)       smtbmc yices 17    121 s  pass
 multicast queue order           voq_mc_order              smtbmc yices 17    157 s  pass
 read and drain invariants       voq_invariants (unicast)  smtbmc yices 17    228 s  pass
-reachability                    voq_cover                 smtbmc yices 20    55 s   pass
+reachability                    voq_cover                 smtbmc yices 20    46 s   pass
 =============================== ========================= ============ ===== ====== ======
 
 The harness assertions behind each row are these:
