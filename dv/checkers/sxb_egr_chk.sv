@@ -25,6 +25,7 @@ module sxb_egr_chk #(
     input wire xb_eg_sop,
     input wire hdr_first,
     input wire hdr_last,
+    input wire hdr_err,
     input wire [8:0] hdr_len,
     input wire arr_alloc,
     input wire [$clog2(EGR_CELLS)-1:0] arr_new_cell,
@@ -147,11 +148,18 @@ module sxb_egr_chk #(
   assert property (arr_alloc && hdr_first |-> !ctx_active[arr_ctx] || ctx_clear[arr_ctx])
   else $error("first cell for context %0d over a partial packet", arr_ctx);
 
-  // A whole packet holds exactly the length its first cell brought, which is
-  // the length the scheduler reserved and a purge would return
+  // The egress ends a packet after the length its first cell brought, which
+  // is the length the scheduler reserved and a purge would return. The LAST
+  // flag of every header without ERR must agree with that count.
   localparam NUM_CTX = 2 * RADIX * NUM_CLASSES;
-  int ctx_len  [NUM_CTX];
-  int ctx_cells[NUM_CTX];
+  int   ctx_len   [NUM_CTX];
+  int   ctx_cells [NUM_CTX];
+  logic count_last;
+
+  always_comb begin
+    if (hdr_first) count_last = (int'(hdr_len) == 1);
+    else count_last = (ctx_cells[arr_ctx] + 1 == ctx_len[arr_ctx]);
+  end
 
   always @(posedge clk) begin
     if (rst_n && arr_alloc) begin
@@ -161,15 +169,16 @@ module sxb_egr_chk #(
       end else begin
         ctx_cells[arr_ctx]++;
       end
-      if (hdr_last && ctx_cells[arr_ctx] != ctx_len[arr_ctx])
-        $error(
-            "packet of context %0d ends after %0d cells, its header gave %0d",
-            arr_ctx,
-            ctx_cells[arr_ctx],
-            ctx_len[arr_ctx]
-        );
     end
   end
+
+  a_first_len :
+  assert property (arr_alloc && hdr_first |-> hdr_len != '0)
+  else $error("first cell for context %0d with no length", arr_ctx);
+
+  a_last_count :
+  assert property (arr_alloc && !hdr_err |-> hdr_last == count_last)
+  else $error("context %0d: LAST is %b where the count gives %b", arr_ctx, hdr_last, count_last);
 
   // Cells held, kept from the allocations and frees
   logic [EGR_CELLS-1:0] stored;
@@ -285,7 +294,8 @@ bind sxb_egr sxb_egr_chk #(
     .m_tuser(m_tuser),
     .xb_eg_sop(xb_eg_sop),
     .hdr_first(hdr_first),
-    .hdr_last(hdr_last),
+    .hdr_last(xb_eg_hdr[HDR_LAST_BIT]),
+    .hdr_err(hdr_err),
     .hdr_len(hdr_len),
     .arr_alloc(arr_alloc),
     .arr_new_cell(arr_new_cell),
