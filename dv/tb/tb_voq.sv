@@ -327,6 +327,7 @@ module tb_voq #(
   typedef struct {
     logic [DATA_W-1:0] data;
     bit check_data;
+    bit loose;
     bit sop;
     logic [HDR_W-1:0] hdr;
     int release_id;
@@ -361,6 +362,11 @@ module tb_voq #(
   int broken_id;
   int broken_index;
   logic [HDR_W-1:0] broken_flip;
+
+  // Set once the cell that finds the error is expected. The cells after it
+  // until the reinitialization leave with ERR and may come from any cell, so
+  // only the fields the buffer knows are checked.
+  bit drain_cells;
 
   function automatic int voq_index(input int out, input int cls);
     return out * NUM_CLASSES + cls;
@@ -578,7 +584,7 @@ module tb_voq #(
         int given;
         held = tile_slots.exists(v) ? tile_slots[v].size() : 0;
         given = voq_len_seen.exists(v) ? voq_len_seen[v] : 0;
-        if (held < 2 && given < voq_enq_seen[v]) begin
+        if (held < 2 && given < voq_enq_seen[v] && reinit_requests() == 0) begin
           owed_cycles[v] = (owed_cycles.exists(v) ? owed_cycles[v] : 0) + 1;
           if (owed_cycles[v] == OWED_LIMIT)
             fail($sformatf("VOQ %0d: no length event for %0d cycles with a free slot", v,
@@ -797,9 +803,11 @@ module tb_voq #(
       hdr = hdr ^ (broken_flip & from_word);
       hdr[HDR_ERR_BIT] = 1'b1;
     end
+    if (drain_cells) hdr[HDR_ERR_BIT] = 1'b1;
     for (int b = 0; b < CELL_BEATS; b++) begin
       beat_t beat;
-      beat.check_data = (b < beats);
+      beat.loose = drain_cells;
+      beat.check_data = (b < beats) && !drain_cells;
       beat.data = beat.check_data ? pkts[id].beats[cell_index*CELL_BEATS+b] : '0;
       beat.sop = (b == 0);
       beat.hdr = hdr;
@@ -807,6 +815,7 @@ module tb_voq #(
       if (beat_expected.exists(start + b)) fail("two cells expected in one cycle");
       beat_expected[start+b] = beat;
     end
+    if (id == broken_id && cell_index == broken_index) drain_cells = 1'b1;
   endfunction
 
   // Crossbar side: beat b of a cell in phase DEQ_LAT + b
@@ -829,7 +838,7 @@ module tb_voq #(
                                                       beat.sop));
           if (beat.check_data && voq_xb_data !== beat.data)
             fail($sformatf("beat data %h, expected %h", voq_xb_data, beat.data));
-          if (beat.sop) check_header(beat.hdr);
+          if (beat.sop) check_header(beat.hdr, beat.loose);
         end
       end else if (xb_check && voq_xb_valid !== 1'b0) begin
         fail("crossbar beat not expected");
@@ -837,11 +846,16 @@ module tb_voq #(
     end
   end
 
-  function automatic void check_header(input logic [HDR_W-1:0] expected);
+  function automatic void check_header(input logic [HDR_W-1:0] expected, input bit loose);
     logic [HDR_W-1:0] mask;
     mask = '1;
     // LEN is meaningful on the first cell only
     if (!expected[HDR_FIRST_BIT]) mask[HDR_LEN_LSB+:HDR_LEN_W] = '0;
+    if (loose) begin
+      mask[HDR_LAST_BIT] = 1'b0;
+      mask[HDR_BYTES_LSB+:HDR_BYTES_W] = '0;
+      mask[HDR_DEST_LSB+:HDR_DEST_W] = '0;
+    end
     if ((voq_xb_hdr & mask) !== (expected & mask))
       fail($sformatf("header %h, expected %h", voq_xb_hdr, expected));
   endfunction
@@ -949,6 +963,7 @@ module tb_voq #(
     broken_id = -1;
     broken_index = -1;
     broken_flip = '0;
+    drain_cells = 1'b0;
     seq_reinit = 1'b0;
     seq_flush_valid = 1'b0;
     seq_flush_port = '0;
@@ -1435,12 +1450,14 @@ module tb_voq #(
     int packets;
     int bad_cell;
     int expected;
+    int first_id;
     string step;
     step = which.name();
     reset_all();
     dest = (PORT_ID + 1) % RADIX;
     packets = (which == MEM_PKT_NEXT) ? 4 : 1;
     bytes = (which == MEM_PKT_NEXT || MAX_PKT_CELLS < 2) ? CELL_BYTES : 2 * CELL_BYTES;
+    first_id = next_id;
     for (int i = 0; i < packets; i++) send_packet(0, dest, 0, bytes);
     wait_cycles(8);
     check_outcomes(step);
@@ -1461,11 +1478,16 @@ module tb_voq #(
       end
     endcase
 
-    // One cell is read, and the error stops the input. A broken length word
-    // leaves the cell itself whole, and its header must carry the length the
-    // tile reserved, which the egress returns if the packet is purged.
+    // One cell is read, and the error stops the input. A broken link or
+    // length word leaves the cell itself whole, but it leaves with ERR. Its
+    // header must carry the length the tile reserved, which the egress
+    // returns if the packet is purged.
     ecc_allowed = 1'b1;
-    xb_check = (which == MEM_PKT_LEN);
+    xb_check = (which == MEM_PKT_LEN || which == MEM_LINK);
+    if (xb_check) begin
+      broken_id = first_id;
+      broken_index = 0;
+    end
     deq_budget = 1;
     deq_enable = 1'b1;
     wait_drain();
@@ -1492,6 +1514,71 @@ module tb_voq #(
     ecc_allowed = 1'b0;
     xb_check = 1'b1;
     deq_budget = -1;
+    broken_id = -1;
+    drain_cells = 1'b0;
+    step_traffic_after(step);
+  endtask
+
+  // Double-bit error in the link of the first cell of a 3-cell packet with a
+  // 3-cell packet behind it. The cells still read before the reinitialization
+  // all leave with ERR, none goes back to the free list, and the count at the
+  // reinitialization leaves out exactly the cells sent.
+  task automatic step_link_drain(input int reads);
+    int dest;
+    int bad_cell;
+    int expected;
+    int free_before;
+    int first_id;
+    int waited;
+    string step;
+    step = $sformatf("broken link followed by %0d reads", reads);
+    reset_all();
+    dest = (PORT_ID + 1) % RADIX;
+    first_id = next_id;
+    send_packet(0, dest, 0, 3 * CELL_BYTES);
+    send_packet(0, dest, 0, 3 * CELL_BYTES);
+    wait_cycles(8);
+    check_outcomes(step);
+    bad_cell = alloc_log[0];
+    u_voq.u_links.link_mem[bad_cell][0] = ~u_voq.u_links.link_mem[bad_cell][0];
+    u_voq.u_links.link_mem[bad_cell][2] = ~u_voq.u_links.link_mem[bad_cell][2];
+    broken_id = first_id;
+    broken_index = 0;
+    free_before = int'(u_voq.u_links.fl_count_q);
+
+    ecc_allowed = 1'b1;
+    deq_budget = reads;
+    deq_enable = 1'b1;
+    waited = 0;
+    while (deq_budget != 0 && waited < 100 * CELL_BEATS) begin
+      @(negedge clk);
+      waited++;
+    end
+    if (deq_budget != 0) fail($sformatf("%s: %0d cells never read", step, deq_budget));
+    wait_drain();
+    deq_enable = 1'b0;
+    if (beat_expected.size() != 0) fail($sformatf("%s: cells still expected", step));
+    check_ecc(step, 1'b1, 1, ECC_MEM_LINK, bad_cell);
+    if (reinit_requests() != 1)
+      fail($sformatf("%s: %0d reinitialization requests", step, reinit_requests()));
+    if (int'(u_voq.u_links.fl_count_q) != free_before)
+      fail($sformatf("%s: free list holds %0d cells, %0d before the error", step,
+                     u_voq.u_links.fl_count_q, free_before));
+
+    expected = model_unsent(-1);
+    model_drop_queues(-1);
+    pulse_reinit();
+    wait_cycles(4);
+    if (flush_seen != expected)
+      fail($sformatf("%s: reinitialization counted %0d cells, expected %0d", step, flush_seen,
+                     expected));
+    check_empty(step);
+    $display("tb_voq: %s sent with ERR, %0d cells lost", step, flush_seen);
+    ecc_seen.delete();
+    ecc_allowed = 1'b0;
+    deq_budget = -1;
+    broken_id = -1;
+    drain_cells = 1'b0;
     step_traffic_after(step);
   endtask
 
@@ -1688,6 +1775,7 @@ module tb_voq #(
     ecc_allowed = 1'b0;
     deq_budget = -1;
     broken_id = -1;
+    drain_cells = 1'b0;
     adm_enable = 1'b1;
     adm_fanout = -1;
     step_traffic_after(step);
@@ -1932,7 +2020,9 @@ module tb_voq #(
     lane_pkts[0].push_back(entry);
     @(negedge clk);
 
-    // The first cell leaves with the admitted length in its header
+    // The first cell leaves with the admitted length in its header, and with
+    // ERR because the input found the error before it
+    drain_cells = 1'b1;
     sent_before = cells_sent;
     deq_budget = 1;
     deq_enable = 1'b1;
@@ -1955,6 +2045,7 @@ module tb_voq #(
     ecc_seen.delete();
     ecc_allowed = 1'b0;
     deq_budget = -1;
+    drain_cells = 1'b0;
     adm_enable = 1'b1;
     step_traffic_after("late record error");
   endtask
@@ -2027,6 +2118,10 @@ module tb_voq #(
     step_link_error(MEM_HDR);
     step_link_error(MEM_PKT_LEN);
     step_link_error(MEM_PKT_NEXT);
+    if (MAX_PKT_CELLS >= 3) begin
+      step_link_drain(2);
+      step_link_drain(4);
+    end
     step_free_error();
     step_two_broken_headers();
     for (int index = 0; index < 3; index++) begin

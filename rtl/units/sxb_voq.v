@@ -142,6 +142,7 @@ module sxb_voq #(
   // ------------------------------------------------------------------
 
   wire ecc_broken;
+  wire ecc_draining;
   wire [ING_CELL_W-1:0] chain_head_now;
   wire [ING_CELL_W-1:0] chain_tail_now;
   wire chain_we;
@@ -298,7 +299,9 @@ module sxb_voq #(
       .hdr_valid(hdr_check && rd_uc_q),
       .hdr_voq(rd_voq_q),
       .hdr_next(deq_next),
+      .hdr_next_bad(deq_link_double),
       .hdr_link_used(hdr_link_used),
+      .draining(ecc_draining),
       .flush_start(seq_flush_valid && !reinit),
       .flush_port(seq_flush_port),
       .flush_busy(flush_busy),
@@ -426,6 +429,7 @@ module sxb_voq #(
       .free_cell(free_start_cell),
       .free_class(free_start_class),
       .hdr_valid(hdr_check),
+      .broken(ecc_broken || ecc_draining),
       .data_single(data_single),
       .data_double(data_double),
       .hdr_single(hdr_single),
@@ -484,6 +488,7 @@ module sxb_voq #(
       .mc_double_cnt(mc_ecc_uncorr_cnt),
       .mc_double_addr(mc_ecc_uncorr_addr),
       .broken(ecc_broken),
+      .draining(ecc_draining),
       .corr_cnt(voq_ecc_corr_cnt),
       .corr_mem(voq_ecc_corr_mem),
       .corr_addr(voq_ecc_corr_addr),
@@ -548,7 +553,9 @@ module sxb_voq #(
       .deq_ok(mc_deq_ok),
       .hdr_valid(hdr_check),
       .hdr_next(deq_next),
+      .hdr_next_bad(deq_link_double),
       .hdr_link_used(mc_link_used),
+      .draining(ecc_draining),
       .seq_reinit(seq_reinit),
       .seq_flush_valid(seq_flush_valid),
       .xpt_row_flush_adj(xpt_row_flush_adj),

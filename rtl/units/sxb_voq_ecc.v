@@ -45,6 +45,7 @@ module sxb_voq_ecc #(
 
     // Events
     output wire broken,
+    output wire draining,
     output wire [2:0] corr_cnt,
     output wire [2:0] corr_mem,
     output wire [10:0] corr_addr,
@@ -186,6 +187,7 @@ module sxb_voq_ecc #(
   assign uncorr_mem = uncorr_mem_q;
   assign uncorr_addr = uncorr_addr_q;
   assign reinit_req = reinit_req_q;
+  assign draining = reinit_asked_q;
 
   wire unused_ok = &{1'b0, data_wide[DATA_ADDR_W+ECC_ADDR_W-1:ECC_ADDR_W]};
 

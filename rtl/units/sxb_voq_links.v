@@ -336,6 +336,23 @@ module sxb_voq_links #(
     end
   end
 
+  // Cells read out while the input drains after an error may have been
+  // reached through a broken link, so we never put them on the free list.
+  // They stay held in their class, and the reinitialization rebuilds the
+  // list. FLUSH_CELLS leaves them out, like any cell that was sent.
+  wire free_skip = free_start && broken_q;
+  reg [ING_CNT_W-1:0] skipped_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      skipped_q <= CELL_NONE;
+    end else if (reinit) begin
+      skipped_q <= CELL_NONE;
+    end else if (free_skip) begin
+      skipped_q <= skipped_q + CELL_ONE;
+    end
+  end
+
   // Cell waiting to be returned after its last read
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -344,7 +361,7 @@ module sxb_voq_links #(
       free_class_q <= {CLASS_W{1'b0}};
     end else if (reinit) begin
       free_pend_q <= 1'b0;
-    end else if (free_start) begin
+    end else if (free_start && !broken_q) begin
       free_pend_q  <= 1'b1;
       free_cell_q  <= free_start_cell;
       free_class_q <= free_start_class;
@@ -406,7 +423,8 @@ module sxb_voq_links #(
   // or allocated to the packet arriving. Cells on their way back to the free
   // list are not counted.
   assign in_use = never_used_q - fl_count_q - (free_pend_q ? CELL_ONE : CELL_NONE) -
-      (ret_pend_q ? ret_cells_q : CELL_NONE) - (abort_return ? chain_cells_q : CELL_NONE);
+      (ret_pend_q ? ret_cells_q : CELL_NONE) - (abort_return ? chain_cells_q : CELL_NONE) -
+      skipped_q;
 
   assign ret_pend = ret_pend_q;
   assign splice_take = splice_push && !reinit;

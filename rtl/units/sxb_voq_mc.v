@@ -64,7 +64,11 @@ module sxb_voq_mc #(
     // Header of the cell read, and the link behind it
     input wire hdr_valid,
     input wire [$clog2(ING_CELLS)-1:0] hdr_next,
+    input wire hdr_next_bad,
     output wire hdr_link_used,
+
+    // Uncorrectable error seen, until the reinitialization
+    input wire draining,
 
     // Flush of an output and reinitialization of this input
     input wire seq_reinit,
@@ -216,8 +220,9 @@ module sxb_voq_mc #(
   wire cand0_bad = cand0_valid && cand0_double;
   wire cand1_bad = cand1_valid && cand1_double;
 
-  wire req0 = cand0_valid && !adm_block && !adm_lane0 && !ecc_stop_q && !cand0_bad;
-  wire req1 = cand1_valid && !adm_block && !adm_lane1 && !ecc_stop_q && !cand1_bad;
+  wire adm_stop = ecc_stop_q || draining;
+  wire req0 = cand0_valid && !adm_block && !adm_lane0 && !adm_stop && !cand0_bad;
+  wire req1 = cand1_valid && !adm_block && !adm_lane1 && !adm_stop && !cand1_bad;
 
   assign adm_req   = {req1, req0};
   assign adm_class = {cand1_class_q, {CLASS_W{1'b0}}};
@@ -441,7 +446,11 @@ module sxb_voq_mc #(
   // may be broken.
   wire [NUM_LANES-1:0] cell_last;
 
-  assign hdr_link_used = lane_adv && !cell_last[hdr_lane_q];
+  assign hdr_link_used = lane_adv && !cell_last[hdr_lane_q] && !draining;
+
+  // As in the unicast queues, a lane follows no link while the input drains
+  // and sends its current cell again
+  wire link_stop = draining || hdr_next_bad;
 
   // Chains to free, at most two per lane after a flush
   reg [NUM_LANES-1:0] job_head_q;
@@ -491,6 +500,8 @@ module sxb_voq_mc #(
       wire settle = dead || drop;
       wire [LEN_W-1:0] dead_cells = act_len_q[lane] - act_sent_q[lane];
       wire drop_step = drop && !cell_last[lane];
+      wire [ING_CELL_W-1:0] step_cell = drop_step ? act_link_q[lane] :
+          link_stop ? act_cell_q[lane] : hdr_next;
 
       assign cell_last[lane] = (dead_cells == LEN_ONE);
 
@@ -575,7 +586,7 @@ module sxb_voq_mc #(
           act_drop_q[lane]   <= 1'b0;
           wait_count_q[lane] <= 2'd0;
         end else begin
-          if (hdr_mine) begin
+          if (hdr_mine && !link_stop) begin
             act_link_q[lane] <= hdr_next;
           end
 
@@ -590,7 +601,7 @@ module sxb_voq_mc #(
 
           // Next cell of the packet, or the next packet after the last cell
           if ((adv && !cell_last[lane]) || drop_step) begin
-            act_cell_q[lane]  <= drop_step ? act_link_q[lane] : hdr_next;
+            act_cell_q[lane]  <= step_cell;
             act_first_q[lane] <= 1'b0;
             act_sent_q[lane]  <= act_sent_q[lane] + LEN_ONE;
             act_left_q[lane]  <= act_fanout_q[lane];

@@ -46,7 +46,11 @@ module sxb_voq_queue #(
     input wire hdr_valid,
     input wire [VOQ_W-1:0] hdr_voq,
     input wire [$clog2(ING_CELLS)-1:0] hdr_next,
+    input wire hdr_next_bad,
     output wire hdr_link_used,
+
+    // Uncorrectable error seen, until the reinitialization
+    input wire draining,
 
     // Flush of one output
     input wire flush_start,
@@ -197,9 +201,14 @@ module sxb_voq_queue #(
   // from the counts, not from the header's LAST flag, which may be broken.
   // A commit in the header cycle sets the head only when the count is zero.
   wire [ING_CNT_W-1:0] hdr_cells = cells_q[hdr_voq*ING_CNT_W+:ING_CNT_W];
-  wire hdr_take_link = hdr_valid && (hdr_cells != COUNT_NONE) && !head_set_q[hdr_voq];
+  wire hdr_link_read = hdr_valid && (hdr_cells != COUNT_NONE) && !head_set_q[hdr_voq] && !draining;
 
-  assign hdr_link_used = hdr_take_link;
+  // From an uncorrectable error to the reinitialization no link is followed.
+  // The head stays on the cell just sent, and the cells still matched are
+  // read from it again and leave with ERR.
+  wire hdr_take_link = hdr_link_read && !hdr_next_bad;
+
+  assign hdr_link_used = hdr_link_read;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -349,6 +358,12 @@ module sxb_voq_queue #(
       .check(pkt_next_check)
   );
 
+  // While the input drains, and in the cycle a packet link or length reads
+  // back uncorrectable, a freed slot is not refilled, so the tile is never
+  // given a length read through a broken word.
+  wire pend_next_used = (op_pend_first != op_last_first);
+  wire pend_stop = draining || pend_len_double || (pend_next_used && pend_next_double);
+
   reg [1:0] op_slots_new;
   reg op_pend_new;
   reg op_pend_first_we;
@@ -385,7 +400,7 @@ module sxb_voq_queue #(
     end else if (op_release) begin
       // Refill the freed slot from the undelivered packets
       op_evt_cells = op_pend_len;
-      if (op_pend) begin
+      if (op_pend && !pend_stop) begin
         op_evt_valid = 1'b1;
         op_evt_len   = 1'b1;
         if (op_pend_first == op_last_first) begin
@@ -466,8 +481,8 @@ module sxb_voq_queue #(
 
   // The packet link of the newest packet is never written, so it is checked
   // only when a packet follows.
-  wire pend_read = op_release && op_pend;
-  wire pend_next_read = pend_read && (op_pend_first != op_last_first);
+  wire pend_read = op_release && op_pend && !draining;
+  wire pend_next_read = pend_read && pend_next_used;
   wire pend_len_fixed = pend_read && pend_len_single;
   wire pend_len_bad = pend_read && pend_len_double;
   wire pend_next_fixed = pend_next_read && pend_next_single;

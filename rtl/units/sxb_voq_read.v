@@ -45,6 +45,7 @@ module sxb_voq_read #(
     output wire hdr_valid,
 
     // Errors
+    input  wire broken,
     output wire data_single,
     output wire data_double,
     output wire hdr_single,
@@ -266,8 +267,13 @@ module sxb_voq_read #(
     if (rd_first_q) begin
       cell_hdr[HDR_LEN_LSB+:HDR_LEN_W] = rd_len_q;
     end
-    cell_hdr[HDR_ERR_BIT] = data_double || hdr_double;
+    cell_hdr[HDR_ERR_BIT] = data_double || hdr_double || broken;
   end
+
+  // Every cell sent from an uncorrectable error in a link, header or record
+  // to the reinitialization leaves with ERR, also when the error comes
+  // after its header.
+  wire beat_err = rdata_valid_q && (data_double || broken);
 
   reg xb_valid_q;
   reg xb_sop_q;
@@ -288,7 +294,7 @@ module sxb_voq_read #(
       xb_upper_pend_q <= rdata_valid_q;
       if (hdr_check) begin
         xb_hdr_q <= cell_hdr;
-      end else if (data_double) begin
+      end else if (beat_err) begin
         xb_hdr_q[HDR_ERR_BIT] <= 1'b1;
       end
     end
