@@ -492,14 +492,43 @@ arriving up to its last beat without allocating, and ends it with
 ``ing_abort`` and ``ing_abort_keep``, which is neither a commit nor a drop.
 Its cells are part of the count.
 
-A double-bit error in a cell-link, header, packet-link or multicast-record
-word raises ``voq_reinit_req`` for one cycle. From then until ``seq_reinit``
-the buffer allocates only never-used cells, because a broken link could put
-a cell in use onto the free list. Returns still go onto the list, which
-nothing takes from, so no cell is handed out twice. Cells read while the
-input drains can find more broken words. They are counted and logged but
-raise no second request, because a second reinitialization would empty the
-input again after it had taken new packets.
+A double-bit error in a cell-link, header, packet-link, packet-length or
+multicast-record word raises ``voq_reinit_req`` for one cycle and sets a
+flag in ``sxb_voq_ecc`` that holds until ``seq_reinit``. While it is set the
+input drains without trusting any chain or length it has stored:
+
+* The read-out sets ``ERR`` on every cell it sends. A cell whose own link or
+  header is broken carries it from beat 0, and a cell already leaving when
+  a packet link breaks gets it on a later beat, which the egress handles
+  the same way.
+* A unicast queue or multicast lane follows no cell link, including the one
+  read in the cycle of the error. Its head stays on the cell just read, and
+  the cell times still matched read that cell again.
+* A cell read out is not returned to the free list. It stays counted in its
+  class, and a separate count takes it out of ``voq_flush_cells``, because
+  the sequencer and the outputs treat every cell sent as gone.
+* A released length slot is not refilled from the undelivered packets, so
+  no length or packet link read through the broken word reaches the tile.
+  This already holds in the cycle the packet link or length reads back bad.
+* No multicast admission is requested.
+* Allocation takes only never-used cells, because a broken link could have
+  put a cell in use onto the free list. Aborted, flushed and retired chains
+  still go onto the list, which nothing takes from.
+
+Take the link of the first cell of a waiting 3-cell packet, broken so that
+it names the last cell of the packet behind. The first cell leaves with
+``ERR``, and the cell times matched after it send that first cell again,
+also with ``ERR``. If all three cells were matched before the input was
+masked, the egress counts three cells against the reserved length and drops
+the packet, returning all three credits. Otherwise the purge at the
+reinitialization returns them. The cell named by the broken link is never
+read, and the reinitialization counts it with the rest of the second
+packet.
+
+Cells read while the input drains can find more broken words. They are
+counted and logged but raise no second request, because a second
+reinitialization would empty the input again after it had taken new
+packets.
 
 ECC events
 ~~~~~~~~~~
@@ -558,10 +587,9 @@ lane counts the cells it has sent against the admitted length, which also
 tells it where the packet ends. An uncorrectable header word therefore
 changes no state of the buffer. It sets ``ERR`` from beat 0, and only word 0
 of the cell is checked for data errors, because the byte count is not known.
-Until the reinitialization every chain and the free list stay as they would
-have been without the error, and the free list gives out only never-used
-cells anyway (see Flush and reinitialization), so no cell is freed, linked
-or handed out twice.
+The link of the cell is still followed, because it was read from its own
+word. From the next cell on the input drains as for any broken word (see
+Flush and reinitialization).
 
 The header of a unicast first cell carries the length that the column
 reserved, which the buffer keeps from the row accept report of the round

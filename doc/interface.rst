@@ -487,9 +487,19 @@ packet open at the output. Its third cell arrives if it was matched before
 the input was masked, and the packet is dropped as ``EGR_ERR_DROP``.
 Otherwise the purge at the reinitialization discards it.
 
+From the cycle an input finds an uncorrectable word in a cell link, cell
+header, packet link or length, or multicast record until its
+reinitialization, it never uses that word or anything reached through it.
+Every cell it still sends in the cell times in flight carries ERR and the
+header fields it knows from its own state (as above), so the packet is
+dropped whole at the output or purged by the reinitialization. Such a cell
+may carry the data of another cell of the same input. No cell goes onto or
+leaves the free list through a broken word in that time, and FLUSH_CELLS
+leaves out the cells that were sent.
+
 A multicast record is checked when its packet is offered for admission and
-when the packet is admitted. An input with an uncorrectable record offers no
-further admission until it is reinitialized.
+when the packet is admitted. An input with an uncorrectable word in any of
+these memories offers no further admission until it is reinitialized.
 
 Reinitialization of an input masks it from the next round and lets the cell
 times in flight drain. Then, in one cycle, the input's unicast queues,

@@ -13,28 +13,15 @@ Failing tests
   input 1 on lane 1, one cell long, over-commits output 10 (room -9). The
   scoreboard scores the flush itself without an error. The cause, in the
   sequencer's admission or in the matcher, has not been found.
-* ``top_ecc_link_double_r8``: the cell link of the first cell of a waiting
-  3-cell packet at input 1 is broken (cell 0, whose link 1 reads back as 7,
-  the last cell of the packet behind). While the input drains before its
-  reinitialization, the buffer still follows the broken link, and output 2
-  delivers a 2-cell, 256-byte packet from input 1 that was never sent. The
-  output then rests at 255 credits at idle, because the 3-cell reservation
-  got only 2 cells back. The matcher also reports the
-  admission described in the next item.
-* ``top_ecc_hdr_double_r8`` and ``top_ecc_mc_next_double_r8``: the only
-  error is the matcher's, which finds an admission of input 0 over-committing
-  output 2 (room 1, and room 2) a few cycles before input 1 is
-  reinitialized. The sequencer returns the reservation of input 1's admitted
-  multicast packet during its reservation walk, 7 cycles before
-  ``seq_reinit``, and the admission uses it. The matcher returns it at
-  ``seq_reinit``, because the interface specification (Errors) has the
-  reservations returned in the cycle of the reinitialization. Either the
-  sequencer or that wording has to change.
-* ``top_ecc_len_all_double_r8``: with every packet length of input 1
-  broken, a second broken length is read when the first cell of a packet is
-  sent while the input drains, and output 2 ends at 258 credits at idle. The
-  sequencer checker's credit range assertion fails from then on. As in the
-  cell-link case, a word found uncorrectable during the drain is still used.
+* ``top_ecc_link_double_r8``, ``top_ecc_hdr_double_r8`` and
+  ``top_ecc_mc_next_double_r8``: the only error is the matcher's, which
+  finds an admission of input 0 over-committing output 2 (room 1, room 1
+  and room 2) a few cycles before input 1 is reinitialized. The sequencer
+  returns the reservation of input 1's admitted multicast packet during its
+  reservation walk, 7 cycles before ``seq_reinit``, and the admission uses
+  it. The matcher returns it at ``seq_reinit``, because the interface
+  specification (Errors) has the reservations returned in the cycle of the
+  reinitialization. Either the sequencer or that wording has to change.
 
 Targets missed
 --------------
