@@ -509,8 +509,13 @@ module tb_voq #(
   // Monitors
   // ------------------------------------------------------------------
 
+  // Cells whose read-out starts, while a step asks for them
+  bit read_logging;
+  int read_log[$];
+
   always @(posedge clk) begin
     if (rst_n) begin
+      if (read_logging && u_voq.u_read.cmd_start) read_log.push_back(int'(u_voq.u_read.cmd_cell));
       if (ing_alloc && voq_free_valid) alloc_log.push_back(int'(voq_free_cell));
       if (ing_commit && ing_drop) fail("commit and drop in one cycle");
       if (ing_commit) outcome_seen.push_back(DROP_NONE);
@@ -964,6 +969,7 @@ module tb_voq #(
     broken_index = -1;
     broken_flip = '0;
     drain_cells = 1'b0;
+    read_logging = 1'b0;
     seq_reinit = 1'b0;
     seq_flush_valid = 1'b0;
     seq_flush_port = '0;
@@ -1545,6 +1551,8 @@ module tb_voq #(
     broken_id = first_id;
     broken_index = 0;
     free_before = int'(u_voq.u_links.fl_count_q);
+    read_log.delete();
+    read_logging = 1'b1;
 
     ecc_allowed = 1'b1;
     deq_budget = reads;
@@ -1564,6 +1572,14 @@ module tb_voq #(
     if (int'(u_voq.u_links.fl_count_q) != free_before)
       fail($sformatf("%s: free list holds %0d cells, %0d before the error", step,
                      u_voq.u_links.fl_count_q, free_before));
+    // Every other cell of the queue lies behind the broken link
+    read_logging = 1'b0;
+    if (read_log.size() != reads) fail($sformatf("%s: %0d reads started", step, read_log.size()));
+    foreach (read_log[i]) begin
+      if (read_log[i] != bad_cell)
+        fail($sformatf("%s: cell %0d read after the error, reached through the broken link",
+                       step, read_log[i]));
+    end
 
     expected = model_unsent(-1);
     model_drop_queues(-1);
