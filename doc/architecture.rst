@@ -499,8 +499,8 @@ input drains without trusting any chain or length it has stored:
 
 * The read-out sets ``ERR`` on every cell it sends. A cell whose own link or
   header is broken carries it from beat 0, and a cell already leaving when
-  a packet link breaks gets it on a later beat, which the egress handles
-  the same way.
+  another word breaks gets it on a later beat, which the egress handles the
+  same way.
 * A unicast queue or multicast lane follows no cell link, including the one
   read in the cycle of the error. Its head stays on the cell just read, and
   the cell times still matched read that cell again.
@@ -587,9 +587,9 @@ lane counts the cells it has sent against the admitted length, which also
 tells it where the packet ends. An uncorrectable header word therefore
 changes no state of the buffer. It sets ``ERR`` from beat 0, and only word 0
 of the cell is checked for data errors, because the byte count is not known.
-The link of the cell is still followed, because it was read from its own
-word. From the next cell on the input drains as for any broken word (see
-Flush and reinitialization).
+The cell's link is still followed, because it is a separate word that read
+back good. From the next cell on the input drains as for any broken word
+(see Flush and reinitialization).
 
 The header of a unicast first cell carries the length that the column
 reserved, which the buffer keeps from the row accept report of the round
