@@ -36,6 +36,8 @@ module sxb_ref_matcher #(
     input wire [RADIX-1:0] seq_reinit,
     input wire seq_flush_valid,
     input wire [$clog2(RADIX)-1:0] seq_flush_port,
+    input wire seq_walk_valid,
+    input wire [$clog2(RADIX)-1:0] seq_walk_row,
 
     input wire seq_cfg_apply,
     input wire [RADIX-1:0] csr_port_en,
@@ -127,6 +129,18 @@ module sxb_ref_matcher #(
   int next_class[RADIX][2];
   int next_len[RADIX][2];
   bit [RADIX-1:0] next_fanout[RADIX][2];
+  // Outputs whose reservation of the packet the walk has already returned
+  bit [RADIX-1:0] act_walked[RADIX][2];
+  bit [RADIX-1:0] next_walked[RADIX][2];
+
+  // Flush and reinitialization passes
+  bit wait_disable[RADIX];
+  bit wait_reinit[RADIX];
+  bit pass_busy;
+  int pass_port;
+  bit pass_disable;
+  int pass_pointer;
+  int walk_returned;
 
   // Matching pipeline: computed at the snapshot, running, presented
   typedef struct {
@@ -146,7 +160,8 @@ module sxb_ref_matcher #(
   // Deferred effects on credit, holds and class state
   typedef enum int {
     FX_ACCEPT,
-    FX_HOLD_SET
+    FX_HOLD_SET,
+    FX_WALK_CREDIT
   } fx_kind_e;
 
   typedef struct {
@@ -200,6 +215,9 @@ module sxb_ref_matcher #(
   logic [RADIX-1:0] prev_reinit;
   logic prev_flush_valid;
   logic [PORT_W-1:0] prev_flush_port;
+  logic prev_walk_valid;
+  logic [PORT_W-1:0] prev_walk_row;
+  logic [RADIX-1:0] pass_port_en;
   bit reinit_mask[RADIX];
   logic [RADIX-1:0] port_en_seen;
   logic [NUM_CLASSES*WEIGHT_W-1:0] weight_seen;
@@ -294,6 +312,8 @@ module sxb_ref_matcher #(
       flush_cells[p]   = 0;
       flush_retired[p] = 0;
       reinit_mask[p]   = 0;
+      wait_disable[p]  = 0;
+      wait_reinit[p]   = 0;
     end
     for (int n = 0; n < NVOQ; n++) begin
       pending[n] = 0;
@@ -338,8 +358,16 @@ module sxb_ref_matcher #(
         next_class[i][l] = 0;
         next_len[i][l] = 0;
         next_fanout[i][l] = '0;
+        act_walked[i][l] = '0;
+        next_walked[i][l] = '0;
       end
     end
+    pass_busy = 0;
+    pass_port = 0;
+    pass_disable = 0;
+    pass_pointer = 0;
+    walk_returned = 0;
+    pass_port_en = '1;
     clear_match(computed);
     clear_match(running);
     clear_match(shown);
@@ -1061,7 +1089,9 @@ module sxb_ref_matcher #(
     for (int o = 0; o < RADIX; o++)
       if (prev_cred_valid[o] === 1'b1) credit[o] += int'(prev_cred_cnt[o*CRED_W+:CRED_W]);
 
-    // Reinitialization, then a flush, at the end of the cycle they are shown in
+    // Reservation walk, then a reinitialization and a flush, at the end of the
+    // cycle they are shown in
+    if (prev_walk_valid === 1'b1) walk_row(t, int'(prev_walk_row));
     for (int i = 0; i < RADIX; i++) begin
       if (prev_reinit[i] === 1'b1) begin
         reinit_row(i);
@@ -1070,6 +1100,7 @@ module sxb_ref_matcher #(
       end
     end
     if (prev_flush_valid === 1'b1) flush_column(int'(prev_flush_port));
+    pass_update();
 
     for (int i = 0; i < RADIX; i++) begin
       int o;
@@ -1107,12 +1138,14 @@ module sxb_ref_matcher #(
         act_len[a.in][a.lane] = a.len;
         act_fanout[a.in][a.lane] = a.fanout;
         act_reached[a.in][a.lane] = '0;
+        act_walked[a.in][a.lane] = '0;
         residue[a.in][a.lane] = a.fanout;
       end else if (!next_valid[a.in][a.lane]) begin
         next_valid[a.in][a.lane] = 1;
         next_class[a.in][a.lane] = a.cls;
         next_len[a.in][a.lane] = a.len;
         next_fanout[a.in][a.lane] = a.fanout;
+        next_walked[a.in][a.lane] = '0;
       end else begin
         fail($sformatf("admission to full lane %0d of input %0d", a.lane, a.in));
       end
@@ -1190,6 +1223,7 @@ module sxb_ref_matcher #(
         class_update(o, fx.cls);
         if (fx.round == pend_round) first_pend[o] = 0;
       end
+      FX_WALK_CREDIT: credit[o] += fx.len;
       default: ;
     endcase
   endtask
@@ -1246,8 +1280,10 @@ module sxb_ref_matcher #(
     act_len[i][l] = next_len[i][l];
     act_fanout[i][l] = next_fanout[i][l];
     act_reached[i][l] = '0;
+    act_walked[i][l] = next_walked[i][l];
     residue[i][l] = next_fanout[i][l];
     next_valid[i][l] = 0;
+    next_walked[i][l] = '0;
   endtask
 
   // A hold owned by input i, or any hold at output o, goes; a reserved one
@@ -1279,11 +1315,15 @@ module sxb_ref_matcher #(
     end
     for (int l = 0; l < 2; l++) begin
       for (int o = 0; o < RADIX; o++) begin
-        if (act_valid[i][l] && act_fanout[i][l][o] && !act_reached[i][l][o])
+        if (act_valid[i][l] && act_fanout[i][l][o] && !act_reached[i][l][o] &&
+            !act_walked[i][l][o])
           credit[o] += act_len[i][l];
-        if (next_valid[i][l] && next_fanout[i][l][o]) credit[o] += next_len[i][l];
+        if (next_valid[i][l] && next_fanout[i][l][o] && !next_walked[i][l][o])
+          credit[o] += next_len[i][l];
       end
       act_valid[i][l] = 0;
+      act_walked[i][l] = '0;
+      next_walked[i][l] = '0;
       act_left[i][l] = 0;
       act_fanout[i][l] = '0;
       act_reached[i][l] = '0;
@@ -1319,16 +1359,18 @@ module sxb_ref_matcher #(
       end
       for (int l = 0; l < 2; l++) begin
         if (next_valid[i][l] && next_fanout[i][l][o]) begin
-          credit[o] += next_len[i][l];
+          if (!next_walked[i][l][o]) credit[o] += next_len[i][l];
           next_fanout[i][l][o] = 1'b0;
+          next_walked[i][l][o] = 1'b0;
           if (next_fanout[i][l] == '0) begin
             next_valid[i][l] = 0;
             flush_retired[i]++;
           end
         end
         if (act_valid[i][l] && act_fanout[i][l][o]) begin
-          if (!act_reached[i][l][o]) credit[o] += act_len[i][l];
+          if (!act_reached[i][l][o] && !act_walked[i][l][o]) credit[o] += act_len[i][l];
           act_fanout[i][l][o] = 1'b0;
+          act_walked[i][l][o] = 1'b0;
           residue[i][l][o] = 1'b0;
           if (act_fanout[i][l] == '0) begin
             flush_retired[i]++;
@@ -1352,6 +1394,87 @@ module sxb_ref_matcher #(
     end
     lane_queue = rest;
     drop_hold(o);
+  endtask
+
+  // Passes run one at a time, taking waiting ports in round-robin order. A
+  // disable waits from the apply that clears the enable and a reinitialization
+  // from its request. The pass is chosen as soon as one waits and none runs, and
+  // its strobes must name the same port.
+  task automatic pass_update();
+    for (int p = 0; p < RADIX; p++) begin
+      if (pass_port_en[p] === 1'b1 && prev_port_en[p] === 1'b0) wait_disable[p] = 1;
+      if (prev_reinit_req[p] === 1'b1) wait_reinit[p] = 1;
+    end
+    pass_port_en = prev_port_en;
+    if (prev_flush_valid === 1'b1 || prev_reinit != '0) begin
+      int port;
+      port = (prev_flush_valid === 1'b1) ? int'(prev_flush_port) : NONE;
+      for (int p = 0; p < RADIX && port == NONE; p++) if (prev_reinit[p] === 1'b1) port = p;
+      if (!pass_busy) begin
+        fail($sformatf("pass of port %0d with none waiting", port));
+      end else if (port != pass_port || (prev_flush_valid === 1'b1) != pass_disable) begin
+        fail($sformatf("pass of port %0d (%s), expected port %0d (%s)", port,
+                       (prev_flush_valid === 1'b1) ? "disable" : "reinitialization", pass_port,
+                       pass_disable ? "disable" : "reinitialization"));
+      end
+      wait_disable[port] = 0;
+      wait_reinit[port] = 0;
+      pass_pointer = (port + 1) % RADIX;
+      pass_busy = 0;
+    end
+    if (!pass_busy) begin
+      for (int n = 0; n < RADIX; n++) begin
+        int p;
+        p = (pass_pointer + n) % RADIX;
+        if (wait_disable[p] || wait_reinit[p]) begin
+          pass_busy = 1;
+          pass_port = p;
+          pass_disable = wait_disable[p];
+          break;
+        end
+      end
+    end
+  endtask
+
+  // Row w of the walk returns, two cycles later, each reservation of its
+  // admitted packets at an output that has taken no cell of it: at the
+  // disabled output for every row, and at every output for the reinitialized
+  // input's own row.
+  task automatic walk_row(int t, int w);
+    if (!pass_busy) begin
+      fail($sformatf("reservation walk at row %0d with no pass waiting", w));
+      return;
+    end
+    for (int o = 0; o < RADIX; o++) begin
+      fx_t fx;
+      int owed;
+      if (!(pass_disable && o == pass_port) && w != pass_port) continue;
+      owed = 0;
+      for (int l = 0; l < 2; l++) begin
+        if (act_valid[w][l] && act_fanout[w][l][o] && !act_reached[w][l][o] &&
+            !act_walked[w][l][o]) begin
+          owed += act_len[w][l];
+          act_walked[w][l][o] = 1'b1;
+        end
+        if (next_valid[w][l] && next_fanout[w][l][o] && !next_walked[w][l][o]) begin
+          owed += next_len[w][l];
+          next_walked[w][l][o] = 1'b1;
+        end
+      end
+      if (owed == 0) continue;
+      walk_returned += owed;
+      if (trace) $display("ref %0d walk row %0d returns %0d to output %0d", t, w, owed, o);
+      fx.when = t + 2;
+      fx.kind = FX_WALK_CREDIT;
+      fx.out = o;
+      fx.in = w;
+      fx.cls = 0;
+      fx.mc = 1;
+      fx.first = 0;
+      fx.len = owed;
+      fx.round = NONE;
+      effects.push_back(fx);
+    end
   endtask
 
   bit reported;
@@ -1415,6 +1538,8 @@ module sxb_ref_matcher #(
       prev_reinit = seq_reinit;
       prev_flush_valid = seq_flush_valid;
       prev_flush_port = seq_flush_port;
+      prev_walk_valid = seq_walk_valid;
+      prev_walk_row = seq_walk_row;
       cycle_next++;
     end
   end

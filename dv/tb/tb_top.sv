@@ -388,6 +388,8 @@ module tb_top;
       .seq_reinit(u_dut.seq_reinit),
       .seq_flush_valid(u_dut.seq_flush_valid),
       .seq_flush_port(u_dut.seq_flush_port),
+      .seq_walk_valid(u_dut.seq_walk_valid),
+      .seq_walk_row(u_dut.seq_walk_row),
       .seq_cfg_apply(u_dut.seq_cfg_apply),
       .csr_port_en(u_dut.csr_port_en),
       .csr_weight(u_dut.csr_weight),
