@@ -328,7 +328,12 @@ for this. During WALK, ``seq_walk_row`` selects one row, each column ORs
 that row's four bits (active and next of both lanes) onto ``xpt_walk_owed``,
 and ``xpt_walk_len`` carries the row's cells left and next lengths. A column
 adds the lengths of its set bits back to its credit when it is the disabled
-output or when the row is the reinitialized input. The state read is
+output or when the row is the reinitialized input. When ``seq_walk_row``
+selects row ``w`` with ``seq_walk_valid`` in cycle ``t``, the credit owed for
+that row is added at the end of cycle ``t+2``. A hold reservation or an
+admission decided in ``t+3`` or later, and a snapshot from then on, sees it.
+The reference model returns the same amounts at the same cycle, computed from
+its own lane state. The state read is
 stable: the flushed column takes no accept, the reinitialized row takes
 none, and a promotion during the walk only moves a debt from the next packet
 to the active one. For example, with input 3's lane 1 on the first cell of

@@ -129,7 +129,12 @@ and 6 that was accepted before output 5 was disabled and is admitted after
 it was enabled again is still expected at both.
 
 At a reinitialization of input i, every expected copy from i whose cells
-have not all crossed is lost. The cells in use are added to the expected
+have not all crossed is lost. A test that breaks a header word marks the
+packet of that cell in the scoreboard. Such a packet must never be
+delivered. If all its cells have crossed when the input is reinitialized, it
+is expected once in ``EGR_ERR_DROP`` of its output, because the output ends
+the packet by its reserved length and drops it whole for the cell with
+``ERR``. Otherwise it is lost like the other copies. The cells in use are added to the expected
 ``FLUSH_CELLS`` of i: the uncrossed cells of unicast packets, for each
 multicast packet its cells less those that every remaining member has, and
 the cells given to a packet still arriving, where a cell whose first beat
@@ -145,14 +150,17 @@ scoreboard's count for each input at the end of the test. It takes P out of
 every lane's fanout and residue, finishes a cell whose residue becomes
 empty, retires a packet whose fanout becomes empty and releases the hold at
 P. At a reinitialization of input i it empties i's queues and lanes and
-releases the holds i owns. In both cases the matcher returns, at the end of
-the cycle, the reservation of every admitted multicast packet at each output
-that none of its cells reached, and a reserved hold's credit. Other
-reservations come back from the egress purge on ``egr_cred_*``. The
-sequencer returns the multicast reservations during its reservation walk,
-up to ``RADIX + CELL_BEATS`` cycles before the strobes, so a snapshot in
-between can see more credit at an output than the matcher does. The matcher
-does not follow the walk, and no test has shown a mismatch from it. From a
+releases the holds i owns. A reserved hold's credit comes back at the
+strobe. The reservation of an admitted multicast packet at an output that
+none of its cells reached comes back earlier, in the reservation walk of the
+pass. When ``seq_walk_row`` selects row ``w``, the matcher adds, two cycles
+later, what it owes at the disabled output for that row and, when ``w`` is
+the reinitialized input, at every output, all taken from its own lane state.
+It predicts the port of each pass from the disables and reinitialization
+requests it has seen, in round-robin order, and fails when the strobes name
+another. A packet admitted after its row was walked is returned at the
+strobe. Other reservations come back from the egress purge on
+``egr_cred_*``. From a
 ``voq_reinit_req`` until the reinitialization, the input is masked from
 every round.
 
@@ -189,7 +197,8 @@ top_port_disable_load_r16      class, 20% multicast to three groups with the por
                                IRQ_FLUSH_DONE within the poll limit, then enabled
                                again and carrying traffic both ways
 top_port_disable_stalled_r8,   the same with the disabled port's sink stalled until
-top_port_disable_stalled_r16   the flush is done
+top_port_disable_stalled_r16   the flush is done, and new multicast sent only to a
+                               group without the port while the sink stalls
 top_port_disable_two_r8,       the same with a second port disabled one round later
 top_port_disable_two_r16
 top_dw64, top_dw256            DATA_W 64 and 256
@@ -308,6 +317,16 @@ top_disable_mc_stream_r8  single-cell packets to a group of one member on both
                           so admissions meet the apply, mixed with a group of
                           two members (``+delay=N`` moves the disable by N
                           cycles)
+top_ecc_hdr_last_r8,      a 3-cell class 1 packet from input 1 waits for
+top_ecc_hdr_middle_r8     output 2 behind its stalled, full sink, and two bits
+                          of one cell's header break: LAST and a CLASS bit of
+                          the third cell, or LAST and FIRST of the second.
+                          The packet is never delivered, nor any packet of
+                          another class or length. It is dropped whole at the
+                          output (EGR_ERR_DROP and IRQ_EGR_ERR) or, for the
+                          middle cell only, purged at the reinitialization.
+                          ECC_UNCORR of 1, the log naming memory 2 and the
+                          cell, IRQ_REINIT and FLUSH_CELLS equal to the model's
 ========================= ====================================================
 
 Every multicast admission in these cases is checked against the group table

@@ -143,6 +143,8 @@ module sxb_ref_scoreboard #(
   int pk_lo[int];
   longint pk_cell_at[int];
   bit pk_lost[int];
+  // A header word of the packet is uncorrectable
+  bit pk_hdr_err[int];
   logic [RADIX-1:0] pk_fanout[int];
   bit pk_admitted[int];
   int next_packet;
@@ -198,6 +200,7 @@ module sxb_ref_scoreboard #(
   int discard_min[RADIX];
   int discard_max[RADIX];
   int err_drops[RADIX];
+  int hdr_err_drops[RADIX];
   int ecc_min[RADIX][2];
   int ecc_max[RADIX][2];
   int unsure_drops;
@@ -329,6 +332,7 @@ module sxb_ref_scoreboard #(
     pk_lo.delete();
     pk_cell_at.delete();
     pk_lost.delete();
+    pk_hdr_err.delete();
     pk_fanout.delete();
     pk_admitted.delete();
     for (int p = 0; p < RADIX; p++) begin
@@ -357,6 +361,7 @@ module sxb_ref_scoreboard #(
       discard_min[p] = 0;
       discard_max[p] = 0;
       err_drops[p] = 0;
+      hdr_err_drops[p] = 0;
       for (int u = 0; u < 2; u++) begin
         ecc_min[p][u] = 0;
         ecc_max[p][u] = 0;
@@ -621,6 +626,7 @@ module sxb_ref_scoreboard #(
       pk_hi[n] = 0;
       pk_lo[n] = 0;
       pk_lost[n] = 0;
+      pk_hdr_err[n] = 0;
       pk_fanout[n] = '0;
       pk_admitted[n] = 0;
       report_q[p].push_back(n);
@@ -885,6 +891,12 @@ module sxb_ref_scoreboard #(
             int n;
             n = expect_q[key][i];
             if (pk_state[n] == ST_DROPPED) continue;
+            if (split[i] == pk_cells[n] && pk_hdr_err[n]) begin
+              err_drops[out]++;
+              hdr_err_drops[out]++;
+              lose_copy(key, n);
+              continue;
+            end
             if (split[i] == pk_cells[n]) begin
               kept.push_back(n);
               kept_cells += split[i];
@@ -1114,6 +1126,9 @@ module sxb_ref_scoreboard #(
       void'(expect_q[key].pop_front());
     end
 
+    if (pk_hdr_err[n])
+      fail($sformatf("output %0d: packet %0d delivered with an uncorrectable header", o, n));
+
     // Its cells crossed before it left
     if (crossed[key] < pk_cells[n]) begin
       fail($sformatf(
@@ -1318,6 +1333,24 @@ module sxb_ref_scoreboard #(
     end
     err_drops[out] += n;
     return n;
+  endfunction
+
+  // A header word of a packet from src to out is uncorrectable: the nth one
+  // still expected, oldest first, or the newest for -1. Its cell goes out with
+  // ERR, so the output drops the packet whole once all its cells have crossed,
+  // and a reinitialization that comes first purges it. Returns the packet, or
+  // -1.
+  function automatic int mark_header_error(input int src, input int out, input int cls,
+                                           input bit mc, input int nth);
+    int key;
+    int live[$];
+    key = key_of(src, out, cls, mc);
+    foreach (expect_q[key][i])
+      if (pk_state[expect_q[key][i]] != ST_DROPPED) live.push_back(expect_q[key][i]);
+    if (live.size() == 0 || nth >= live.size()) return -1;
+    if (nth < 0) nth = live.size() - 1;
+    pk_hdr_err[live[nth]] = 1;
+    return live[nth];
   endfunction
 
   // Range a statistics counter must read in, from the model's counts

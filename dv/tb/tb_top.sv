@@ -182,6 +182,9 @@ module tb_top;
   desc_t feed_q[RADIX][$];
   event inject_ev;
   event mem_inject_ev;
+  // Header bits flipped by a header injection
+  int mem_inject_bit_a = 1;
+  int mem_inject_bit_b = 2;
   int mem_inject_mem;
   int mem_inject_port;
   int mem_inject_addr;
@@ -265,7 +268,8 @@ module tb_top;
             if (mem_inject_double) u_dut.g_port[p].`SXB_TB_LINK_MEM[mem_inject_addr][2] ^= 1'b1;
           end
           MEM_HDR:
-          u_dut.g_port[p].`SXB_TB_HDR_RAM.u_inject.inject(mem_inject_addr, 1, 2, mem_inject_double);
+          u_dut.g_port[p].`SXB_TB_HDR_RAM.u_inject.inject(
+              mem_inject_addr, mem_inject_bit_a, mem_inject_bit_b, mem_inject_double);
           MEM_PKT_NEXT: begin
             u_dut.g_port[p].`SXB_TB_PKT_NEXT_MEM[mem_inject_addr][1] ^= 1'b1;
             if (mem_inject_double) u_dut.g_port[p].`SXB_TB_PKT_NEXT_MEM[mem_inject_addr][2] ^= 1'b1;
@@ -530,6 +534,7 @@ module tb_top;
   int bad_pct = 0;
   int mc_pct = 0;
   int mc_groups = 0;
+  int mc_first_group = 1;
   int min_gap = 0;
   int max_gap = 0;
 
@@ -547,7 +552,7 @@ module tb_top;
       dest  = random_dest();
       cls   = $urandom % NUM_CLASSES;
       fault = -1;
-      if (mc_pct != 0 && ($urandom % 100) < mc_pct) dest = 256 + 1 + $urandom % mc_groups;
+      if (mc_pct != 0 && ($urandom % 100) < mc_pct) dest = 256 + mc_first_group + $urandom % mc_groups;
       if (bad_pct != 0 && ($urandom % 100) < bad_pct) begin
         case ($urandom % 5)
           0: bytes = urand_range(1, 63);
@@ -1762,6 +1767,7 @@ module tb_top;
     for (int p = 0; p < RADIX; p++) members[p] = $urandom % 2;
     members[port] = 1'b1;
     write_group(3, members);
+    if (stall) write_group(4, ~(1 << port));
     mc_pct  = 20;
     bad_pct = 0;
     min_gap = 0;
@@ -1769,10 +1775,18 @@ module tb_top;
     for (int p = 0; p < RADIX; p++) sink_ready[p] = urand_range(30, 100);
 
     // Cells pile up for the port behind its stalled sink. An input whose
-    // packet for the port was dropped for lack of room gets another.
+    // packet for the port was dropped for lack of room gets another. With
+    // the sink stalled until the flush, new multicast goes to group 4, which
+    // leaves the port out. Packets to the port's groups would wait for
+    // admission and could fill an input's buffer before any unicast cell for
+    // the port is queued there.
     start_background(3);
     repeat (2000) @(posedge clk);
     sink_ready[port] = 0;
+    if (stall) begin
+      mc_first_group = 4;
+      mc_groups = 1;
+    end
     waited = 0;
     do begin
       short_inputs = 0;
@@ -1787,6 +1801,8 @@ module tb_top;
     if (short_inputs != 0)
       fail($sformatf("%0d inputs hold no cell for port %0d", short_inputs, port));
     if (!stall) sink_ready[port] = urand_range(30, 100);
+    mc_first_group = 1;
+    mc_groups = 3;
 
     // Disable, then the flush must end while traffic goes on
     $display("tb: cycle %0d: disabling port %0d", cycle, port);
@@ -2237,6 +2253,9 @@ module tb_top;
     reg_write(REG_IRQ_RAW, 32'h3f);
     reg_write(REG_ECC_CORR_LOG, 1 << 31);
     reg_write(REG_ECC_UNCORR_LOG, 1 << 31);
+    if (mem == MEM_HDR && double_error && !every_entry)
+      if (u_sb.mark_header_error(in, out, cls_uc, 0, 0) < 0)
+        fail("no packet waits for the header error");
     if (every_entry) begin
       inject_all(in, mem, memory_depth(mem), double_error);
       $display("tb: cycle %0d: %s errors in every entry of memory %0d at input %0d", cycle,
@@ -2284,6 +2303,7 @@ module tb_top;
     reg_read(double_error ? REG_ECC_CORR_LOG : REG_ECC_UNCORR_LOG, data);
     if (data[31] !== 1'b0) fail($sformatf("the other ECC log reads 0x%08h", data));
     irq_expected = double_error ? 32'h4 : 32'h1;
+    if (u_sb.hdr_err_drops[out] != 0) irq_expected |= 32'h20;
     reg_read(REG_IRQ_RAW, data);
     if (data !== irq_expected)
       fail($sformatf("IRQ_RAW reads 0x%08h, expected 0x%08h", data, irq_expected));

@@ -965,6 +965,91 @@ task automatic test_reset_edge();
   finish_test();
 endtask
 
+// Two header bits of one cell of a waiting 3-cell packet break (+cell, +bit_a,
+// +bit_b). The cell goes out with ERR and the output counts the packet's
+// cells by its reserved length, so the packet is dropped whole at the output
+// or purged at the reinitialization, and never leaves short or in another
+// class. A broken last cell is always followed by the drop, because the
+// other cells went before it.
+task automatic test_ecc_hdr_bits();
+  int in;
+  int out;
+  int cls;
+  int broken;
+  int target;
+  int packet;
+  int waited;
+  int deq_before;
+  int drops;
+  logic [31:0] data;
+  logic [31:0] irq_expected;
+  max_cycles = 400000;
+  in = 1;
+  out = 2;
+  cls = 1 % NUM_CLASSES;
+  if (!$value$plusargs("cell=%d", broken)) broken = 2;
+  if (!$value$plusargs("bit_a=%d", mem_inject_bit_a)) mem_inject_bit_a = 13;
+  if (!$value$plusargs("bit_b=%d", mem_inject_bit_b)) mem_inject_bit_b = 9;
+  reg_write(REG_IRQ_ENABLE, 32'h3f);
+  block_output(out, RADIX - (EGR_CELLS / MAX_PKT_CELLS + 1));
+
+  // The packet waits behind the blocked output
+  alloc_port = in;
+  deq_before = deq_cells[in];
+  send(in, 3 * CELL_BYTES, out, cls, -1, 2);
+  while (!sources_idle()) @(posedge clk);
+  repeat (4 * CELL_BEATS) @(posedge clk);
+  alloc_port = -1;
+  if (alloc_log.size() != 3) begin
+    fail($sformatf("input %0d allocated %0d cells for 3", in, alloc_log.size()));
+    finish_test();
+  end
+  if (deq_cells[in] != deq_before)
+    fail("the packet left before the flip, the case is not reached");
+  target = alloc_log[broken];
+  packet = u_sb.mark_header_error(in, out, cls, 0, -1);
+  if (packet < 0) fail("the packet is not expected at the output");
+
+  // Flip, then release the sink
+  reg_write(REG_IRQ_RAW, 32'h3f);
+  reg_write(REG_ECC_CORR_LOG, 1 << 31);
+  reg_write(REG_ECC_UNCORR_LOG, 1 << 31);
+  inject_entry(in, MEM_HDR, target, 1);
+  $display("tb: cycle %0d: header bits %0d and %0d of cell %0d (entry %0d) at input %0d", cycle,
+           mem_inject_bit_a, mem_inject_bit_b, broken, target, in);
+  sink_ready[out] = 100;
+  waited = 0;
+  while (reinit_pulses[in] == 0 && waited < 50000) begin
+    @(posedge clk);
+    waited++;
+  end
+  if (reinit_pulses[in] == 0) fail($sformatf("input %0d was not reinitialized", in));
+  drain(100000);
+
+  // Dropped whole at the output, or purged
+  drops = u_sb.hdr_err_drops[out];
+  $display("tb: packet %0d %s", packet,
+           drops != 0 ? "dropped at the output" : "purged at the reinitialization");
+  if (broken == 2 && drops != 1)
+    fail($sformatf("%0d packets dropped at output %0d for the broken last cell", drops, out));
+  reg_read(REG_ECC_UNCORR_LOG, data);
+  if (data[31] !== 1'b1 || data[26:24] !== ecc_mem_code(MEM_HDR) || data[22:16] !== in
+      || data[10:0] !== target) begin
+    fail($sformatf("ECC_UNCORR_LOG reads 0x%08h, expected memory %0d input %0d entry %0d", data,
+                   ecc_mem_code(MEM_HDR), in, target));
+  end
+  irq_expected = 32'h4 | (drops != 0 ? 32'h20 : 32'h0);
+  reg_read(REG_IRQ_RAW, data);
+  if (data !== irq_expected)
+    fail($sformatf("IRQ_RAW reads 0x%08h, expected 0x%08h", data, irq_expected));
+  u_sb.expect_ecc(in, 1, 1, 1);
+
+  // The input carries traffic again
+  both_ways(in, RADIX);
+  drain(200000);
+  finish_test();
+endtask
+
 task automatic run_case();
   case (test_name)
     "mc_load": test_mc_load();
@@ -976,6 +1061,7 @@ task automatic run_case();
     "jumbo_stall": test_jumbo_stall();
     "hold_round": test_hold_round();
     "reset_edge": test_reset_edge();
+    "ecc_hdr_bits": test_ecc_hdr_bits();
     default: begin
       fail($sformatf("no test named %s", test_name));
       finish_test(0);
