@@ -197,8 +197,8 @@ top_port_disable_load_r16      class, 20% multicast to three groups with the por
                                IRQ_FLUSH_DONE within the poll limit, then enabled
                                again and carrying traffic both ways
 top_port_disable_stalled_r8,   the same with the disabled port's sink stalled until
-top_port_disable_stalled_r16   the flush is done, and new multicast sent only to a
-                               group without the port while the sink stalls
+top_port_disable_stalled_r16   the flush is done, and no new multicast while the
+                               sink stalls before the disable
 top_port_disable_two_r8,       the same with a second port disabled one round later
 top_port_disable_two_r16
 top_dw64, top_dw256            DATA_W 64 and 256

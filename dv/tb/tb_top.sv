@@ -534,7 +534,6 @@ module tb_top;
   int bad_pct = 0;
   int mc_pct = 0;
   int mc_groups = 0;
-  int mc_first_group = 1;
   int min_gap = 0;
   int max_gap = 0;
 
@@ -552,7 +551,7 @@ module tb_top;
       dest  = random_dest();
       cls   = $urandom % NUM_CLASSES;
       fault = -1;
-      if (mc_pct != 0 && ($urandom % 100) < mc_pct) dest = 256 + mc_first_group + $urandom % mc_groups;
+      if (mc_pct != 0 && ($urandom % 100) < mc_pct) dest = 256 + 1 + $urandom % mc_groups;
       if (bad_pct != 0 && ($urandom % 100) < bad_pct) begin
         case ($urandom % 5)
           0: bytes = urand_range(1, 63);
@@ -1752,6 +1751,7 @@ module tb_top;
     int second;
     int waited;
     int short_inputs;
+    string short_list;
     bit stall;
     bit two;
     logic [RADIX-1:0] members;
@@ -1767,7 +1767,6 @@ module tb_top;
     for (int p = 0; p < RADIX; p++) members[p] = $urandom % 2;
     members[port] = 1'b1;
     write_group(3, members);
-    if (stall) write_group(4, ~(1 << port));
     mc_pct  = 20;
     bad_pct = 0;
     min_gap = 0;
@@ -1776,33 +1775,31 @@ module tb_top;
 
     // Cells pile up for the port behind its stalled sink. An input whose
     // packet for the port was dropped for lack of room gets another. With
-    // the sink stalled until the flush, new multicast goes to group 4, which
-    // leaves the port out. Packets to the port's groups would wait for
-    // admission and could fill an input's buffer before any unicast cell for
-    // the port is queued there.
+    // the sink stalled until the flush, no new multicast is sent before the
+    // disable. A lane stuck on a packet for the port keeps every later
+    // packet of its classes waiting, and these could fill an input's buffer
+    // before any unicast cell for the port is queued there.
     start_background(3);
     repeat (2000) @(posedge clk);
     sink_ready[port] = 0;
-    if (stall) begin
-      mc_first_group = 4;
-      mc_groups = 1;
-    end
+    if (stall) mc_pct = 0;
     waited = 0;
     do begin
       short_inputs = 0;
+      short_list = "";
       for (int p = 0; p < RADIX; p++) begin
         if (p == port || queued_for(p, port) != 0) continue;
         short_inputs++;
+        short_list = $sformatf("%s %0d", short_list, p);
         if (waited % (64 * CELL_BEATS) == 0) send(p, 4 * CELL_BYTES, port, p % NUM_CLASSES, -1, 0);
       end
       repeat (CELL_BEATS) @(posedge clk);
       waited += CELL_BEATS;
     end while (short_inputs != 0 && waited < 40000);
     if (short_inputs != 0)
-      fail($sformatf("%0d inputs hold no cell for port %0d", short_inputs, port));
+      fail($sformatf("inputs%s hold no cell for port %0d", short_list, port));
     if (!stall) sink_ready[port] = urand_range(30, 100);
-    mc_first_group = 1;
-    mc_groups = 3;
+    mc_pct = 20;
 
     // Disable, then the flush must end while traffic goes on
     $display("tb: cycle %0d: disabling port %0d", cycle, port);
