@@ -11,44 +11,28 @@ Failing tests
 * ``top_ecc_link_double_r8``: the cell link of the first cell of a waiting
   3-cell packet at input 1 is broken (cell 0, whose link 1 reads back as 7,
   the last cell of the packet behind). While the input drains before its
-  reinitialization, the buffer still follows the broken link, and output 2
-  delivers a 2-cell, 256-byte packet from input 1 that was never sent. The
-  output then rests at 255 credits at idle, because the 3-cell reservation
-  got only 2 cells back. The matcher also reports the
-  admission described in the next item.
-* ``top_ecc_hdr_double_r8`` and ``top_ecc_mc_next_double_r8``: the only
-  error is the matcher's, which finds an admission of input 0 over-committing
-  output 2 (room 1, and room 2) a few cycles before input 1 is
-  reinitialized. The sequencer returns the reservation of input 1's admitted
-  multicast packet during its reservation walk, 7 cycles before
-  ``seq_reinit``, and the admission uses it. The matcher returns it at
-  ``seq_reinit``, because the interface specification (Errors) has the
-  reservations returned in the cycle of the reinitialization. Either the
-  sequencer or that wording has to change.
-
-* ``top_port_disable_two_r8_seed571``: the matching differs from the
-  matcher's in cell times 438 and 439, and again in 739 and 740. During the
-  pass of port 2, the reservation walk gives output 4 back the 5 cells of an
-  admitted multicast packet of input 2 at cycle 3489, and output 4 reserves
-  the 72-cell hold of input 0 in the next cycle. The matcher returns those
-  credits only at the flush strobe (cycle 3496), so its snapshot at cycle
-  3495 still sees the hold unreserved and it grants the jumbo's first cell
-  two cell times after the design does. The matcher cannot follow the walk,
-  because the testbench does not pass ``seq_walk_valid`` and
-  ``seq_walk_row`` to it.
-* ``top_port_disable_two_r16_seed522``: the same cause. The walk of port 2
-  gives output 10 back 22 cells at cycle 3145, and the matcher, 22 cells
-  short until the flush strobe, reports the three admissions that follow
-  in cycles 3146 to 3148 as over-committing output 10 (room -2, -5 and -8).
-  The matchings then differ from cell time 396 on.
-* ``top_port_disable_stalled_r16_seed511``: the test gives up at cycle
-  42109 because input 2 never holds a cell for port 9 before the disable.
-  Every group of the test contains port 9, whose sink is stalled, so
-  multicast packets waiting for admission fill the buffer of input 2, and
-  all 107 of its later unicast packets to port 9 are dropped as
-  ``DROP_NOBUF``. The scoreboard agrees with every one of these drops. The
-  test needs another way to reach its starting state, such as a group
-  without the port.
+  reinitialization, the buffer still follows the broken link and sends cell
+  7 to output 2 as the second cell of the packet, without ``ERR``. The
+  output counts the packet's cells by its length, so nothing wrong is
+  delivered and the scoreboard and the matcher find no error, but the egress
+  checker fails between cycles 3271 and 3314 ("context 5: LAST is 1 where
+  the count gives 1"), because a cell without ``ERR`` carries a LAST flag
+  that disagrees with the count. We believe a cell reached through an
+  uncorrectable link should go out with ``ERR``.
+* ``top_ecc_link_double_r4_s310``: the case is not reached. At RADIX 4 the
+  memory test blocks output 2 with jumbos from inputs 0 to 3, the input
+  under test among them, so a packet of input 1 leaves before the flip
+  (cycle 878) and the jumbo meant to be arriving at the reinitialization has
+  already arrived. The memory tests need RADIX 8 (Error injection in the
+  verification plan). The seed sweep listed this run as passing, and it
+  fails in the same way on the integration branch without the changes of
+  this release.
+* ``top_disable_mc_only_r4_s301`` to ``_s310``: the case is not reached (group
+  3 of the seed sweep below). The test takes inputs 1 to 4 as sources and
+  port ``RADIX - 3`` as the only member of its group. At RADIX 4 that port is
+  input 1, and input 4 does not exist, so at every seed the packets are not
+  admitted and part way across at cycle 100724 and the retirement counts
+  differ from the sources' at cycle 101056.
 
 Seed sweep
 ~~~~~~~~~~
@@ -60,96 +44,47 @@ RADIX 4 and 8 with seeds 301 to 310, 280 runs in all:
 ``top_disable_mc_only``, ``top_ecc_link_double``, ``top_ecc_hdr_double``,
 ``top_ecc_two``, ``top_random``, ``top_multicast``, ``top_mc_load`` and
 ``top_reset_mid``.
-223 passed and 57 failed. Every seed of ``top_disable_jumbo``,
-``top_disable_arriving``, ``top_disable_mc_member``, the three memory tests,
-``top_random`` and ``top_reset_mid`` passed. Every failing run is a line of
-dv/tests/suite_top_seeds.txt, with eight passing runs of the flush and
-reinitialization tests beside them. The failures fall into three groups,
-and a second batch added a fourth. We found the groups by rerunning each
-failure with prints added to a copy of the matcher and the scoreboard.
-Seeds of the other top-level tests, and RADIX 16 and 64, were not swept.
+223 passed and 57 failed. A second batch ran seeds 311 to 320 of the same
+tests (without ``top_disable_mc_only`` at RADIX 4), and three more runs
+failed there. Every failing run is a line of dv/tests/suite_top_seeds.txt,
+with eight passing runs of the flush and reinitialization tests beside
+them. Seeds of the other top-level tests, and RADIX 16 and 64, were not
+swept. We found four groups of failure by rerunning each one with prints
+added to a copy of the matcher and the scoreboard:
 
-1. **Admission reported as over-committed (matcher).** An admission fits
-   only if its length is within ``credit - pend - held_other`` (less
-   ``MAX_PKT_CELLS`` for lane 1), where ``pend`` counts a unicast first cell
-   that may still be accepted at the output in the current round. The
-   matcher sets ``pend`` for every eligible first cell in a tile, including
-   one of a class that the tile does not present that round because a
-   better-ranked request (for example a class 0 continuation) stands
-   there. That first cell cannot be accepted before the next snapshot, and
-   ``xpt_col_first_pend`` stays low. At every failing admission the credit
-   and holds of the matcher equal the sequencer's, and the admission fits
-   once ``pend`` counts only the presented request. For example, in
-   ``top_multicast_r8_s303`` at cycle 4089, lane 1 of input 3 admits 3
-   cells at output 5, which has 103 credits and no hold. Tile (6, 5)
-   presents a class 0 continuation in every round from cycle 3967 and also
-   holds an eligible one-cell packet of class 2. The matcher takes ``pend``
-   as 72 and finds room -41, and without it the room is 31. We believe the
-   matcher is wrong. The architecture's wording ("every output with an
-   eligible unicast first cell") supports the matcher and should name the
-   presented request.
-2. **EGR_DISCARD above the scoreboard's range (scoreboard).** The
-   scoreboard takes the reinitialization of a disabled port's input before
-   the flush of its output, and a copy that the reinitialization loses with
-   some but not all cells across gets no ``EGR_DISCARD`` allowance. When the
-   copy's output is the disabled port itself, or a port disabled earlier
-   whose pass is still waiting (the second port of ``_two``), the egress
-   discards the partial packet at the purge and counts it, as the
-   architecture describes for a disabled output. In every failing run the
-   excess equals the number of such copies. For example, in
-   ``top_port_disable_load_r8_s304`` output 5 is disabled at cycle 4125 and
-   flushed in the pass that reinitializes input 5. A 72-cell multicast
-   packet from input 5 to outputs 5 and 6 has 71 cells at output 5. The
-   flush gives up 11 whole packets and one partial one (range 11 to 12),
-   and ``EGR_DISCARD`` reads 13. We believe the design is right, and the
-   scoreboard should raise its upper bound for these copies. The interface
-   specification should say whether a partial packet purged at a disabled
-   output counts in ``EGR_DISCARD``.
-3. **top_disable_mc_only at RADIX 4 (testbench).** The test disables port
-   ``RADIX - 3`` as the only member of the group of input 1, and at RADIX 4
-   that is input 1 itself. The input is then reinitialized rather than its
-   packets retired, so at every seed the test stops with "no packet left to
-   retire, the case is not reached" at cycle 496. The test needs a port that
-   is neither its input nor a member of its second group (port 0).
-4. **Credit returned by the reservation walk (matcher).** In a pass the
-   sequencer returns the reservations of admitted multicast packets row by
-   row during its walk, up to ``RADIX + CELL_BEATS`` cycles before the
-   strobes, and the matcher returns them at the strobe (see Weaknesses). A
-   hold reservation or an admission decided in between can use credit that
-   the matcher does not have yet. In ``top_port_disable_load_r4_s318`` the
+1. **Admission reported as over-committed (matcher).** The matcher counted
+   ``pend`` for every eligible first cell in a tile, including one of a
+   class that the tile does not present in that round. It now counts only
+   the presented request, as the interface specification (Multicast) says.
+2. **EGR_DISCARD above the scoreboard's range (scoreboard).** A copy that a
+   reinitialization loses with some but not all cells across, at a disabled
+   output, is counted in ``EGR_DISCARD`` by the egress. The scoreboard now
+   allows it.
+3. **top_disable_mc_only at RADIX 4 (testbench).** The case is not reached,
+   as described under Failing tests. The test needs a port that is neither
+   one of its sources nor a member of its second group, and four sources
+   that exist.
+4. **Credit returned by the reservation walk (matcher).** The sequencer
+   returns the reservations of admitted multicast packets row by row during
+   its walk, and the matcher returned them at the strobe, so a hold
+   reservation or an admission in between could use credit that the matcher
+   did not have yet. For example, in ``top_port_disable_load_r4_s318`` the
    walk for input 3 returns 10 credits to output 1 at cycle 2162, and the
-   sequencer reserves there the 8-cell hold of input 2 (class 2) in the next
-   cycle. The matcher gets the credits at the strobe in cycle 2168, so for
-   the snapshot at 2167 the hold is unreserved, and the matchings differ
-   from cell time 272 (output 1 goes to input 2's first cell in the design
-   and to input 0's multicast cell in the matcher). The length event that
-   the matcher then finds for full slots, and its 268 credits at idle,
-   follow from that divergence. The scoreboard finds every packet
-   delivered. In ``top_port_disable_two_r8_s314`` the walk for input 2
-   returns 4 credits to output 4 at cycle 3529, and an admission at 3533
-   uses them. We believe the matcher is wrong, because the architecture
-   places these returns in the walk.
+   sequencer reserves there the 8-cell hold of input 2 in the next cycle.
+   The matcher now follows the walk (Reservation walk in the architecture
+   description).
 
-We made both corrections in a copy of the model, which is not part of the
-repository: ``pend`` taken only from the request each tile presents, and
-the upper bound of ``EGR_DISCARD`` raised for every copy that a
-reinitialization loses with some cells across at a disabled output. With
-them the 47 runs of groups 1 and 2 pass, and the ten RADIX 4 runs of
-``top_disable_mc_only`` fail on group 3 alone.
+In the last run of every line of dv/tests/suite_top_seeds.txt, all runs of
+groups 1, 2 and 4 passed. These failures remain:
 
-A second batch ran seeds 311 to 320 of the same tests (without
-``top_disable_mc_only`` at RADIX 4) on that corrected copy, so that only
-other kinds of failure would show. 267 of 270 passed, and the three that
-failed are group 4. With the model as it stands they also show group 2, and
-they are in the suite as well. The other seeds of the second batch are not
-in the suite, because groups 1 and 2 were hidden in them.
+===================================== ===== ====================================================
+Test                                  Group Seen
+===================================== ===== ====================================================
+``top_disable_mc_only_r4_s301`` to    3     packets not admitted and part way across at cycle
+``top_disable_mc_only_r4_s310``             100724, retirement counts of inputs 1 to 4 wrong
+``top_ecc_link_double_r4_s310``       none  a packet of the input leaves before the flip
+===================================== ===== ====================================================
 
-The ``Seen`` column gives, for group 1, the first failing admission with
-the matcher's room and, in parentheses, the room without the unpresented
-first cell, for group 2 the ``EGR_DISCARD`` read at the end against the
-scoreboard's range, and for group 4 the first error of the matcher.
-
-==================================== ===== ===================================================================================================================
 Targets missed
 --------------
 
@@ -247,11 +182,14 @@ Weaknesses
   the ingress report and only checked for being allowed.
 * The scoreboard follows the enables and the matching from wires inside the
   top (``csr_port_en``, ``seq_deq_*``, ``seq_xb_*``) and flushes from
-  ``seq_flush_*`` and ``seq_reinit``. The matcher returns multicast
-  reservations at the flush strobe, where the sequencer returns them during
-  its reservation walk, earlier in the pass. A round or an admission in
-  between can then differ (``top_port_disable_two_r8_seed571`` and
-  ``top_port_disable_two_r16_seed522``).
+  ``seq_flush_*`` and ``seq_reinit``. The matcher follows the reservation
+  walk from ``seq_walk_valid`` and ``seq_walk_row``, but the walk does not
+  name its pass, so the matcher predicts the port from the disables and
+  reinitialization requests it has seen, taken in round-robin order. The
+  specification does not say in which cycle a pass picks its port. When two
+  ports start waiting within a cycle or two of each other on an idle block,
+  the prediction can differ from the design's choice, and the matcher then
+  reports the pass as a failure.
 * Software must wait for ``FLUSH_DONE`` before it enables a disabled port
   again. Nothing in the block enforces it.
 * ``make pnr`` lays out the RADIX 8 build unit by unit, each unit against
