@@ -1315,8 +1315,7 @@ module sxb_ref_matcher #(
     end
     for (int l = 0; l < 2; l++) begin
       for (int o = 0; o < RADIX; o++) begin
-        if (act_valid[i][l] && act_fanout[i][l][o] && !act_reached[i][l][o] &&
-            !act_walked[i][l][o])
+        if (act_valid[i][l] && act_fanout[i][l][o] && !act_reached[i][l][o] && !act_walked[i][l][o])
           credit[o] += act_len[i][l];
         if (next_valid[i][l] && next_fanout[i][l][o] && !next_walked[i][l][o])
           credit[o] += next_len[i][l];
@@ -1413,9 +1412,13 @@ module sxb_ref_matcher #(
       if (!pass_busy) begin
         fail($sformatf("pass of port %0d with none waiting", port));
       end else if (port != pass_port || (prev_flush_valid === 1'b1) != pass_disable) begin
-        fail($sformatf("pass of port %0d (%s), expected port %0d (%s)", port,
-                       (prev_flush_valid === 1'b1) ? "disable" : "reinitialization", pass_port,
-                       pass_disable ? "disable" : "reinitialization"));
+        fail($sformatf(
+             "pass of port %0d (%s), expected port %0d (%s)",
+             port,
+             (prev_flush_valid === 1'b1) ? "disable" : "reinitialization",
+             pass_port,
+             pass_disable ? "disable" : "reinitialization"
+             ));
       end
       wait_disable[port] = 0;
       wait_reinit[port] = 0;
@@ -1447,7 +1450,7 @@ module sxb_ref_matcher #(
     end
     for (int o = 0; o < RADIX; o++) begin
       fx_t fx;
-      int owed;
+      int  owed;
       if (!(pass_disable && o == pass_port) && w != pass_port) continue;
       owed = 0;
       for (int l = 0; l < 2; l++) begin

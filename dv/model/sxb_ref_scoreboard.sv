@@ -1346,7 +1346,7 @@ module sxb_ref_scoreboard #(
     int live[$];
     key = key_of(src, out, cls, mc);
     foreach (expect_q[key][i])
-      if (pk_state[expect_q[key][i]] != ST_DROPPED) live.push_back(expect_q[key][i]);
+    if (pk_state[expect_q[key][i]] != ST_DROPPED) live.push_back(expect_q[key][i]);
     if (live.size() == 0 || nth >= live.size()) return -1;
     if (nth < 0) nth = live.size() - 1;
     pk_hdr_err[live[nth]] = 1;

@@ -268,8 +268,8 @@ module tb_top;
             if (mem_inject_double) u_dut.g_port[p].`SXB_TB_LINK_MEM[mem_inject_addr][2] ^= 1'b1;
           end
           MEM_HDR:
-          u_dut.g_port[p].`SXB_TB_HDR_RAM.u_inject.inject(
-              mem_inject_addr, mem_inject_bit_a, mem_inject_bit_b, mem_inject_double);
+          u_dut.g_port[p].`SXB_TB_HDR_RAM.u_inject.inject(mem_inject_addr, mem_inject_bit_a,
+                                                          mem_inject_bit_b, mem_inject_double);
           MEM_PKT_NEXT: begin
             u_dut.g_port[p].`SXB_TB_PKT_NEXT_MEM[mem_inject_addr][1] ^= 1'b1;
             if (mem_inject_double) u_dut.g_port[p].`SXB_TB_PKT_NEXT_MEM[mem_inject_addr][2] ^= 1'b1;
@@ -1786,7 +1786,7 @@ module tb_top;
     waited = 0;
     do begin
       short_inputs = 0;
-      short_list = "";
+      short_list   = "";
       for (int p = 0; p < RADIX; p++) begin
         if (p == port || queued_for(p, port) != 0) continue;
         short_inputs++;
@@ -1796,8 +1796,7 @@ module tb_top;
       repeat (CELL_BEATS) @(posedge clk);
       waited += CELL_BEATS;
     end while (short_inputs != 0 && waited < 40000);
-    if (short_inputs != 0)
-      fail($sformatf("inputs%s hold no cell for port %0d", short_list, port));
+    if (short_inputs != 0) fail($sformatf("inputs%s hold no cell for port %0d", short_list, port));
     if (!stall) sink_ready[port] = urand_range(30, 100);
     mc_pct = 20;
 

@@ -981,9 +981,11 @@ task automatic test_ecc_hdr_bits();
   int waited;
   int deq_before;
   int drops;
+  int log_mem;
   logic [31:0] data;
   logic [31:0] irq_expected;
   max_cycles = 400000;
+  log_mem = ecc_mem_code(MEM_HDR);
   in = 1;
   out = 2;
   cls = 1 % NUM_CLASSES;
@@ -1004,8 +1006,7 @@ task automatic test_ecc_hdr_bits();
     fail($sformatf("input %0d allocated %0d cells for 3", in, alloc_log.size()));
     finish_test();
   end
-  if (deq_cells[in] != deq_before)
-    fail("the packet left before the flip, the case is not reached");
+  if (deq_cells[in] != deq_before) fail("the packet left before the flip, the case is not reached");
   target = alloc_log[broken];
   packet = u_sb.mark_header_error(in, out, cls, 0, -1);
   if (packet < 0) fail("the packet is not expected at the output");
@@ -1033,10 +1034,15 @@ task automatic test_ecc_hdr_bits();
   if (broken == 2 && drops != 1)
     fail($sformatf("%0d packets dropped at output %0d for the broken last cell", drops, out));
   reg_read(REG_ECC_UNCORR_LOG, data);
-  if (data[31] !== 1'b1 || data[26:24] !== ecc_mem_code(MEM_HDR) || data[22:16] !== in
+  if (data[31] !== 1'b1 || data[26:24] !== log_mem || data[22:16] !== in
       || data[10:0] !== target) begin
-    fail($sformatf("ECC_UNCORR_LOG reads 0x%08h, expected memory %0d input %0d entry %0d", data,
-                   ecc_mem_code(MEM_HDR), in, target));
+    fail($sformatf(
+         "ECC_UNCORR_LOG reads 0x%08h, expected memory %0d input %0d entry %0d",
+         data,
+         log_mem,
+         in,
+         target
+         ));
   end
   irq_expected = 32'h4 | (drops != 0 ? 32'h20 : 32'h0);
   reg_read(REG_IRQ_RAW, data);
