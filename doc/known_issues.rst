@@ -14,11 +14,12 @@ Failing tests
   reinitialization, the buffer still follows the broken link and sends cell
   7 to output 2 as the second cell of the packet, without ``ERR``. The
   output counts the packet's cells by its length, so nothing wrong is
-  delivered and the scoreboard and the matcher find no error, but the egress
-  checker fails between cycles 3271 and 3314 ("context 5: LAST is 1 where
-  the count gives 1"), because a cell without ``ERR`` carries a LAST flag
-  that disagrees with the count. We believe a cell reached through an
-  uncorrectable link should go out with ``ERR``.
+  delivered and the scoreboard and the matcher find no error. The egress
+  checker of output 2 fails at cycle 3282 (``a_last_count``, context 5),
+  because a cell without ``ERR`` carries a LAST flag that disagrees with the
+  count. The message prints the values after the edge, so both read 1 there.
+  We believe a cell reached through an uncorrectable link should go out with
+  ``ERR``.
 * ``top_ecc_link_double_r4_s310``: the case is not reached. At RADIX 4 the
   memory test blocks output 2 with jumbos from inputs 0 to 3, the input
   under test among them, so a packet of input 1 leaves before the flip

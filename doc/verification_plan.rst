@@ -252,7 +252,9 @@ top_ecc_*_double_r8            two flipped bits in one entry of the cell-link,
                                belonging to a packet that waits at the input (see
                                Error injection): exactly one reinitialization,
                                ECC_UNCORR of 1, the log naming the memory and the
-                               entry, IRQ_RAW equal to REINIT alone, FLUSH_CELLS
+                               entry, IRQ_RAW equal to REINIT alone (and EGR_ERR
+                               when the packet of a broken header is dropped at
+                               its output), FLUSH_CELLS
                                equal to the model's cells in use, every packet of
                                the other inputs delivered once, then traffic from
                                and to the input
