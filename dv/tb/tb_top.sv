@@ -182,6 +182,9 @@ module tb_top;
   desc_t feed_q[RADIX][$];
   event inject_ev;
   event mem_inject_ev;
+  // Header bits flipped by a header injection
+  int mem_inject_bit_a = 1;
+  int mem_inject_bit_b = 2;
   int mem_inject_mem;
   int mem_inject_port;
   int mem_inject_addr;
@@ -265,7 +268,8 @@ module tb_top;
             if (mem_inject_double) u_dut.g_port[p].`SXB_TB_LINK_MEM[mem_inject_addr][2] ^= 1'b1;
           end
           MEM_HDR:
-          u_dut.g_port[p].`SXB_TB_HDR_RAM.u_inject.inject(mem_inject_addr, 1, 2, mem_inject_double);
+          u_dut.g_port[p].`SXB_TB_HDR_RAM.u_inject.inject(mem_inject_addr, mem_inject_bit_a,
+                                                          mem_inject_bit_b, mem_inject_double);
           MEM_PKT_NEXT: begin
             u_dut.g_port[p].`SXB_TB_PKT_NEXT_MEM[mem_inject_addr][1] ^= 1'b1;
             if (mem_inject_double) u_dut.g_port[p].`SXB_TB_PKT_NEXT_MEM[mem_inject_addr][2] ^= 1'b1;
@@ -388,6 +392,8 @@ module tb_top;
       .seq_reinit(u_dut.seq_reinit),
       .seq_flush_valid(u_dut.seq_flush_valid),
       .seq_flush_port(u_dut.seq_flush_port),
+      .seq_walk_valid(u_dut.seq_walk_valid),
+      .seq_walk_row(u_dut.seq_walk_row),
       .seq_cfg_apply(u_dut.seq_cfg_apply),
       .csr_port_en(u_dut.csr_port_en),
       .csr_weight(u_dut.csr_weight),
@@ -1745,6 +1751,7 @@ module tb_top;
     int second;
     int waited;
     int short_inputs;
+    string short_list;
     bit stall;
     bit two;
     logic [RADIX-1:0] members;
@@ -1767,24 +1774,31 @@ module tb_top;
     for (int p = 0; p < RADIX; p++) sink_ready[p] = urand_range(30, 100);
 
     // Cells pile up for the port behind its stalled sink. An input whose
-    // packet for the port was dropped for lack of room gets another.
+    // packet for the port was dropped for lack of room gets another. With
+    // the sink stalled until the flush, no new multicast is sent before the
+    // disable. A lane stuck on a packet for the port keeps every later
+    // packet of its classes waiting, and these could fill an input's buffer
+    // before any unicast cell for the port is queued there.
     start_background(3);
     repeat (2000) @(posedge clk);
     sink_ready[port] = 0;
+    if (stall) mc_pct = 0;
     waited = 0;
     do begin
       short_inputs = 0;
+      short_list   = "";
       for (int p = 0; p < RADIX; p++) begin
         if (p == port || queued_for(p, port) != 0) continue;
         short_inputs++;
+        short_list = $sformatf("%s %0d", short_list, p);
         if (waited % (64 * CELL_BEATS) == 0) send(p, 4 * CELL_BYTES, port, p % NUM_CLASSES, -1, 0);
       end
       repeat (CELL_BEATS) @(posedge clk);
       waited += CELL_BEATS;
     end while (short_inputs != 0 && waited < 40000);
-    if (short_inputs != 0)
-      fail($sformatf("%0d inputs hold no cell for port %0d", short_inputs, port));
+    if (short_inputs != 0) fail($sformatf("inputs%s hold no cell for port %0d", short_list, port));
     if (!stall) sink_ready[port] = urand_range(30, 100);
+    mc_pct = 20;
 
     // Disable, then the flush must end while traffic goes on
     $display("tb: cycle %0d: disabling port %0d", cycle, port);
@@ -2235,6 +2249,9 @@ module tb_top;
     reg_write(REG_IRQ_RAW, 32'h3f);
     reg_write(REG_ECC_CORR_LOG, 1 << 31);
     reg_write(REG_ECC_UNCORR_LOG, 1 << 31);
+    if (mem == MEM_HDR && double_error && !every_entry)
+      if (u_sb.mark_header_error(in, out, cls_uc, 0, 0) < 0)
+        fail("no packet waits for the header error");
     if (every_entry) begin
       inject_all(in, mem, memory_depth(mem), double_error);
       $display("tb: cycle %0d: %s errors in every entry of memory %0d at input %0d", cycle,
@@ -2282,6 +2299,7 @@ module tb_top;
     reg_read(double_error ? REG_ECC_CORR_LOG : REG_ECC_UNCORR_LOG, data);
     if (data[31] !== 1'b0) fail($sformatf("the other ECC log reads 0x%08h", data));
     irq_expected = double_error ? 32'h4 : 32'h1;
+    if (u_sb.hdr_err_drops[out] != 0) irq_expected |= 32'h20;
     reg_read(REG_IRQ_RAW, data);
     if (data !== irq_expected)
       fail($sformatf("IRQ_RAW reads 0x%08h, expected 0x%08h", data, irq_expected));
