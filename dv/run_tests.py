@@ -17,6 +17,8 @@ import hashlib
 
 DEFAULT_SEED = 1
 DEFAULT_TIMEOUT_S = 600
+DEFAULT_BUILD_TIMEOUT_S = 3600
+DEFAULT_MAX_BUILDS = 2
 VERDICT = re.compile(r"^\s*TEST (PASSED|FAILED)\s*$")
 
 
@@ -86,6 +88,10 @@ def read_known(path):
     return names
 
 
+RUNNING = set()
+RUNNING_GUARD = threading.Lock()
+
+
 def run_command(command, log, deadline):
     log.write(f"$ {command}\n")
     log.flush()
@@ -94,12 +100,26 @@ def run_command(command, log, deadline):
         return None
     process = subprocess.Popen(command, shell=True, stdout=log, stderr=subprocess.STDOUT,
                                stdin=subprocess.DEVNULL, start_new_session=True)
+    with RUNNING_GUARD:
+        RUNNING.add(process)
     try:
         return process.wait(timeout=remaining)
     except subprocess.TimeoutExpired:
         os.killpg(process.pid, signal.SIGKILL)
         process.wait()
         return None
+    finally:
+        with RUNNING_GUARD:
+            RUNNING.discard(process)
+
+
+def stop_all():
+    with RUNNING_GUARD:
+        for process in RUNNING:
+            try:
+                os.killpg(process.pid, signal.SIGKILL)
+            except ProcessLookupError:
+                pass
 
 
 def last_verdict(log_path):
@@ -113,19 +133,57 @@ def last_verdict(log_path):
 
 
 # Tests that differ only in seed and plusargs share one build
-BUILD_LOCKS = {}
-BUILD_RESULTS = {}
-BUILD_GUARD = threading.Lock()
+class Build:
+    def __init__(self, key, test, workdir):
+        self.key = key
+        self.top = test.top
+        self.filelist = test.filelist
+        self.params = test.params
+        self.workdir = workdir
+        self.log = os.path.join(workdir, "build.log")
+        self.tests = []
+
+    def describe(self):
+        params = ",".join(f"{k}={v}" for k, v in self.params) or "default"
+        return f"{self.top} {params}"
 
 
-def build_key(test):
-    text = "\n".join([test.top, test.filelist] + [f"{k}={v}" for k, v in test.params])
+def build_key(test, build_cmd):
+    text = "\n".join([build_cmd, test.top, test.filelist] + [f"{k}={v}" for k, v in test.params])
     return hashlib.sha1(text.encode()).hexdigest()[:12]
 
 
-def run_test(test, args):
-    key = build_key(test)
-    workdir = os.path.join(args.outdir, args.sim_name, f"{test.top}_{key}")
+def format_params(params, args):
+    return " ".join(args.param_format.format(name=k, value=v) for k, v in params)
+
+
+def run_build(build, args):
+    os.makedirs(build.workdir, exist_ok=True)
+    fields = {
+        "filelist": build.filelist,
+        "top": build.top,
+        "workdir": build.workdir,
+        "build_jobs": args.build_jobs,
+        "params": format_params(build.params, args),
+    }
+    start = time.monotonic()
+    try:
+        command = args.build_cmd.format(**fields)
+    except (KeyError, IndexError) as error:
+        return f"build command names {error}, which a build does not have", 0.0
+    with open(build.log, "w") as log:
+        log.write(f"build {build.describe()}, timeout {args.build_timeout} s\n")
+        status = run_command(command, log, start + args.build_timeout)
+    elapsed = time.monotonic() - start
+    if status is None:
+        return f"build timed out after {args.build_timeout} s", elapsed
+    if status != 0:
+        return f"build exit status {status}", elapsed
+    return "", elapsed
+
+
+def run_test(test, build, args):
+    workdir = build.workdir if build else os.path.join(args.outdir, args.sim_name, test.top)
     os.makedirs(workdir, exist_ok=True)
     log_path = os.path.join(args.outdir, f"{test.name}.log")
     seed = args.seed if args.seed else test.seed
@@ -135,31 +193,22 @@ def run_test(test, args):
         "seed": seed,
         "workdir": workdir,
         "build_jobs": args.build_jobs,
-        "params": " ".join(args.param_format.format(name=k, value=v) for k, v in test.params),
+        "params": format_params(test.params, args),
         "plusargs": " ".join(shlex.quote(p) for p in test.plusargs),
+        "test": test.name,
+        "outdir": args.outdir,
     }
     start = time.monotonic()
-    deadline = start + test.timeout_s
+    try:
+        command = args.run_cmd.format(**fields)
+    except (KeyError, IndexError) as error:
+        return False, f"run command names {error}, which a test does not have", 0.0
     with open(log_path, "w") as log:
         log.write(f"test {test.name} from {test.source}, seed {seed}, "
                   f"timeout {test.timeout_s} s\n")
-        if args.build_cmd:
-            with BUILD_GUARD:
-                lock = BUILD_LOCKS.setdefault(key, threading.Lock())
-            with lock:
-                if key not in BUILD_RESULTS:
-                    build_log = os.path.join(workdir, "build.log")
-                    with open(build_log, "w") as blog:
-                        status = run_command(args.build_cmd.format(**fields), blog, deadline)
-                    BUILD_RESULTS[key] = (status, build_log)
-                status, build_log = BUILD_RESULTS[key]
-            with open(build_log, errors="replace") as blog:
-                log.write(blog.read())
-            if status is None:
-                return False, "build timed out", time.monotonic() - start
-            if status != 0:
-                return False, f"build exit status {status}", time.monotonic() - start
-        status = run_command(args.run_cmd.format(**fields), log, deadline)
+        if build:
+            log.write(f"build {build.describe()} in {build.workdir}, log {build.log}\n")
+        status = run_command(command, log, start + test.timeout_s)
         if status is None:
             return False, f"timeout after {test.timeout_s} s", time.monotonic() - start
         if status != 0:
@@ -173,6 +222,14 @@ def run_test(test, args):
     return True, "", elapsed
 
 
+def log_tail(path, lines):
+    try:
+        with open(path, errors="replace") as handle:
+            return handle.readlines()[-lines:]
+    except OSError:
+        return []
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--suites", nargs="+", required=True)
@@ -183,6 +240,8 @@ def main():
     parser.add_argument("--outdir", default="build/test")
     parser.add_argument("--sim-name", required=True)
     parser.add_argument("--build-cmd", default="")
+    parser.add_argument("--build-timeout", type=int, default=DEFAULT_BUILD_TIMEOUT_S)
+    parser.add_argument("--max-builds", type=int, default=DEFAULT_MAX_BUILDS)
     parser.add_argument("--run-cmd", required=True)
     parser.add_argument("--param-format", default="-G{name}={value}")
     args = parser.parse_args()
@@ -190,10 +249,10 @@ def main():
 
     files, tests = parse_suites(args.suites)
     known = read_known(args.known)
-    patterns = (args.select or "*").split(",")
+    patterns = [p for p in (args.select or "*").split(",") if p]
     selected = [t for t in tests if any(fnmatch.fnmatchcase(t.name, p) for p in patterns)]
-    builds = len({build_key(t) for t in selected if not t.problem}) or 1
-    args.build_jobs = max(1, (os.cpu_count() or 1) // min(args.jobs, builds))
+    names = {t.name for t in tests}
+    unknown = [p for p in patterns if not any(c in p for c in "*?[") and p not in names]
     if not selected:
         print(f"no test matches '{args.select}' in {len(files)} suite files")
         print("0 passed, 1 failed")
@@ -202,28 +261,87 @@ def main():
     os.makedirs(args.outdir, exist_ok=True)
     passed = []
     failed = []
-    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = {}
-        for test in selected:
-            if test.problem:
-                failed.append(test.name)
-                print(f"FAIL {test.name}: {test.problem}", flush=True)
-                continue
-            futures[pool.submit(run_test, test, args)] = test
-        for future in concurrent.futures.as_completed(futures):
-            test = futures[future]
-            ok, reason, elapsed = future.result()
-            log = os.path.join(args.outdir, f"{test.name}.log")
-            if ok:
-                passed.append(test.name)
-                note = " (listed as known fail)" if test.name in known else ""
-                print(f"PASS {test.name} {elapsed:.1f} s{note}", flush=True)
-            elif test.name in known:
-                failed.append(test.name)
-                print(f"KNOWN FAIL {test.name}: {reason}, see {log}", flush=True)
-            else:
-                failed.append(test.name)
-                print(f"FAIL {test.name}: {reason}, see {log}", flush=True)
+    for name in unknown:
+        failed.append(name)
+        print(f"FAIL {name}: no test of that name in {len(files)} suite files", flush=True)
+
+    runnable = []
+    for test in selected:
+        if test.problem:
+            failed.append(test.name)
+            print(f"FAIL {test.name}: {test.problem}", flush=True)
+        else:
+            runnable.append(test)
+
+    # One build per distinct top, file list, parameters and build command
+    builds = {}
+    if args.build_cmd:
+        for test in runnable:
+            key = build_key(test, args.build_cmd)
+            if key not in builds:
+                workdir = os.path.join(args.outdir, args.sim_name, f"{test.top}_{key}")
+                builds[key] = Build(key, test, workdir)
+            builds[key].tests.append(test)
+    max_builds = max(1, min(args.max_builds, len(builds) or 1))
+    args.build_jobs = max(1, (os.cpu_count() or 1) // max_builds)
+
+    def record(test, ok, reason, elapsed):
+        log = os.path.join(args.outdir, f"{test.name}.log")
+        if ok:
+            passed.append(test.name)
+            note = " (listed as known fail)" if test.name in known else ""
+            print(f"PASS {test.name} {elapsed:.1f} s{note}", flush=True)
+        elif test.name in known:
+            failed.append(test.name)
+            print(f"KNOWN FAIL {test.name}: {reason}, see {log}", flush=True)
+        else:
+            failed.append(test.name)
+            print(f"FAIL {test.name}: {reason}, see {log}", flush=True)
+
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max_builds) as build_pool, \
+            concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as test_pool:
+        pending = {}
+        try:
+            # Builds with the most tests first, so that their tests start early
+            for build in sorted(builds.values(), key=lambda b: -len(b.tests)):
+                pending[build_pool.submit(run_build, build, args)] = ("build", build)
+            if not args.build_cmd:
+                for test in runnable:
+                    pending[test_pool.submit(run_test, test, None, args)] = ("test", test)
+            while pending:
+                done, _ = concurrent.futures.wait(
+                    pending, return_when=concurrent.futures.FIRST_COMPLETED)
+                for future in done:
+                    kind, item = pending.pop(future)
+                    if kind == "build":
+                        try:
+                            reason, elapsed = future.result()
+                        except Exception as error:
+                            reason, elapsed = f"runner error {error!r}", 0.0
+                        if reason:
+                            print(f"BUILD FAILED {item.describe()}: {reason}, see {item.log}",
+                                  flush=True)
+                            for line in log_tail(item.log, 5):
+                                print(f"  {line.rstrip()}", flush=True)
+                            for test in item.tests:
+                                with open(os.path.join(args.outdir, f"{test.name}.log"), "w") as log:
+                                    log.write(f"test {test.name}: build failed ({reason}), "
+                                              f"see {item.log}\n")
+                                record(test, False, f"build failed ({reason})", 0.0)
+                        else:
+                            print(f"BUILD {item.describe()} made in {elapsed:.1f} s "
+                                  f"for {len(item.tests)} tests", flush=True)
+                            for test in item.tests:
+                                pending[test_pool.submit(run_test, test, item, args)] = ("test", test)
+                    else:
+                        try:
+                            ok, reason, elapsed = future.result()
+                        except Exception as error:
+                            ok, reason, elapsed = False, f"runner error {error!r}", 0.0
+                        record(item, ok, reason, elapsed)
+        except KeyboardInterrupt:
+            stop_all()
+            raise
 
     unexpected = [name for name in failed if name not in known]
     known_failed = [name for name in failed if name in known]
