@@ -91,7 +91,7 @@ SIM_PARAM_verilator := -G{name}={value}
 SUITES := dv/tests/suite_*.txt
 KNOWN_FAIL := dv/tests/known_fail.txt
 
-.PHONY: all lint lint-verilator lint-slang format format-check elab test synth versions clean
+.PHONY: all lint lint-verilator lint-slang format format-check elab test coverage synth versions clean
 
 all: lint elab test
 
@@ -224,6 +224,41 @@ test:
 	  --build-cmd='$(SIM_BUILD_$(SIM_NAME))' \
 	  --run-cmd='$(SIM_RUN_$(SIM_NAME))' \
 	  --param-format='$(SIM_PARAM_$(SIM_NAME))'
+
+# Line, branch and cover point coverage on Verilator. The tests named in
+# COV_TESTS run from their suite lines, each build made once with its own time
+# limit, and their data are merged into $(COV_DIR)/merged.dat.
+COV_DIR := $(BUILD)/coverage
+COV_TESTS := dv/coverage/tests.txt
+COV_EXCLUSIONS := dv/coverage/exclusions.txt
+COV_POINTS := dv/coverage/sxb_cover.sv
+COV_TARGET ?= 90
+COV_BUILD_TIMEOUT ?= 3600
+COV_BUILD := $(SIM_BUILD_verilator) --coverage-line --coverage-user $(COV_POINTS)
+COV_RUN := {workdir}/obj/V{top} +verilator+seed+{seed} +verilator+coverage+file+{outdir}/{test}.dat {plusargs}
+COV_UNITS = $(shell cat $(RTL_F) $(SCHED_F) | grep -v '^\s*[-+\#]' | grep -v '^\s*$$')
+
+coverage:
+	@rm -rf $(COV_DIR)/test/*.dat $(COV_DIR)/test/*.log $(COV_DIR)/merged.dat
+	@mkdir -p $(COV_DIR)/test
+	@start=$$(date +%s); \
+	tests=$$(sed 's/#.*//' $(COV_TESTS) | awk 'NF { print $$1 }'); \
+	[ -n "$$tests" ] || { echo "FAIL coverage: no test in $(COV_TESTS)"; exit 1; }; \
+	python3 dv/run_tests.py --suites $(SUITES) --select "$$(echo $$tests | tr ' ' ,)" \
+	  --jobs $(JOBS) --outdir $(COV_DIR)/test --sim-name verilator \
+	  --build-cmd='$(COV_BUILD)' --build-timeout $(COV_BUILD_TIMEOUT) \
+	  --run-cmd='$(COV_RUN)' --param-format='$(SIM_PARAM_verilator)' \
+	  | tee $(COV_DIR)/run.log || { echo "FAIL coverage: a build or test failed, see $(COV_DIR)/run.log"; exit 1; }; \
+	data=; for t in $$tests; do \
+	  [ -s $(COV_DIR)/test/$$t.dat ] || { echo "FAIL coverage: $$t wrote no coverage data"; exit 1; }; \
+	  data="$$data $(COV_DIR)/test/$$t.dat"; \
+	done; \
+	verilator_coverage --write $(COV_DIR)/merged.dat $$data > $(COV_DIR)/merge.log 2>&1 \
+	  || { cat $(COV_DIR)/merge.log; echo "FAIL coverage: merge failed"; exit 1; }; \
+	python3 dv/coverage/report.py --data $(COV_DIR)/merged.dat --exclusions $(COV_EXCLUSIONS) \
+	  --covers $(COV_POINTS) --units $(COV_UNITS) --target $(COV_TARGET) \
+	  --uncovered $(COV_DIR)/uncovered.txt | tee $(COV_DIR)/summary.txt || exit 1; \
+	echo "coverage took $$(( $$(date +%s) - start )) s with $(JOBS) jobs"
 
 # Long runs, not part of CI
 LONG_SUITES := dv/tests/long_*.txt
