@@ -257,7 +257,7 @@ coverage:
 	  || { cat $(COV_DIR)/merge.log; echo "FAIL coverage: merge failed"; exit 1; }; \
 	python3 dv/coverage/report.py --data $(COV_DIR)/merged.dat --exclusions $(COV_EXCLUSIONS) \
 	  --covers $(COV_POINTS) --units $(COV_UNITS) --target $(COV_TARGET) \
-	  --uncovered $(COV_DIR)/uncovered.txt | tee $(COV_DIR)/summary.txt || exit 1; \
+	  --uncovered $(COV_DIR)/uncovered.txt --test-data $$data | tee $(COV_DIR)/summary.txt || exit 1; \
 	echo "coverage took $$(( $$(date +%s) - start )) s with $(JOBS) jobs"
 
 # Long runs, not part of CI

@@ -4,7 +4,6 @@
 import argparse
 import os
 import re
-import shlex
 import sys
 
 KINDS = ("line", "branch", "all")
@@ -62,14 +61,10 @@ def read_exclusions(path):
             if not text or text.startswith("#"):
                 continue
             where = f"{path}:{number}"
-            try:
-                words = shlex.split(text)
-            except ValueError as error:
-                raise Problem(f"{where}: {error}")
-            if len(words) < 4:
-                raise Problem(f"{where}: needs a place, a kind, a line text and a reason")
-            place, kind, pattern = words[0], words[1], words[2]
-            reason = " ".join(words[3:])
+            match = re.fullmatch(r'(\S+)\s+(\S+)\s+"([^"]*)"\s+(\S.*)', text)
+            if not match:
+                raise Problem(f"{where}: needs a place, a kind, a quoted line text and a reason")
+            place, kind, pattern, reason = match.groups()
             if kind not in KINDS:
                 raise Problem(f"{where}: kind '{kind}' is not one of {', '.join(KINDS)}")
             if ":" in place:
@@ -126,6 +121,8 @@ def main():
     parser.add_argument("--prefix", default="rtl/", help="other files with points to report")
     parser.add_argument("--target", type=float, default=90.0)
     parser.add_argument("--uncovered", default="")
+    parser.add_argument("--test-data", nargs="*", default=[],
+                        help="data of each test, to name the tests that hit a cover point")
     args = parser.parse_args()
 
     try:
@@ -233,6 +230,17 @@ def main():
         print(f"{name:<{width}}  {'excluded':>15}  {'excluded':>15}")
     print(f"\n{len(rules)} exclusions in {args.exclusions}, {len(whole)} of them whole files")
 
+    hit_by = {}
+    for path in args.test_data:
+        test = os.path.splitext(os.path.basename(path))[0]
+        try:
+            for point in read_points(path):
+                if point["t"] == "user" and point["count"]:
+                    hit_by.setdefault(point.get("o", ""), set()).add(test)
+        except (Problem, OSError) as error:
+            print(f"FAIL coverage: {error}")
+            return 1
+
     print("\ncover point                 hits  result")
     for label in labels:
         if label not in covers:
@@ -242,7 +250,9 @@ def main():
             print(f"{label:<26} {0:>6}  missed")
             misses.append(f"cover point {label} missed")
         else:
-            print(f"{label:<26} {covers[label]:>6}  hit")
+            tests = sorted(hit_by.get(label, []))
+            named = f" by {', '.join(tests[:4])}{' and others' if len(tests) > 4 else ''}" if tests else ""
+            print(f"{label:<26} {covers[label]:>6}  hit{named}")
     unknown = sorted(set(covers) - set(labels))
     for label in unknown:
         print(f"{label:<26} {covers[label]:>6}  not a cover point of the plan")
