@@ -84,8 +84,9 @@ FORMAT_FILES = $(sort $(wildcard rtl/*/*.v rtl/*/*/*.v dv/checkers/*.sv dv/check
 
 # Tests
 SIM_NAME := $(if $(SIM),$(SIM),$(SIM_DEFAULT))
-SIM_BUILD_verilator := verilator --binary --timing --assert -Wno-fatal -j {build_jobs} \
-  -f {filelist} --top-module {top} {params} -Mdir {workdir}/obj
+SIM_CONFIG_verilator :=
+SIM_BUILD_verilator = verilator --binary --timing --assert -Wno-fatal -j {build_jobs} \
+  $(SIM_CONFIG_verilator) -f {filelist} --top-module {top} {params} -Mdir {workdir}/obj
 SIM_RUN_verilator := {workdir}/obj/V{top} +verilator+seed+{seed} {plusargs}
 SIM_PARAM_verilator := -G{name}={value}
 SUITES := dv/tests/suite_*.txt
@@ -232,12 +233,15 @@ COV_DIR := $(BUILD)/coverage
 COV_TESTS := dv/coverage/tests.txt
 COV_EXCLUSIONS := dv/coverage/exclusions.txt
 COV_POINTS := dv/coverage/sxb_cover.sv
+COV_CONFIG := dv/coverage/coverage.vlt
 COV_TARGET ?= 90
 COV_BUILD_TIMEOUT ?= 3600
-COV_BUILD := $(SIM_BUILD_verilator) --coverage-line --coverage-user $(COV_POINTS)
+COV_BUILD = $(SIM_BUILD_verilator) --coverage-line --coverage-user $(COV_POINTS)
 COV_RUN := {workdir}/obj/V{top} +verilator+seed+{seed} +verilator+coverage+file+{outdir}/{test}.dat {plusargs}
 COV_UNITS = $(shell cat $(RTL_F) $(SCHED_F) | grep -v '^\s*[-+\#]' | grep -v '^\s*$$')
 
+# Verilator reads a configuration file before the sources it applies to
+coverage: SIM_CONFIG_verilator := $(COV_CONFIG)
 coverage:
 	@rm -rf $(COV_DIR)/test/*.dat $(COV_DIR)/test/*.log $(COV_DIR)/merged.dat
 	@mkdir -p $(COV_DIR)/test
@@ -258,7 +262,8 @@ coverage:
 	python3 dv/coverage/report.py --data $(COV_DIR)/merged.dat --exclusions $(COV_EXCLUSIONS) \
 	  --covers $(COV_POINTS) --units $(COV_UNITS) --target $(COV_TARGET) \
 	  --uncovered $(COV_DIR)/uncovered.txt --test-data $$data | tee $(COV_DIR)/summary.txt || exit 1; \
-	echo "coverage took $$(( $$(date +%s) - start )) s with $(JOBS) jobs"
+	echo "coverage took $$(( $$(date +%s) - start )) s with $(JOBS) jobs," \
+	  "CPU time of its steps (user, system): $$(times | tail -1)"
 
 # Long runs, not part of CI
 LONG_SUITES := dv/tests/long_*.txt

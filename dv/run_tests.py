@@ -90,6 +90,7 @@ def read_known(path):
 
 RUNNING = set()
 RUNNING_GUARD = threading.Lock()
+STOPPING = threading.Event()
 
 
 def run_command(command, log, deadline):
@@ -98,9 +99,11 @@ def run_command(command, log, deadline):
     remaining = deadline - time.monotonic()
     if remaining <= 0:
         return None
-    process = subprocess.Popen(command, shell=True, stdout=log, stderr=subprocess.STDOUT,
-                               stdin=subprocess.DEVNULL, start_new_session=True)
     with RUNNING_GUARD:
+        if STOPPING.is_set():
+            return None
+        process = subprocess.Popen(command, shell=True, stdout=log, stderr=subprocess.STDOUT,
+                                   stdin=subprocess.DEVNULL, start_new_session=True)
         RUNNING.add(process)
     try:
         return process.wait(timeout=remaining)
@@ -115,6 +118,7 @@ def run_command(command, log, deadline):
 
 def stop_all():
     with RUNNING_GUARD:
+        STOPPING.set()
         for process in RUNNING:
             try:
                 os.killpg(process.pid, signal.SIGKILL)
@@ -230,7 +234,12 @@ def log_tail(path, lines):
         return []
 
 
+def interrupt(signum, frame):
+    raise KeyboardInterrupt
+
+
 def main():
+    signal.signal(signal.SIGTERM, interrupt)
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--suites", nargs="+", required=True)
     parser.add_argument("--known", default="")
@@ -340,7 +349,10 @@ def main():
                             ok, reason, elapsed = False, f"runner error {error!r}", 0.0
                         record(item, ok, reason, elapsed)
         except KeyboardInterrupt:
+            # Queued builds and tests must not start while the pools wind down
             stop_all()
+            build_pool.shutdown(cancel_futures=True)
+            test_pool.shutdown(cancel_futures=True)
             raise
 
     unexpected = [name for name in failed if name not in known]
@@ -354,4 +366,8 @@ def main():
 
 
 if __name__ == "__main__":
-    sys.exit(main())
+    try:
+        sys.exit(main())
+    except KeyboardInterrupt:
+        print("stopped, every build and test killed")
+        sys.exit(130)
