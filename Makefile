@@ -236,7 +236,11 @@ COV_POINTS := dv/coverage/sxb_cover.sv
 COV_CONFIG := dv/coverage/coverage.vlt
 COV_TARGET ?= 90
 COV_BUILD_TIMEOUT ?= 3600
-COV_BUILD = $(SIM_BUILD_verilator) --coverage-line --coverage-user $(COV_POINTS)
+# The C++ is compiled without optimization. The test sequence of tb_top becomes
+# one coroutine of about 150,000 lines, which takes more than five CPU
+# minutes at -Os and under one at -O0.
+COV_OPT := -MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O0
+COV_BUILD = $(SIM_BUILD_verilator) $(COV_OPT) --coverage-line --coverage-user $(COV_POINTS)
 COV_RUN := {workdir}/obj/V{top} +verilator+seed+{seed} +verilator+coverage+file+{outdir}/{test}.dat {plusargs}
 COV_UNITS = $(shell cat $(RTL_F) $(SCHED_F) | grep -v '^\s*[-+\#]' | grep -v '^\s*$$')
 
