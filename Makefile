@@ -228,7 +228,9 @@ test:
 
 # Line, branch and cover point coverage on Verilator. The tests named in
 # COV_TESTS run from their suite lines, each build made once with its own time
-# limit, and their data are merged into $(COV_DIR)/merged.dat.
+# limit, and their data are merged into $(COV_DIR)/merged.dat. A test that
+# fails is left out of the figures, which are still printed, and fails the
+# target.
 COV_DIR := $(BUILD)/coverage
 COV_TESTS := dv/coverage/tests.txt
 COV_EXCLUSIONS := dv/coverage/exclusions.txt
@@ -249,25 +251,31 @@ coverage: SIM_CONFIG_verilator := $(COV_CONFIG)
 coverage:
 	@rm -rf $(COV_DIR)/test/*.dat $(COV_DIR)/test/*.log $(COV_DIR)/merged.dat
 	@mkdir -p $(COV_DIR)/test
-	@start=$$(date +%s); \
+	@start=$$(date +%s); status=0; \
 	tests=$$(sed 's/#.*//' $(COV_TESTS) | awk 'NF { print $$1 }'); \
 	[ -n "$$tests" ] || { echo "FAIL coverage: no test in $(COV_TESTS)"; exit 1; }; \
 	python3 dv/run_tests.py --suites $(SUITES) --select "$$(echo $$tests | tr ' ' ,)" \
 	  --jobs $(JOBS) --outdir $(COV_DIR)/test --sim-name verilator \
 	  --build-cmd='$(COV_BUILD)' --build-timeout $(COV_BUILD_TIMEOUT) \
 	  --run-cmd='$(COV_RUN)' --param-format='$(SIM_PARAM_verilator)' \
-	  | tee $(COV_DIR)/run.log || { echo "FAIL coverage: a build or test failed, see $(COV_DIR)/run.log"; exit 1; }; \
-	data=; for t in $$tests; do \
-	  [ -s $(COV_DIR)/test/$$t.dat ] || { echo "FAIL coverage: $$t wrote no coverage data"; exit 1; }; \
-	  data="$$data $(COV_DIR)/test/$$t.dat"; \
+	  | tee $(COV_DIR)/run.log || status=1; \
+	data=; lost=; for t in $$tests; do \
+	  if grep -q "^PASS $$t " $(COV_DIR)/run.log && [ -s $(COV_DIR)/test/$$t.dat ]; then \
+	    data="$$data $(COV_DIR)/test/$$t.dat"; else lost="$$lost $$t"; fi; \
 	done; \
+	[ -n "$$data" ] || { echo "FAIL coverage: no test left coverage data"; exit 1; }; \
 	verilator_coverage --write $(COV_DIR)/merged.dat $$data > $(COV_DIR)/merge.log 2>&1 \
 	  || { cat $(COV_DIR)/merge.log; echo "FAIL coverage: merge failed"; exit 1; }; \
 	python3 dv/coverage/report.py --data $(COV_DIR)/merged.dat --exclusions $(COV_EXCLUSIONS) \
 	  --covers $(COV_POINTS) --units $(COV_UNITS) --target $(COV_TARGET) \
-	  --uncovered $(COV_DIR)/uncovered.txt --test-data $$data | tee $(COV_DIR)/summary.txt || exit 1; \
+	  --uncovered $(COV_DIR)/uncovered.txt --test-data $$data | tee $(COV_DIR)/summary.txt || status=1; \
 	echo "coverage took $$(( $$(date +%s) - start )) s with $(JOBS) jobs," \
-	  "CPU time of its steps (user, system): $$(times | tail -1)"
+	  "CPU time of its steps (user, system): $$(times | tail -1)"; \
+	if [ -n "$$lost" ]; then \
+	  echo "FAIL coverage: the figures leave out these tests, which failed or left no data:$$lost"; \
+	  status=1; \
+	fi; \
+	exit $$status
 
 # Long runs, not part of CI
 LONG_SUITES := dv/tests/long_*.txt

@@ -174,6 +174,7 @@ def main():
     missing = [u for u in units if u not in lines and u not in whole]
     rows = []
     uncovered = []
+    missed_arms = []
     for name in units:
         if name in whole:
             continue
@@ -186,9 +187,12 @@ def main():
         rows.append((name, line_hit, len(unit_lines), arm_hit, len(unit_arms)))
         for first, last in runs(l for l, c in unit_lines.items() if not c):
             uncovered.append((last - first + 1, name, first, last))
+        for (line, _, arm), count in sorted(unit_arms.items()):
+            if not count:
+                missed_arms.append((name, line, arm))
     stale = [r for r in rules if not r["used"]]
 
-    width = max(len(r[0]) for r in rows)
+    width = max(len(u) for u in units)
     print(f"{'unit':<{width}}  {'lines':>15}  {'branches':>15}")
     misses = []
     for name, line_hit, line_total, arm_hit, arm_total in rows:
@@ -260,7 +264,9 @@ def main():
     if args.uncovered:
         with open(args.uncovered, "w") as handle:
             for size, name, first, last in sorted(uncovered, key=lambda u: (-u[0], u[1], u[2])):
-                handle.write(f"{size:5d}  {name}:{first}-{last}\n")
+                handle.write(f"lines {size:5d}  {name}:{first}-{last}\n")
+            for name, line, arm in missed_arms:
+                handle.write(f"branch {arm:<9}  {name}:{line}\n")
         print(f"\nuncovered lines by block: {args.uncovered}")
 
     status = 0
