@@ -41,6 +41,14 @@ Targets missed
   buffer for about one and a half cycles (-832 ps), and ``sxb_voq``,
   ``sxb_seq`` and ``sxb_csr`` miss by 143, 17 and 56 ps between their own
   registers.
+* Branch coverage of two files. ``make coverage`` measures 99.3% of the
+  lines and 98.3% of the branches in total, but 85.7% of the branches of
+  ``sxb_voq_ecc.v`` and 89.1% of those of ``sxb_voq_mc.v``
+  (doc/verification_plan.rst, Coverage). The missed arms are a second chain
+  waiting to be freed in a multicast lane, the log address of a bad record in
+  the second admission candidate, a flush adjusting an admitted packet that
+  waits behind the active one, a free-list link error logged first, and an
+  ECC count saturated by eight errors in one cycle.
 * CI takes longer than its ten-minute aim. The full suite took 14.5 minutes
   with six jobs on a loaded machine, and CI adds lint, elaboration, the
   Verilator subset and the mutants beside it.
@@ -49,9 +57,8 @@ Targets missed
   slang only. ``make lint-full`` adds the Verilator run and has not
   completed here. Verilator does not lint ``sxb_xpt`` at RADIX 128 (slang
   does), and the array's RADIX 128 test runs on the simulator only.
-* ``make pnr``, line and branch coverage, and the formal proofs are not part
-  of this release. With port disable and reinitialization built, they are
-  the next steps.
+* ``make pnr`` and the formal proofs are not part of this release. With
+  port disable and reinitialization built, they are the next steps.
 
 Mutants
 -------
@@ -86,16 +93,24 @@ subset named there.
   (tools/top_rand_init.f) holds the simulator's random-start options.
   ``top_rand_init_r8_vl`` runs the same test with
   ``+verilator+rand+reset+2``.
-* ``make test SIM=verilator`` counts a test's build in its time-out (600 s
-  unless the suite line sets ``+timeout_s``). On the loaded machine the
-  builds of tb_sched and tb_top took 4 to 24 minutes, so the sweep made each
-  build first and then ran its tests. The two tb_top tests of the CI subset
-  (``top_random_r4``, ``top_fairness_r4``) carry a limit of 1,800 s for the
-  same reason. A build step of its own in dv/run_tests.py would remove the
-  problem.
+* ``top_port_disable_load_r8`` and ``top_port_disable_stalled_r8`` pass on
+  the simulator and fail on Verilator, where the seeds give other traffic.
+  In the first, the ``EGR_DISCARD`` counter of port 5 reads 6 where the
+  scoreboard allows 1 to 5 (cycle 23422, seed 8). In the second, the
+  reference matcher reports at cycle 785 (seed 10) that an admission of
+  input 6 on lane 1, 41 cells long, over-commits output 6 (room 22), the
+  same report as in ``top_port_disable_load_r16``. Neither cause has been
+  looked into. Both tests are in the coverage run, so ``make coverage``
+  prints its figures without their data and exits 1. They are not in
+  dv/tests/known_fail.txt, which is shared by both simulators.
+* The two tb_top tests of the CI subset (``top_random_r4``,
+  ``top_fairness_r4``) still carry a limit of 1,800 s, set when a test's
+  time-out included its build. The runner now builds in a step of its own,
+  so the limit could go back to 600 s, but it has not been changed.
 * Eight tests of tb_top (the three at RADIX 16, ``top_dw256`` and the four
-  with 4 or 16 beats per cell) and the tests added with the flush and
-  reinitialization have not been run on Verilator.
+  with 4 or 16 beats per cell) have not been run on Verilator. Of the tests
+  added with the flush and reinitialization, those at RADIX 8 ran in the
+  coverage run.
 
 Weaknesses
 ----------
@@ -128,3 +143,9 @@ Weaknesses
   again. Nothing in the block enforces it.
 * Every flush pass walks all RADIX rows, a reinitialization pass included,
   so a pass takes ``4 * CELL_BEATS + RADIX + 15`` cycles.
+* No tb_top test retires a multicast packet at its admission
+  (``seq_adm_retire``). The cover point ``c_mc_retired`` is hit once, by
+  ``seq_smoke_r4``, where the testbench plays the buffers.
+* Verilator's line coverage places no point on a continuous assignment
+  without ``?:``, so much of the datapath, the whole of ``sxb_top.v`` and
+  the SECDED coders are in no coverage figure.

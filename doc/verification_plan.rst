@@ -424,12 +424,37 @@ the memories                                     top_ecc_double_r8,
 Cover points
 ~~~~~~~~~~~~
 
-The following are printed by the tests that reach them and are what we
-expect a coverage run on the second simulator to confirm: every drop counter
-above zero (top_drops_r8), occupancy drops of both kinds, a hold set and
-reserved (top_jumbo_hold_r8), a multicast admission, a retired multicast
-packet and a hold set by an admission (top_multicast_r8), maximal matchings
-after each iteration count, and TREADY low for an odd beat count.
+Each cover point is a named ``cover property`` in dv/coverage/sxb_cover.sv,
+bound into every ``sxb_ing``, into ``sxb_seq`` and into the reference
+matcher, so it counts in every testbench that holds one of them. The
+Coverage section gives the hits of the last run and the tests that made
+them.
+
+=========================== =================================================
+Cover point                 Event
+=========================== =================================================
+``c_drop_runt``,            a drop with that reason at any input, one point
+``c_drop_giant``,           per drop counter
+``c_drop_keep``,
+``c_drop_dest``,
+``c_drop_class``,
+``c_drop_disabled``
+``c_drop_thresh``,          the two occupancy drops, threshold and no buffer
+``c_drop_nobuf``
+``c_hold_reserved``         a hold at an output that has reserved its credit
+``c_mc_admission``          a multicast packet admitted
+``c_mc_retired``            a multicast packet retired at its admission
+                            (``seq_adm_retire``)
+``c_adm_hold``              a hold set by an admission
+``c_maximal_after_1`` to    a cell time whose matching is maximal after k
+``c_maximal_after_4``       iterations and not after k-1, for k from 1 to 4
+``c_tready_low_odd``        a beat refused by ``s_axis_tready`` at an input
+                            whose last packet had an odd beat count
+=========================== =================================================
+
+The iteration points read the matcher's maximality counts, the same that
+``top_throughput_r16`` reports. The matcher is compared with the design in
+every cell time, so they follow the design's matching.
 
 Error injection
 ---------------
@@ -555,13 +580,26 @@ Running
 -------
 
 ``make test T='top_*'`` runs this suite on the simulator and
-``make test T='top_*' SIM=verilator`` on Verilator. Every testbench builds
-on Verilator at RADIX 4 to 16, which is where line and branch coverage will
-be measured. The random start of ``top_rand_init_r8`` needs a simulator
-option, so its file list (tools/top_rand_init.f) lives with the tool
-settings and Verilator cannot read it. ``top_rand_init_r8_vl`` runs the same
-test from dv/tb/top.f and takes its random start from
-``+verilator+rand+reset+2``. On the simulator it is an ordinary random test.
+``make test T='top_*' SIM=verilator`` on Verilator. A name given to ``T``
+that matches no test fails.
+
+On Verilator the runner first groups the selected tests by build: the
+testbench, its file list, its parameters and the build options. Each build is
+made once, in a step of its own with a limit of 3,600 s (``--build-timeout``),
+and the tests that share it then run under their own limits (600 s unless
+the suite line sets ``+timeout_s``). At most two builds run at once, because
+a build of tb_top can take 3 to 4 GB, and a build's tests start as soon as it
+is made. A build that fails or runs out of time fails every test that needs
+it, and its log is in the build folder under ``build/test/verilator/``. The
+simulator has no build step, so its tests run as before.
+
+Every testbench builds on Verilator at RADIX 4 to 16, which is where line
+and branch coverage is measured (see Coverage). The random start of
+``top_rand_init_r8`` needs a simulator option, so its file list
+(tools/top_rand_init.f) lives with the tool settings and Verilator cannot
+read it. ``top_rand_init_r8_vl`` runs the same test from dv/tb/top.f and
+takes its random start from ``+verilator+rand+reset+2``. On the simulator it
+is an ordinary random test.
 
 Verilator in CI
 ~~~~~~~~~~~~~~~
@@ -598,7 +636,7 @@ Verilator sweep
 
 The last sweep ran every test at RADIX 4 to 16 (and the RAM tests, which
 have no RADIX) on Verilator 5.052, 79 tests in all. Each build was made
-before its tests, for the reason given in doc/known_issues.rst. 69 passed,
+before its tests, which the runner now does by itself. 69 passed,
 one failed, one did not build, and 8 were not run because their builds had
 not finished on the shared machine when the sweep was stopped.
 
@@ -637,3 +675,203 @@ assertions on events that meet a clear. The simulator runs include them.
 run. ``top_mc_load_r64`` is there: the mixed multicast load of the default
 build with 12 packets per input took 768 s and 1,105 s in two runs on a
 shared machine, more than a ten-minute CI allows beside the other tests.
+
+Coverage
+--------
+
+``make coverage`` measures line and branch coverage of the RTL, and the hits
+of the cover points, on Verilator 5.052, because the simulator counts
+neither. It builds every testbench that the chosen tests need with
+``--coverage-line --coverage-user`` through the runner's build step, runs the
+tests named in dv/coverage/tests.txt from their suite lines (so on their
+fixed seeds), merges the data of every test with ``verilator_coverage`` into
+``build/coverage/merged.dat`` and prints the line and branch figures of each
+RTL file and in total against the target of 90% for each. Only the design is
+counted. dv/coverage/coverage.vlt turns coverage off in the testbenches, the
+model, the checkers, the BFMs and the RAM models.
+
+Verilator places a point on every statement block, ``case`` item and arm of
+an ``if`` or ``?:``, in every instance of every build. We merge the points of
+all instances and parameter sets by their place in the source, so a point
+counts as hit when any instance hit it in any test. The figures are then:
+
+* lines: the source lines that a point spans, each hit when a point that
+  spans it was hit;
+* branches: the arms of every ``if`` (with the ``else`` that Verilator adds
+  when none is written) and of every ``?:``. A ``case`` item counts as a
+  line, not as a branch.
+
+A continuous assignment without ``?:`` carries no point, so it is in neither
+figure. The run writes the uncovered lines, largest block first, to
+``build/coverage/uncovered.txt``.
+
+``make coverage`` fails when a build or a test fails, a test leaves no data,
+the merge fails, a line of the data or of the exclusions cannot be read, or
+an exclusion no longer holds its text or matches no point. A figure below
+90% or a missed cover point is printed as a ``MISS`` line and does not fail
+the target. Each such miss is listed in doc/known_issues.rst.
+
+Tests of the run
+~~~~~~~~~~~~~~~~
+
+The run needs one build per testbench and parameter set, and the C++ of a
+build that holds the tile array takes minutes, so the tests are chosen to
+share eight builds:
+
+============== ========== ====================================================
+Testbench      Build      Tests
+============== ========== ====================================================
+tb_ram_secded  default    ram_secded, ram_secded_no_hold
+tb_csr         RADIX 4    csr_radix4
+tb_egr         RADIX 4    egr_r4
+tb_voq         RADIX 4    voq_radix4
+tb_seq_smoke   RADIX 4    seq_smoke_r4
+tb_xpt_smoke   RADIX 4    xpt_smoke_r4
+tb_sched       RADIX 4    the 10 tests of the CI subset on Verilator and
+                          ``sched_hold_round``
+tb_top         RADIX 8    34 tests: random traffic, drops and occupancy,
+                          multicast, port disable and flush, reinitialization
+                          and memory errors but the known failures, holds,
+                          reset and random start, and registers
+============== ========== ====================================================
+
+Two tests of the run fail on Verilator and pass on the simulator, so the
+figures below leave out their data and ``make coverage`` exits 1 until they
+pass (see doc/known_issues.rst, Verilator): ``top_port_disable_load_r8``
+and ``top_port_disable_stalled_r8``.
+
+Results
+~~~~~~~
+
+The last run took 25 minutes with ``JOBS=2`` on the shared machine, at a
+load of 45 to 60 on its eight cores. The eight builds took 100 to 212 s
+each and 747 s for tb_top, 30 minutes in all, and the 50 passing tests 21
+minutes in all, the longest 95 s. A second run reuses the builds, because
+Verilator skips a build whose inputs have not changed. The time on an idle
+machine with eight jobs has not been measured.
+
+========================= =============== ===============
+RTL file                  Lines           Branches
+========================= =============== ===============
+sxb_ing.v                 122/122 100.0%  54/54 100.0%
+sxb_voq.v                 44/44 100.0%    14/14 100.0%
+sxb_voq_read.v            61/61 100.0%    22/22 100.0%
+sxb_voq_queue.v           140/140 100.0%  46/46 100.0%
+sxb_voq_ecc.v             67/70 95.7%     12/14 85.7%
+sxb_voq_links.v           128/128 100.0%  38/38 100.0%
+sxb_voq_mc.v              223/234 95.3%   82/92 89.1%
+sxb_xbar.v                46/46 100.0%    18/18 100.0%
+sxb_egr.v                 242/242 100.0%  115/116 99.1%
+sxb_egr_tx.v              142/142 100.0%  54/54 100.0%
+sxb_csr.v                 242/244 99.2%   95/98 96.9%
+sxb_csr_grp.v             51/51 100.0%    30/30 100.0%
+sxb_csr_stats.v           22/22 100.0%    10/10 100.0%
+sxb_ram_sp.v              15/15 100.0%    10/10 100.0%
+sxb_xpt.v                 163/163 100.0%  66/66 100.0%
+sxb_tile.v                198/198 100.0%  82/82 100.0%
+sxb_garb.v                70/70 100.0%    44/44 100.0%
+sxb_aarb.v                16/16 100.0%    10/10 100.0%
+sxb_seq.v                 62/62 100.0%    14/14 100.0%
+sxb_seq_adm.v             73/73 100.0%    22/22 100.0%
+sxb_seq_col.v             86/86 100.0%    50/50 100.0%
+sxb_seq_pick.v            2/2 100.0%      4/4 100.0%
+sxb_seq_flush.v           50/50 100.0%    20/20 100.0%
+total                     2265/2281 99.3% 912/928 98.3%
+========================= =============== ===============
+
+Both totals and every file's line figure meet the target of 90%. The branch
+figures of sxb_voq_ecc.v and sxb_voq_mc.v miss it. The uncovered code is:
+
+=============================== ==========================================
+Place                           What is not reached
+=============================== ==========================================
+sxb_voq_mc.v, lines 510 to 541  the second slot of a lane's queue of
+                                chains to free: a chain pushed while
+                                another waits to be returned
+sxb_voq_mc.v, lines 305 and 306 the log address of an uncorrectable record
+                                in the second admission candidate
+sxb_voq_mc.v, line 610          a flush that takes an output from an
+                                admitted packet waiting behind the lane's
+                                active one
+sxb_voq_ecc.v, lines 82 and 83  an ECC count saturated by eight or more
+                                errors found in one cycle
+sxb_voq_ecc.v, lines 100 to 102 a corrected error in a free-list link
+                                logged as the first of its cycle
+sxb_csr.v, lines 517 to 525     clearing the VALID bit of the corrected and
+                                uncorrectable error logs by a write
+sxb_egr.v, line 529             the purge scan waiting with a context found
+=============================== ==========================================
+
+Exclusions
+~~~~~~~~~~
+
+dv/coverage/exclusions.txt holds every exclusion with its reason. Each names
+a file and optionally a range of lines with the text expected on the first,
+so an exclusion cannot move onto other code. There are seven:
+
+================================== ==========================================
+Excluded                           Reason
+================================== ==========================================
+sxb_top.v                          instances and continuous assignments only,
+                                   so Verilator places no point
+sxb_bk_prefix.v,                   continuous assignments only
+sxb_secded_enc.v, sxb_secded_dec.v
+sxb_secded_fn.vh                   constant functions that size the SECDED
+                                   masks at elaboration
+sxb_param_check.v                  parameter check at elaboration
+sxb_seq_adm.v, lines 107 to 112    constant function that sets a localparam
+================================== ==========================================
+
+No line or branch of simulated logic is excluded.
+
+Cover points hit
+~~~~~~~~~~~~~~~~
+
+Every cover point was hit:
+
+===================== ====== ==================================================
+Cover point           Hits   Tests that hit it, among others
+===================== ====== ==================================================
+c_drop_runt           8      top_drops_r8, top_random_r8, voq_radix4
+c_drop_giant          3      top_drops_r8, top_random_r8, voq_radix4
+c_drop_keep           12     top_drops_r8, top_random_r8, voq_radix4
+c_drop_dest           78     top_drops_r8, top_multicast_r8,
+                             top_port_disable_r8
+c_drop_class          15     top_drops_r8, top_random_r8, voq_radix4
+c_drop_thresh         36     top_drops_r8, top_occupancy_b2b_r8,
+                             top_occupancy_edges_r8
+c_drop_nobuf          207    top_drops_r8, top_occupancy_b2b_r8,
+                             top_port_disable_two_r8
+c_drop_disabled       85     top_drops_r8, top_port_disable_r8,
+                             top_disable_arriving_r8
+c_hold_reserved       40,696 sched_jumbo_hold, top_jumbo_hold_r8,
+                             top_multicast_r8
+c_mc_admission        1,081  sched_mc_turns, top_multicast_r8, top_mc_load_r8
+c_mc_retired          1      seq_smoke_r4 only
+c_adm_hold            269    top_multicast_r8, top_mc_load_r8,
+                             top_group_rewrite_r8
+c_maximal_after_1     22,726 every tb_sched and tb_top test
+c_maximal_after_2     3,137  sched_r4_random, top_random_r8, top_multicast_r8
+c_maximal_after_3     147    sched_r4_random, sched_r4_random_seed7,
+                             top_reset_mid_r8
+c_maximal_after_4     3      sched_r4_random_seed7 only
+c_tready_low_odd      103    voq_radix4, top_port_disable_r8 only
+===================== ====== ==================================================
+
+Three points are thin. A retirement at admission happens only in the
+sequencer smoke test: no tb_top test, ``top_disable_mc_only_r8`` included,
+retires a packet through ``seq_adm_retire``. A matching that needs all four
+iterations was seen in three cell times of one test. TREADY refused after an
+odd packet was seen at the top only in ``top_port_disable_r8``.
+
+Not measured
+~~~~~~~~~~~~
+
+* Toggle, expression and state machine coverage. Verilator offers toggle
+  coverage, which we have not run.
+* Continuous assignments without ``?:``, which carry no point.
+* The builds that the run does not make: RADIX 16 and 64, DATA_W 64 and 256,
+  CELL_BEATS 4 and 16, one and eight classes, and one or two iterations.
+  Code inside a ``generate`` branch that only those build is in no figure.
+* The tests of the run that fail (above), the tests in
+  dv/tests/known_fail.txt, and every test not named in dv/coverage/tests.txt.
