@@ -269,8 +269,7 @@ coverage:
 	python3 dv/coverage/report.py --data $(COV_DIR)/merged.dat --exclusions $(COV_EXCLUSIONS) \
 	  --covers $(COV_POINTS) --units $(COV_UNITS) --target $(COV_TARGET) \
 	  --uncovered $(COV_DIR)/uncovered.txt --test-data $$data | tee $(COV_DIR)/summary.txt || status=1; \
-	echo "coverage took $$(( $$(date +%s) - start )) s with $(JOBS) jobs," \
-	  "CPU time of its steps (user, system): $$(times | tail -1)"; \
+	echo "coverage took $$(( $$(date +%s) - start )) s with $(JOBS) jobs"; \
 	if [ -n "$$lost" ]; then \
 	  echo "FAIL coverage: the figures leave out these tests, which failed or left no data:$$lost"; \
 	  status=1; \

@@ -6,6 +6,7 @@ import concurrent.futures
 import fnmatch
 import glob
 import os
+import resource
 import re
 import shlex
 import signal
@@ -361,6 +362,8 @@ def main():
         print(f"known fails: {' '.join(sorted(known_failed))}")
     if unexpected:
         print(f"failures: {' '.join(sorted(unexpected))}")
+    usage = resource.getrusage(resource.RUSAGE_CHILDREN)
+    print(f"CPU time of builds and tests: {usage.ru_utime + usage.ru_stime:.0f} s")
     print(f"{len(passed)} passed, {len(failed)} failed")
     return 1 if unexpected else 0
 
