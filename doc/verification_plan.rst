@@ -743,12 +743,16 @@ and ``top_port_disable_stalled_r8``.
 Results
 ~~~~~~~
 
-The last run took 25 minutes with ``JOBS=2`` on the shared machine, at a
-load of 45 to 60 on its eight cores. The eight builds took 100 to 212 s
-each and 747 s for tb_top, 30 minutes in all, and the 50 passing tests 21
-minutes in all, the longest 95 s. A second run reuses the builds, because
-Verilator skips a build whose inputs have not changed. The time on an idle
-machine with eight jobs has not been measured.
+We ran the target three times with ``JOBS=2`` on the shared machine, and
+every run gave the figures below. Two runs made every build. At a load of
+45 to 60 on the eight cores the first took 25 minutes, with 747 s for the
+build of tb_top. At a load of 25 to 35 the third took 634 s (10.6 minutes),
+with 352 s for that build, 34 to 104 s for each of the others, and 1,441 s
+of CPU time for all builds and tests. The second run reused the builds,
+because Verilator skips a build whose inputs have not changed, and took
+425 s. The time on an idle machine with eight jobs has not been measured.
+The CPU time alone would fill eight cores for about three minutes, and the
+build of tb_top, which the 34 tests of tb_top wait for, is the longest step.
 
 ========================= =============== ===============
 RTL file                  Lines           Branches
