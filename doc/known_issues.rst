@@ -103,6 +103,11 @@ subset named there.
   looked into. Both tests are in the coverage run, so ``make coverage``
   prints its figures without their data and exits 1. They are not in
   dv/tests/known_fail.txt, which is shared by both simulators.
+* A Verilator build of tb_top for ``make test`` spends most of its time in
+  the C++ compiler at ``-Os`` on one coroutine of about 150,000 lines, the
+  testbench's test sequence. The build of ``top_random_r8`` took 1,458 s on
+  the shared machine. The coverage builds compile at ``-O0``, and the same
+  testbench built in 352 s there.
 * The two tb_top tests of the CI subset (``top_random_r4``,
   ``top_fairness_r4``) still carry a limit of 1,800 s, set when a test's
   time-out included its build. The runner now builds in a step of its own,
