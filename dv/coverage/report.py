@@ -17,11 +17,10 @@ class Problem(Exception):
 def parse_ranges(text):
     lines = set()
     for part in text.split(","):
-        if "-" in part:
-            first, last = part.split("-", 1)
-            lines.update(range(int(first), int(last) + 1))
-        elif part:
-            lines.add(int(part))
+        if not re.fullmatch(r"\d+(-\d+)?", part):
+            raise Problem(f"cannot read the line range '{text}'")
+        first, _, last = part.partition("-")
+        lines.update(range(int(first), int(last or first) + 1))
     return lines
 
 
@@ -47,6 +46,12 @@ def read_points(path):
             for key in ("f", "l", "t"):
                 if key not in fields:
                     raise Problem(f"{path}:{number}: point without '{key}'")
+            if not fields["l"].isdigit():
+                raise Problem(f"{path}:{number}: line '{fields['l']}' is not a number")
+            try:
+                fields["span"] = {int(fields["l"])} | parse_ranges(fields.get("S", fields["l"]))
+            except Problem as error:
+                raise Problem(f"{path}:{number}: {error}")
             fields["count"] = int(match.group(2))
             points.append(fields)
     return points
@@ -154,11 +159,8 @@ def main():
         if kind not in ("line", "branch"):
             print(f"FAIL coverage: point of unknown kind '{kind}' in {name}")
             return 1
-        span = {int(point["l"])}
-        if "S" in point:
-            span |= parse_ranges(point["S"])
         unit = lines.setdefault(name, {})
-        for line in span:
+        for line in point["span"]:
             unit[line] = unit.get(line, 0) + point["count"]
         if kind == "branch":
             key = (int(point["l"]), point.get("n", ""), point.get("o", ""))
