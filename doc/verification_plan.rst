@@ -712,9 +712,16 @@ figure. The run writes the uncovered lines, largest block first, to
 
 ``make coverage`` fails when a build or a test fails, a test leaves no data,
 the merge fails, a line of the data or of the exclusions cannot be read, or
-an exclusion no longer holds its text or matches no point. A figure below
-90% or a missed cover point is printed as a ``MISS`` line and does not fail
-the target. Each such miss is listed in doc/known_issues.rst.
+an exclusion no longer holds its text or matches no point. The data of a
+failed test is left out, and the figures of the others are printed before
+the target fails. A figure below 90% or a missed cover point is printed as a
+``MISS`` line and does not fail the target. Each such miss is listed in
+doc/known_issues.rst.
+
+The coverage builds compile their C++ at ``-O0``. The test sequence of
+tb_top becomes one coroutine of about 150,000 lines, which took more than
+five CPU minutes to compile at ``-Os`` and 45 s at ``-O0``, while the tests
+run fast enough either way.
 
 Tests of the run
 ~~~~~~~~~~~~~~~~
