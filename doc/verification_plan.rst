@@ -720,8 +720,10 @@ doc/known_issues.rst.
 
 The coverage builds compile their C++ at ``-O0``. The test sequence of
 tb_top becomes one coroutine of about 150,000 lines, which took more than
-five CPU minutes to compile at ``-Os`` and 45 s at ``-O0``, while the tests
-run fast enough either way.
+five CPU minutes to compile at ``-Os`` and 45 s at ``-O0``. The tests run
+slower: ``top_random_r8`` took 7 s from the ``-Os`` build of ``make test``
+and 25 to 66 s in the coverage runs, which also count coverage, under
+different loads. The shorter build more than repays it.
 
 Tests of the run
 ~~~~~~~~~~~~~~~~
