@@ -95,14 +95,14 @@ subset named there.
   ``+verilator+rand+reset+2``.
 * ``top_port_disable_load_r8`` and ``top_port_disable_stalled_r8`` pass on
   the simulator and fail on Verilator, whose random numbers for the same
-  seed may differ.
-  In the first, the ``EGR_DISCARD`` counter of port 5 reads 6 where the
-  scoreboard allows 1 to 5 (cycle 23422, seed 8). In the second, the
-  reference matcher reports at cycle 785 (seed 10) that an admission of
+  seed may differ. In the first, the ``EGR_DISCARD`` counter of port 5 reads
+  6 where the scoreboard allows 1 to 5 (cycle 23422, seed 8). In the second,
+  the reference matcher reports at cycle 785 (seed 10) that an admission of
   input 6 on lane 1, 41 cells long, over-commits output 6 (room 22), the
   same report as in ``top_port_disable_load_r16``. Neither failure has been
-  looked into, so it is not known whether the traffic or a fault makes it. Both tests are in the coverage run, so ``make coverage``
-  prints its figures without their data and exits 1. They are not in
+  looked into, so it is not known whether the traffic or a fault makes it.
+  Both tests are in the coverage run, so ``make coverage`` prints its
+  figures without their data and exits 1. They are not in
   dv/tests/known_fail.txt, which is shared by both simulators.
 * A Verilator build of tb_top for ``make test`` spends most of its time in
   the C++ compiler at ``-Os`` on one coroutine of about 150,000 lines, the
