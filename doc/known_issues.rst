@@ -43,10 +43,10 @@ Targets missed
   registers.
 * Branch coverage of two files. ``make coverage`` measures 99.3% of the
   lines and 98.3% of the branches in total, but 85.7% of the branches of
-  ``sxb_voq_ecc.v`` and 89.1% of those of ``sxb_voq_mc.v``
-  (doc/verification_plan.rst, Coverage). The missed arms are a second chain
-  waiting to be freed in a multicast lane, the log address of a bad record in
-  the second admission candidate, a flush adjusting an admitted packet that
+  ``sxb_voq_ecc.v`` and 89.1% of those of ``sxb_voq_mc.v`` (Sullana-XBAR
+  verification plan, Coverage). The missed arms are a second chain waiting
+  to be freed in a multicast lane, the log address of a bad record in the
+  second admission candidate, a flush adjusting an admitted packet that
   waits behind the active one, a free-list link error logged first, and an
   ECC count saturated by eight errors in one cycle.
 * CI takes longer than its ten-minute aim. The full suite took 14.5 minutes

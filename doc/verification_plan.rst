@@ -715,8 +715,8 @@ the merge fails, a line of the data or of the exclusions cannot be read, or
 an exclusion no longer holds its text or matches no point. The data of a
 failed test is left out, and the figures of the others are printed before
 the target fails. A figure below 90% or a missed cover point is printed as a
-``MISS`` line and does not fail the target. Each such miss is listed in
-doc/known_issues.rst.
+``MISS`` line and does not fail the target. Each such miss is listed in the
+known issues.
 
 The coverage builds compile their C++ at ``-O0``. The test sequence of
 tb_top becomes one coroutine of about 150,000 lines, which took more than
@@ -751,7 +751,7 @@ tb_top         RADIX 8    34 tests: random traffic, drops and occupancy,
 
 Two tests of the run fail on Verilator and pass on the simulator, so the
 figures below leave out their data and ``make coverage`` exits 1 until they
-pass (see doc/known_issues.rst, Verilator): ``top_port_disable_load_r8``
+pass (see Known issues, Verilator): ``top_port_disable_load_r8``
 and ``top_port_disable_stalled_r8``.
 
 Results
