@@ -84,14 +84,15 @@ FORMAT_FILES = $(sort $(wildcard rtl/*/*.v rtl/*/*/*.v dv/checkers/*.sv dv/check
 
 # Tests
 SIM_NAME := $(if $(SIM),$(SIM),$(SIM_DEFAULT))
-SIM_BUILD_verilator := verilator --binary --timing --assert -Wno-fatal -j {build_jobs} \
-  -f {filelist} --top-module {top} {params} -Mdir {workdir}/obj
+SIM_CONFIG_verilator :=
+SIM_BUILD_verilator = verilator --binary --timing --assert -Wno-fatal -j {build_jobs} \
+  $(SIM_CONFIG_verilator) -f {filelist} --top-module {top} {params} -Mdir {workdir}/obj
 SIM_RUN_verilator := {workdir}/obj/V{top} +verilator+seed+{seed} {plusargs}
 SIM_PARAM_verilator := -G{name}={value}
 SUITES := dv/tests/suite_*.txt
 KNOWN_FAIL := dv/tests/known_fail.txt
 
-.PHONY: all lint lint-verilator lint-slang format format-check elab test synth pnr versions clean
+.PHONY: all lint lint-verilator lint-slang format format-check elab test coverage synth pnr versions clean
 
 all: lint elab test
 
@@ -224,6 +225,56 @@ test:
 	  --build-cmd='$(SIM_BUILD_$(SIM_NAME))' \
 	  --run-cmd='$(SIM_RUN_$(SIM_NAME))' \
 	  --param-format='$(SIM_PARAM_$(SIM_NAME))'
+
+# Line, branch and cover point coverage on Verilator. The tests named in
+# COV_TESTS run from their suite lines, each build made once with its own time
+# limit, and their data are merged into $(COV_DIR)/merged.dat. A test that
+# fails is left out of the figures, which are still printed, and fails the
+# target.
+COV_DIR := $(BUILD)/coverage
+COV_TESTS := dv/coverage/tests.txt
+COV_EXCLUSIONS := dv/coverage/exclusions.txt
+COV_POINTS := dv/coverage/sxb_cover.sv
+COV_CONFIG := dv/coverage/coverage.vlt
+COV_TARGET ?= 90
+COV_BUILD_TIMEOUT ?= 3600
+# The C++ is compiled without optimization. The test sequence of tb_top becomes
+# one coroutine of about 150,000 lines, which takes more than five CPU
+# minutes at -Os and under one at -O0.
+COV_OPT := -MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O0
+COV_BUILD = $(SIM_BUILD_verilator) $(COV_OPT) --coverage-line --coverage-user $(COV_POINTS)
+COV_RUN := {workdir}/obj/V{top} +verilator+seed+{seed} +verilator+coverage+file+{outdir}/{test}.dat {plusargs}
+COV_UNITS = $(shell cat $(RTL_F) $(SCHED_F) | grep -v '^\s*[-+\#]' | grep -v '^\s*$$')
+
+# Verilator reads a configuration file before the sources it applies to
+coverage: SIM_CONFIG_verilator := $(COV_CONFIG)
+coverage:
+	@rm -rf $(COV_DIR)/test/*.dat $(COV_DIR)/test/*.log $(COV_DIR)/merged.dat
+	@mkdir -p $(COV_DIR)/test
+	@start=$$(date +%s); status=0; \
+	tests=$$(sed 's/#.*//' $(COV_TESTS) | awk 'NF { print $$1 }'); \
+	[ -n "$$tests" ] || { echo "FAIL coverage: no test in $(COV_TESTS)"; exit 1; }; \
+	python3 dv/run_tests.py --suites $(SUITES) --select "$$(echo $$tests | tr ' ' ,)" \
+	  --jobs $(JOBS) --outdir $(COV_DIR)/test --sim-name verilator \
+	  --build-cmd='$(COV_BUILD)' --build-timeout $(COV_BUILD_TIMEOUT) \
+	  --run-cmd='$(COV_RUN)' --param-format='$(SIM_PARAM_verilator)' \
+	  | tee $(COV_DIR)/run.log || status=1; \
+	data=; lost=; for t in $$tests; do \
+	  if grep -q "^PASS $$t " $(COV_DIR)/run.log && [ -s $(COV_DIR)/test/$$t.dat ]; then \
+	    data="$$data $(COV_DIR)/test/$$t.dat"; else lost="$$lost $$t"; fi; \
+	done; \
+	[ -n "$$data" ] || { echo "FAIL coverage: no test left coverage data"; exit 1; }; \
+	verilator_coverage --write $(COV_DIR)/merged.dat $$data > $(COV_DIR)/merge.log 2>&1 \
+	  || { cat $(COV_DIR)/merge.log; echo "FAIL coverage: merge failed"; exit 1; }; \
+	python3 dv/coverage/report.py --data $(COV_DIR)/merged.dat --exclusions $(COV_EXCLUSIONS) \
+	  --covers $(COV_POINTS) --units $(COV_UNITS) --target $(COV_TARGET) \
+	  --uncovered $(COV_DIR)/uncovered.txt --test-data $$data | tee $(COV_DIR)/summary.txt || status=1; \
+	echo "coverage took $$(( $$(date +%s) - start )) s with $(JOBS) jobs"; \
+	if [ -n "$$lost" ]; then \
+	  echo "FAIL coverage: the figures leave out these tests, which failed or left no data:$$lost"; \
+	  status=1; \
+	fi; \
+	exit $$status
 
 # Long runs, not part of CI
 LONG_SUITES := dv/tests/long_*.txt
