@@ -41,7 +41,14 @@ module sxb_seq_chk #(
     input wire seq_purge_valid,
     input wire [$clog2(RADIX)-1:0] seq_purge_src,
     input wire [RADIX-1:0] seq_flush_done,
-    input wire seq_walk_valid
+    input wire seq_walk_valid,
+    input wire [RADIX-1:0] xpt_row_acc_valid,
+    input wire [RADIX-1:0] xpt_row_acc_mc,
+    input wire [RADIX * 3-1:0] xpt_row_acc_class,
+    input wire [RADIX * $clog2(RADIX)-1:0] xpt_row_acc_out,
+    input wire [RADIX * $clog2(RADIX + 1)-1:0] xpt_row_acc_cnt,
+    input wire [RADIX-1:0] xpt_col_acc_valid,
+    input wire [RADIX * $clog2(RADIX)-1:0] xpt_col_acc_in
 );
 
   `include "sxb_consts.vh"
@@ -167,6 +174,109 @@ module sxb_seq_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) match_consistent(
       seq_deq_valid, seq_deq_mc, seq_deq_out, seq_deq_cnt, seq_xb_valid, seq_xb_src
   ));
+
+  // The matching register presents exactly the accepts reported in the round
+  // before it: every input and output once, with its port, class and count
+  logic [RADIX-1:0] round_row_q;
+  logic [RADIX-1:0] round_mc_q;
+  logic [RADIX*CLASS_W-1:0] round_class_q;
+  logic [RADIX*PORT_W-1:0] round_out_q;
+  int round_cnt_q[RADIX];
+  logic [RADIX-1:0] round_col_q;
+  logic [RADIX*PORT_W-1:0] round_src_q;
+  logic [RADIX-1:0] expect_row_q;
+  logic [RADIX-1:0] expect_mc_q;
+  logic [RADIX*CLASS_W-1:0] expect_class_q;
+  logic [RADIX*PORT_W-1:0] expect_out_q;
+  int expect_cnt_q[RADIX];
+  logic [RADIX-1:0] expect_col_q;
+  logic [RADIX*PORT_W-1:0] expect_src_q;
+  logic [RADIX-1:0] round_twice_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      round_row_q   <= '0;
+      round_col_q   <= '0;
+      round_twice_q <= '0;
+      expect_row_q  <= '0;
+      expect_col_q  <= '0;
+      for (int p = 0; p < RADIX; p++) begin
+        round_cnt_q[p]  <= 0;
+        expect_cnt_q[p] <= 0;
+      end
+    end else begin
+      for (int p = 0; p < RADIX; p++) begin
+        logic row_valid;
+        logic [CLASS_W-1:0] row_class;
+        logic [PORT_W-1:0] row_out;
+        int row_cnt;
+        logic col_valid;
+        logic [PORT_W-1:0] col_src;
+        logic twice;
+        // Only a multicast lane reports again in one round
+        twice = (round_col_q[p] && xpt_col_acc_valid[p]) ||
+            (round_row_q[p] && xpt_row_acc_valid[p] && !(round_mc_q[p] && xpt_row_acc_mc[p]));
+        row_valid = round_row_q[p] || xpt_row_acc_valid[p];
+        row_class = xpt_row_acc_valid[p] ? xpt_row_acc_class[p*CLASS_W+:CLASS_W] :
+            round_class_q[p*CLASS_W+:CLASS_W];
+        row_out = (xpt_row_acc_valid[p] && !xpt_row_acc_mc[p]) ?
+            xpt_row_acc_out[p*PORT_W+:PORT_W] : round_out_q[p*PORT_W+:PORT_W];
+        row_cnt = round_cnt_q[p] +
+            (xpt_row_acc_valid[p] ? int'(xpt_row_acc_cnt[p*PORT_CNT_W+:PORT_CNT_W]) : 0);
+        col_valid = round_col_q[p] || xpt_col_acc_valid[p];
+        col_src = xpt_col_acc_valid[p] ? xpt_col_acc_in[p*PORT_W+:PORT_W] :
+            round_src_q[p*PORT_W+:PORT_W];
+        if (seq_phase == 0) begin
+          expect_row_q[p] <= row_valid;
+          expect_mc_q[p] <= xpt_row_acc_valid[p] ? xpt_row_acc_mc[p] : round_mc_q[p];
+          expect_class_q[p*CLASS_W+:CLASS_W] <= row_class;
+          expect_out_q[p*PORT_W+:PORT_W] <= row_out;
+          expect_cnt_q[p] <= row_cnt;
+          expect_col_q[p] <= col_valid;
+          expect_src_q[p*PORT_W+:PORT_W] <= col_src;
+          round_row_q[p] <= 1'b0;
+          round_col_q[p] <= 1'b0;
+          round_cnt_q[p] <= 0;
+          round_twice_q[p] <= twice;
+        end else begin
+          round_row_q[p] <= row_valid;
+          if (xpt_row_acc_valid[p]) round_mc_q[p] <= xpt_row_acc_mc[p];
+          round_class_q[p*CLASS_W+:CLASS_W] <= row_class;
+          round_out_q[p*PORT_W+:PORT_W] <= row_out;
+          round_cnt_q[p] <= row_cnt;
+          round_col_q[p] <= col_valid;
+          round_src_q[p*PORT_W+:PORT_W] <= col_src;
+          round_twice_q[p] <= round_twice_q[p] || twice;
+        end
+      end
+    end
+  end
+
+  function automatic bit match_expected(
+      input logic [RADIX-1:0] deq_valid, input logic [RADIX-1:0] deq_mc,
+      input logic [RADIX*CLASS_W-1:0] deq_class, input logic [RADIX*PORT_W-1:0] deq_out,
+      input logic [RADIX*PORT_CNT_W-1:0] deq_cnt, input logic [RADIX-1:0] xb_valid,
+      input logic [RADIX*PORT_W-1:0] xb_src);
+    if (deq_valid != expect_row_q || xb_valid != expect_col_q) return 1'b0;
+    for (int p = 0; p < RADIX; p++) begin
+      if (deq_valid[p]) begin
+        if (deq_mc[p] != expect_mc_q[p]) return 1'b0;
+        if (deq_class[p*CLASS_W+:CLASS_W] != expect_class_q[p*CLASS_W+:CLASS_W]) return 1'b0;
+        if (!deq_mc[p] && deq_out[p*PORT_W+:PORT_W] != expect_out_q[p*PORT_W+:PORT_W]) return 1'b0;
+        if (int'(deq_cnt[p*PORT_CNT_W+:PORT_CNT_W]) != expect_cnt_q[p]) return 1'b0;
+      end
+      if (xb_valid[p] && xb_src[p*PORT_W+:PORT_W] != expect_src_q[p*PORT_W+:PORT_W]) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  a_match_from_reports :
+  assert property (@(posedge clk) disable iff (!rst_n) started_q && seq_phase == 1 |-> match_expected(
+      seq_deq_valid, seq_deq_mc, seq_deq_class, seq_deq_out, seq_deq_cnt, seq_xb_valid, seq_xb_src
+  ));
+
+  a_round_report_once :
+  assert property (@(posedge clk) disable iff (!rst_n) round_twice_q == '0);
 
   // Flush passes
   //

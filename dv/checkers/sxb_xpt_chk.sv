@@ -3,7 +3,11 @@
 module sxb_xpt_chk #(
     parameter RADIX = 64,
     parameter CELL_BEATS = 8,
-    parameter ITERATIONS = 4
+    parameter NUM_CLASSES = 4,
+    parameter ITERATIONS = 4,
+    parameter ING_CELLS = 128,
+    parameter EGR_CELLS = 256,
+    parameter MAX_PKT_CELLS = 72
 ) (
     input wire clk,
     input wire rst_n,
@@ -21,10 +25,32 @@ module sxb_xpt_chk #(
     input wire xpt_snap,
     input wire [RADIX-1:0] xpt_row_acc_valid,
     input wire [RADIX-1:0] xpt_row_acc_mc,
-    input wire [RADIX-1:0] xpt_row_acc_first
+    input wire [RADIX-1:0] xpt_row_acc_first,
+    input wire [RADIX*RADIX*3-1:0] acc_class,
+    input wire [RADIX*$clog2(RADIX)-1:0] xpt_col_acc_in,
+    input wire [RADIX*3-1:0] xpt_col_acc_class,
+    input wire [RADIX-1:0] xpt_col_acc_mc,
+    input wire [RADIX*$clog2(RADIX)-1:0] xpt_row_acc_out,
+    input wire [RADIX*3-1:0] xpt_row_acc_class,
+    input wire [RADIX-1:0] seq_row_en,
+    input wire [RADIX-1:0] seq_col_en,
+    input wire [RADIX*$clog2(EGR_CELLS+1)-1:0] col_room0,
+    input wire [RADIX*$clog2(EGR_CELLS+1)-1:0] col_roomn,
+    input wire [RADIX-1:0] seq_col_hold_valid,
+    input wire [RADIX-1:0] seq_col_hold_rsv,
+    input wire [RADIX-1:0] seq_col_hold_mc,
+    input wire [RADIX*$clog2(RADIX)-1:0] seq_col_hold_in,
+    input wire [RADIX*3-1:0] seq_col_hold_class,
+    input wire [RADIX*RADIX*2-1:0] mc_res,
+    input wire [RADIX*2-1:0] lane_valid,
+    input wire [RADIX*2-1:0] lane_next_valid
 );
 
   localparam int SNAP_PHASE = 2 * ITERATIONS - 1;
+  localparam int PORT_W = $clog2(RADIX);
+  localparam int NC = NUM_CLASSES;
+  localparam int CNT_W = $clog2(ING_CELLS + 1);
+  localparam int CRED_W = $clog2(EGR_CELLS + 1);
 
   // Grant and accept bits per output and per input
   logic [RADIX-1:0] col_gnt_count_ok;
@@ -124,13 +150,16 @@ module sxb_xpt_chk #(
   // The round's accepts: unicast rows and every column form a partial permutation
   logic [RADIX*RADIX-1:0] round_acc_q;
   logic [RADIX*RADIX-1:0] round_uc_q;
+  logic [RADIX*RADIX*2-1:0] round_mc_q;
   logic [RADIX-1:0] round_col_ok;
   logic [RADIX-1:0] round_row_ok;
+  logic [RADIX-1:0] round_lane_ok;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       round_acc_q <= '0;
       round_uc_q  <= '0;
+      round_mc_q  <= '0;
     end else begin
       logic [RADIX*RADIX-1:0] mc_any;
       for (int t = 0; t < RADIX * RADIX; t++) mc_any[t] = acc_mc_q[2*t] || acc_mc_q[2*t+1];
@@ -138,9 +167,11 @@ module sxb_xpt_chk #(
       if (seq_phase == 1) begin
         round_acc_q <= acc_uc_q | mc_any;
         round_uc_q  <= acc_uc_q;
+        round_mc_q  <= acc_mc_q;
       end else begin
         round_acc_q <= round_acc_q | acc_uc_q | mc_any;
         round_uc_q  <= round_uc_q | acc_uc_q;
+        round_mc_q  <= round_mc_q | acc_mc_q;
       end
     end
   end
@@ -163,6 +194,17 @@ module sxb_xpt_chk #(
       end
       round_row_ok[i] = (unicast == 0) || (total == 1);
     end
+    for (int i = 0; i < RADIX; i++) begin
+      bit lane0;
+      bit lane1;
+      lane0 = 1'b0;
+      lane1 = 1'b0;
+      for (int o = 0; o < RADIX; o++) begin
+        lane0 |= round_mc_q[2*(i*RADIX+o)];
+        lane1 |= round_mc_q[2*(i*RADIX+o)+1];
+      end
+      round_lane_ok[i] = !(lane0 && lane1);
+    end
   end
 
   a_round_column_once :
@@ -170,6 +212,126 @@ module sxb_xpt_chk #(
 
   a_round_unicast_row_once :
   assert property (@(posedge clk) disable iff (!rst_n) &round_row_ok);
+
+
+  a_round_one_lane :
+  assert property (@(posedge clk) disable iff (!rst_n) &round_lane_ok);
+
+  // Pointer updates are the iteration 1 accepts, reported with the accepting
+  // port and class
+  logic [RADIX-1:0] col_first_acc;
+  logic [RADIX-1:0] col_report_ok;
+  logic [RADIX-1:0] row_first_acc;
+  logic [RADIX-1:0] row_report_ok;
+
+  always_comb begin
+    for (int o = 0; o < RADIX; o++) begin
+      logic [RADIX-1:0] col;
+      bit mc;
+      col = '0;
+      mc = 1'b0;
+      col_report_ok[o] = 1'b1;
+      for (int i = 0; i < RADIX; i++) begin
+        int t;
+        t = i * RADIX + o;
+        col[i] = acc_uc_q[t] || acc_mc_q[2*t] || acc_mc_q[2*t+1];
+        mc |= acc_mc_q[2*t] || acc_mc_q[2*t+1];
+        if (col[i] && (xpt_col_acc_in[o*PORT_W+:PORT_W] != i ||
+                       xpt_col_acc_class[o*3+:3] != acc_class[t*3+:3]))
+          col_report_ok[o] = 1'b0;
+      end
+      col_first_acc[o] = (seq_phase == 2) && (col != '0);
+      if (col != '0 && xpt_col_acc_mc[o] != mc) col_report_ok[o] = 1'b0;
+    end
+    for (int i = 0; i < RADIX; i++) begin
+      logic [RADIX-1:0] row;
+      row = '0;
+      row_report_ok[i] = 1'b1;
+      for (int o = 0; o < RADIX; o++) begin
+        int t;
+        t = i * RADIX + o;
+        row[o] = acc_uc_q[t];
+        if (row[o] && (xpt_row_acc_out[i*PORT_W+:PORT_W] != o ||
+                       xpt_row_acc_class[i*3+:3] != acc_class[t*3+:3]))
+          row_report_ok[i] = 1'b0;
+      end
+      row_first_acc[i] = (seq_phase == 2) && (row != '0);
+    end
+  end
+
+  a_col_update_first_accept :
+  assert property (@(posedge clk) disable iff (!rst_n) col_upd_valid == col_first_acc);
+
+  a_row_update_first_accept :
+  assert property (@(posedge clk) disable iff (!rst_n) row_upd_valid == row_first_acc);
+
+  a_col_report_accept :
+  assert property (@(posedge clk) disable iff (!rst_n) &col_report_ok);
+
+  a_row_report_accept :
+  assert property (@(posedge clk) disable iff (!rst_n) &row_report_ok);
+
+  // Progress: a unicast VOQ that is eligible at every snapshot, at an output
+  // with room for the longest packet and with no multicast and no request of
+  // another class anywhere, is granted within PROGRESS_BOUND rounds
+  localparam int PROGRESS_BOUND = (RADIX - 1) * (RADIX * (RADIX - 1) / 2 + 1) + 1;
+
+  logic [RADIX*RADIX*NC-1:0] voq_request;
+  logic [RADIX*RADIX*NC-1:0] voq_active;
+  logic [NC-1:0] class_request;
+  logic [RADIX*RADIX-1:0] round_gnt_q;
+  logic [RADIX*RADIX*NC-1:0] active_q;
+  int wait_q[RADIX*RADIX*NC];
+  logic [RADIX*RADIX*NC-1:0] wait_ok;
+
+  for (genvar gi = 0; gi < RADIX; gi++) begin : g_progress_row
+    for (genvar go = 0; go < RADIX; go++) begin : g_progress_col
+      wire [NC*CNT_W-1:0] pend = sxb_xpt.g_row_tiles[gi].g_tile[go].u_tile.tile_pend_q;
+      wire [NC*9-1:0] left = sxb_xpt.g_row_tiles[gi].g_tile[go].u_tile.tile_left_q;
+      wire [NC*9-1:0] slot0 = sxb_xpt.g_row_tiles[gi].g_tile[go].u_tile.tile_slot0_q;
+
+      for (genvar gc = 0; gc < NC; gc++) begin : g_progress_class
+        localparam int V = (gi * RADIX + go) * NC + gc;
+        wire request = (pend[gc*CNT_W+:CNT_W] != 0) && (left[gc*9+:9] != 0 || slot0[gc*9+:9] != 0);
+        wire owner = seq_col_hold_valid[go] && !seq_col_hold_mc[go] &&
+            (seq_col_hold_in[go*PORT_W+:PORT_W] == gi) && (seq_col_hold_class[go*3+:3] == gc);
+        wire [CRED_W-1:0] room = (gc == 0) ? col_room0[go*CRED_W+:CRED_W] :
+            col_roomn[go*CRED_W+:CRED_W];
+        wire eligible = request && seq_row_en[gi] && seq_col_en[go] && (left[gc*9+:9] != 0 ||
+            (owner ? seq_col_hold_rsv[go] : slot0[gc*9+:9] <= room));
+        assign voq_request[V] = request;
+        assign voq_active[V] = eligible && (col_roomn[go*CRED_W+:CRED_W] >= MAX_PKT_CELLS) &&
+            (mc_res == '0) && (lane_valid == '0) && (lane_next_valid == '0) &&
+            ((class_request & ~(NC'(1) << gc)) == '0);
+      end
+    end
+  end
+
+  always_comb begin
+    class_request = '0;
+    for (int v = 0; v < RADIX * RADIX * NC; v++) if (voq_request[v]) class_request[v%NC] = 1'b1;
+    for (int v = 0; v < RADIX * RADIX * NC; v++) wait_ok[v] = wait_q[v] < PROGRESS_BOUND;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      round_gnt_q <= '0;
+      active_q <= '0;
+      for (int v = 0; v < RADIX * RADIX * NC; v++) wait_q[v] <= 0;
+    end else if (seq_phase == SNAP_PHASE) begin
+      round_gnt_q <= '0;
+      active_q <= voq_active;
+      for (int v = 0; v < RADIX * RADIX * NC; v++) begin
+        if (active_q[v] && !round_gnt_q[v/NC] && !gnt_uc_q[v/NC]) wait_q[v] <= wait_q[v] + 1;
+        else wait_q[v] <= 0;
+      end
+    end else begin
+      round_gnt_q <= round_gnt_q | gnt_uc_q;
+    end
+  end
+
+  a_progress :
+  assert property (@(posedge clk) disable iff (!rst_n) &wait_ok);
 
 endmodule
 
@@ -188,7 +350,9 @@ module sxb_xpt_tile_chk #(
     input wire [NUM_CLASSES*$clog2(ING_CELLS+1)-1:0] tile_pend_q,
     input wire [NUM_CLASSES*9-1:0] tile_left_q,
     input wire [NUM_CLASSES*9-1:0] tile_slot0_q,
-    input wire [NUM_CLASSES*9-1:0] tile_slot1_q
+    input wire [NUM_CLASSES*9-1:0] tile_slot1_q,
+    input wire [1:0] tile_acc_mc,
+    input wire [1:0] tile_res_q
 );
 
   localparam int CNT_W = $clog2(ING_CELLS + 1);
@@ -221,14 +385,23 @@ module sxb_xpt_tile_chk #(
   a_length_slot_overflow :
   assert property (@(posedge clk) disable iff (!rst_n || tile_clear) overflow == '0);
 
+  // A multicast lane is accepted only for an output left in its residue
+  a_mc_accept_in_residue :
+  assert property (@(posedge clk) disable iff (!rst_n) (tile_acc_mc & ~tile_res_q) == 2'b00);
+
 endmodule
 
 module sxb_xpt_garb_chk #(
+    parameter RADIX = 64,
     parameter NUM_CLASSES = 4
 ) (
     input wire clk,
     input wire rst_n,
+    input wire [$clog2(RADIX)-1:0] garb_row,
     input wire col_upd_valid,
+    input wire col_upd_mc,
+    input wire [2:0] col_upd_class,
+    input wire [$clog2(RADIX)-1:0] col_upd_in,
     input wire [NUM_CLASSES-1:0] garb_gptr_q,
     input wire [NUM_CLASSES-1:0] garb_mptr_q,
     input wire garb_step,
@@ -280,12 +453,41 @@ module sxb_xpt_garb_chk #(
       col_upd_valid
   ));
 
+  // Pointer rule: the accepted class's pointer goes to one past the
+  // accepting input, as a thermometer bit of this slice, and every other
+  // pointer holds
+  logic [NUM_CLASSES-1:0] gptr_next;
+  logic [NUM_CLASSES-1:0] mptr_next;
+
+  always_comb begin
+    gptr_next = garb_gptr_q;
+    mptr_next = garb_mptr_q;
+    for (int c = 0; c < NUM_CLASSES; c++) begin
+      if (col_upd_valid && col_upd_class == c) begin
+        if (col_upd_mc) mptr_next[c] = garb_row >= (col_upd_in + 1) % RADIX;
+        else gptr_next[c] = garb_row >= (col_upd_in + 1) % RADIX;
+      end
+    end
+  end
+
+  a_pointer_rule :
+  assert property (@(posedge clk) disable iff (!rst_n) 1'b1 |=> (garb_gptr_q == $past(
+      gptr_next
+  )) && (garb_mptr_q == $past(
+      mptr_next
+  )));
+
 endmodule
 
-module sxb_xpt_aarb_chk (
+module sxb_xpt_aarb_chk #(
+    parameter RADIX = 64
+) (
     input wire clk,
     input wire rst_n,
+    input wire [$clog2(RADIX)-1:0] aarb_col,
     input wire row_upd_valid,
+    input wire row_upd_tier0,
+    input wire [$clog2(RADIX)-1:0] row_upd_out,
     input wire aarb_ptr0_q,
     input wire aarb_ptrn_q
 );
@@ -299,12 +501,29 @@ module sxb_xpt_aarb_chk (
       row_upd_valid
   ));
 
+  // Pointer rule: the pointer of the tier used goes to one past the accepted
+  // output, and the other holds
+  wire ptr_new = aarb_col >= (row_upd_out + 1) % RADIX;
+  wire ptr0_next = (row_upd_valid && row_upd_tier0) ? ptr_new : aarb_ptr0_q;
+  wire ptrn_next = (row_upd_valid && !row_upd_tier0) ? ptr_new : aarb_ptrn_q;
+
+  a_pointer_rule :
+  assert property (@(posedge clk) disable iff (!rst_n) 1'b1 |=> (aarb_ptr0_q == $past(
+      ptr0_next
+  )) && (aarb_ptrn_q == $past(
+      ptrn_next
+  )));
+
 endmodule
 
 bind sxb_xpt sxb_xpt_chk #(
     .RADIX(RADIX),
     .CELL_BEATS(CELL_BEATS),
-    .ITERATIONS(ITERATIONS)
+    .NUM_CLASSES(NUM_CLASSES),
+    .ITERATIONS(ITERATIONS),
+    .ING_CELLS(ING_CELLS),
+    .EGR_CELLS(EGR_CELLS),
+    .MAX_PKT_CELLS(MAX_PKT_CELLS)
 ) u_xpt_chk (
     .clk(clk),
     .rst_n(rst_n),
@@ -322,7 +541,25 @@ bind sxb_xpt sxb_xpt_chk #(
     .xpt_snap(xpt_snap),
     .xpt_row_acc_valid(xpt_row_acc_valid),
     .xpt_row_acc_mc(xpt_row_acc_mc),
-    .xpt_row_acc_first(xpt_row_acc_first)
+    .xpt_row_acc_first(xpt_row_acc_first),
+    .acc_class(xpt_acc_class),
+    .xpt_col_acc_in(xpt_col_acc_in),
+    .xpt_col_acc_class(xpt_col_acc_class),
+    .xpt_col_acc_mc(xpt_col_acc_mc),
+    .xpt_row_acc_out(xpt_row_acc_out),
+    .xpt_row_acc_class(xpt_row_acc_class),
+    .seq_row_en(seq_row_en),
+    .seq_col_en(seq_col_en),
+    .col_room0(xpt_col_room0_adj),
+    .col_roomn(xpt_col_roomn_adj),
+    .seq_col_hold_valid(seq_col_hold_valid),
+    .seq_col_hold_rsv(seq_col_hold_rsv),
+    .seq_col_hold_mc(seq_col_hold_mc),
+    .seq_col_hold_in(seq_col_hold_in),
+    .seq_col_hold_class(seq_col_hold_class),
+    .mc_res(xpt_mc_res),
+    .lane_valid(xpt_lane_valid_q),
+    .lane_next_valid(xpt_lane_next_valid_q)
 );
 
 bind sxb_tile sxb_xpt_tile_chk #(
@@ -340,15 +577,22 @@ bind sxb_tile sxb_xpt_tile_chk #(
     .tile_pend_q(tile_pend_q),
     .tile_left_q(tile_left_q),
     .tile_slot0_q(tile_slot0_q),
-    .tile_slot1_q(tile_slot1_q)
+    .tile_slot1_q(tile_slot1_q),
+    .tile_acc_mc(tile_acc_mc),
+    .tile_res_q(tile_res_q)
 );
 
 bind sxb_garb sxb_xpt_garb_chk #(
+    .RADIX(RADIX),
     .NUM_CLASSES(NUM_CLASSES)
 ) u_garb_chk (
     .clk(clk),
     .rst_n(rst_n),
+    .garb_row(garb_row),
     .col_upd_valid(col_upd_valid),
+    .col_upd_mc(col_upd_mc),
+    .col_upd_class(col_upd_class),
+    .col_upd_in(col_upd_in),
     .garb_gptr_q(garb_gptr_q),
     .garb_mptr_q(garb_mptr_q),
     .garb_step(garb_step),
@@ -370,10 +614,15 @@ bind sxb_garb sxb_xpt_garb_chk #(
     .garb_mc1_ptr_q(garb_mc1_ptr_q)
 );
 
-bind sxb_aarb sxb_xpt_aarb_chk u_aarb_chk (
+bind sxb_aarb sxb_xpt_aarb_chk #(
+    .RADIX(RADIX)
+) u_aarb_chk (
     .clk(clk),
     .rst_n(rst_n),
+    .aarb_col(aarb_col),
     .row_upd_valid(row_upd_valid),
+    .row_upd_tier0(row_upd_tier0),
+    .row_upd_out(row_upd_out),
     .aarb_ptr0_q(aarb_ptr0_q),
     .aarb_ptrn_q(aarb_ptrn_q)
 );
