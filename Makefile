@@ -91,7 +91,7 @@ SIM_PARAM_verilator := -G{name}={value}
 SUITES := dv/tests/suite_*.txt
 KNOWN_FAIL := dv/tests/known_fail.txt
 
-.PHONY: all lint lint-verilator lint-slang format format-check elab test synth versions clean
+.PHONY: all lint lint-verilator lint-slang format format-check elab test formal synth versions clean
 
 all: lint elab test
 
@@ -224,6 +224,55 @@ test:
 	  --build-cmd='$(SIM_BUILD_$(SIM_NAME))' \
 	  --run-cmd='$(SIM_RUN_$(SIM_NAME))' \
 	  --param-format='$(SIM_PARAM_$(SIM_NAME))'
+
+# Formal proofs: every dv/formal/*/*.sby runs from its own folder into
+# $(BUILD)/formal/<folder>_<name>, one proof per job. Only a proof that ends in
+# PASS passes, and one cut by the time limit fails.
+FORMAL_SBY = $(sort $(wildcard dv/formal/*/*.sby))
+formal_name = $(notdir $(patsubst %/,%,$(dir $(1))))_$(basename $(notdir $(1)))
+FORMAL_PROOFS = $(foreach f,$(FORMAL_SBY),$(call formal_name,$(f)))
+FORMAL_JOBS ?= $(words $(FORMAL_SBY))
+FORMAL_TIMEOUT ?= 900
+
+formal:
+	@if [ -z "$(FORMAL_SBY)" ]; then echo "FAIL formal: no proof found"; exit 1; fi
+	@mkdir -p $(BUILD)/formal
+	@rm -f $(addprefix $(BUILD)/formal/,$(addsuffix .result,$(FORMAL_PROOFS)))
+	@$(MAKE) --no-print-directory -k -j $(FORMAL_JOBS) $(addprefix formal-,$(FORMAL_PROOFS)) || true
+	@status=0; for proof in $(FORMAL_PROOFS); do \
+	  grep -qs '^PASS' $(BUILD)/formal/$$proof.result || { echo "failed: $$proof"; status=1; }; \
+	done; \
+	[ $$status -eq 0 ] || { echo "FAIL formal"; exit 1; }; \
+	echo "formal passed ($(words $(FORMAL_PROOFS)) proofs)"
+
+define formal_rule
+.PHONY: formal-$(call formal_name,$(1))
+formal-$(call formal_name,$(1)):
+	@mkdir -p $(BUILD)/formal
+	@proof=$(call formal_name,$(1)); work=$(abspath $(BUILD))/formal/$$$$proof; \
+	mode=$$$$(awk '$$$$1 == "mode" { print $$$$2 }' $(1)); \
+	depth=$$$$(awk '$$$$1 == "depth" { print $$$$2 }' $(1)); \
+	case "$$$$mode" in \
+	  bmc) kind="bounded, depth $$$${depth:-20}";; \
+	  prove) kind="unbounded";; \
+	  *) kind="mode $$$$mode";; \
+	esac; \
+	start=$$$$(date +%s); \
+	( cd $(dir $(1)) && TMPDIR=/tmp timeout $(FORMAL_TIMEOUT) sby -f -d $$$$work $(notdir $(1)) ) \
+	  > $(BUILD)/formal/$$$$proof.log 2>&1; \
+	code=$$$$?; seconds=$$$$(( $$$$(date +%s) - start )); \
+	result=$$$$(awk 'NR == 1 { print $$$$1 }' $$$$work/status 2>/dev/null); \
+	[ $$$$code -eq 124 ] && result=TIMEOUT; \
+	verdict=FAIL; \
+	if [ $$$$code -eq 0 ] && [ "$$$$result" = PASS ] && { [ "$$$$mode" = bmc ] || [ "$$$$mode" = prove ]; }; then \
+	  verdict=PASS; fi; \
+	line=$$$$(printf '%-4s %-24s %-8s %-20s %5d s' $$$$verdict $$$$proof "$$$${result:-ERROR}" "$$$$kind" $$$$seconds); \
+	echo "$$$$line" > $(BUILD)/formal/$$$$proof.result; \
+	echo "$$$$line"; \
+	[ $$$$verdict = PASS ] || { echo "     see $(BUILD)/formal/$$$$proof.log"; exit 1; }
+endef
+
+$(foreach f,$(FORMAL_SBY),$(eval $(call formal_rule,$(f))))
 
 # Long runs, not part of CI
 LONG_SUITES := dv/tests/long_*.txt

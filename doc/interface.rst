@@ -338,6 +338,37 @@ Pointers and turns change only for accepts in iteration 1, following iSLIP:
 A grant that is not accepted, a hold, and every accept in later iterations
 leave pointers and turns unchanged.
 
+Progress bound
+~~~~~~~~~~~~~~
+
+A unicast VOQ ``(i, o, c)`` is granted by ``o`` in at least one of any
+``B = (RADIX-1) * (RADIX * (RADIX-1) / 2 + 1) + 1`` consecutive rounds whose
+snapshots all see the following:
+
+* the VOQ's request is eligible, and ``i`` and ``o`` are enabled;
+* ``roomn[o]``, reduced as the round sees it, is at least ``MAX_PKT_CELLS``,
+  so every first cell at ``o`` is eligible and no hold candidate can win
+  there;
+* no multicast lane holds a packet at any input;
+* when ``c`` is not 0, no VOQ of another class requests at any input.
+
+``B`` is 22 at RADIX 4, 204 at RADIX 8 and 127,072 at RADIX 64. The grant may
+come in any iteration of the round.
+
+The bound follows from the pointer rules. In iteration 1, ``o`` grants the
+first requesting input at or after ``gptr[o][c]``, which we call the leader.
+A leader that does not accept ``o`` accepts an output between its accept
+pointer and ``o``, so that pointer moves closer to ``o``, and the leader
+accepts ``o`` within ``RADIX`` rounds. Its accept moves ``gptr[o][c]`` past
+it, closer to ``i``. Before that, a leader can only be displaced by an input
+that becomes eligible nearer the pointer. With ``i`` at distance ``d`` from
+``gptr[o][c]``, the pointer moves at most ``d`` times before ``i`` leads,
+and the stage before a move that takes the pointer to distance ``k`` has at
+most ``k + 1`` leaders. Summing ``(k + 1) * (RADIX-1) + 1`` rounds over
+``k = RADIX-2`` down to 0 gives the ``B - 1`` rounds in which ``i`` can go
+without a grant. The other conditions keep the leader's grants in one tier
+and stop a hold from taking ``o`` in grant step 1.
+
 Class weights
 ~~~~~~~~~~~~~
 
