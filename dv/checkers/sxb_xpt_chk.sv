@@ -43,7 +43,9 @@ module sxb_xpt_chk #(
     input wire [RADIX*3-1:0] seq_col_hold_class,
     input wire [RADIX*RADIX*2-1:0] mc_res,
     input wire [RADIX*2-1:0] lane_valid,
-    input wire [RADIX*2-1:0] lane_next_valid
+    input wire [RADIX*2-1:0] lane_next_valid,
+    input wire [RADIX-1:0] xpt_row_en_q,
+    input wire [RADIX-1:0] xpt_col_en_q
 );
 
   localparam int SNAP_PHASE = 2 * ITERATIONS - 1;
@@ -333,6 +335,119 @@ module sxb_xpt_chk #(
   a_progress :
   assert property (@(posedge clk) disable iff (!rst_n) &wait_ok);
 
+  // Round rules of the progress bound, checked in rounds without multicast:
+  // grant step 1 goes to the first input at or after the pointer among the
+  // requests of the best position, and accept step 1 takes the first granting
+  // output at or after the accept pointer of the best tier
+  logic [RADIX*RADIX-1:0] snap_valid;
+  logic [RADIX*RADIX*3-1:0] snap_pos;
+  logic [RADIX*RADIX*3-1:0] snap_class;
+  logic [RADIX*RADIX-1:0] offer_hold;
+  logic [RADIX*RADIX*NC-1:0] gptr_bits;
+  logic [RADIX*RADIX-1:0] aptr0_bits;
+  logic [RADIX*RADIX-1:0] aptrn_bits;
+  logic [RADIX*RADIX-1:0] offer_hold_q;
+  logic [RADIX*RADIX-1:0] grant1_q;
+  logic [RADIX*RADIX-1:0] grant1_tier0_q;
+  logic [RADIX-1:0] grant_rule_ok;
+  logic [RADIX-1:0] accept_rule_ok;
+  wire no_multicast = (mc_res == '0) && (lane_valid == '0) && (lane_next_valid == '0);
+
+  for (genvar gi = 0; gi < RADIX; gi++) begin : g_rule_row
+    for (genvar go = 0; go < RADIX; go++) begin : g_rule_col
+      localparam int T = gi * RADIX + go;
+      assign snap_valid[T] = sxb_xpt.g_row_tiles[gi].g_tile[go].u_tile.tile_uc_valid_q;
+      assign snap_pos[T*3+:3] = sxb_xpt.g_row_tiles[gi].g_tile[go].u_tile.tile_uc_pos_q;
+      assign snap_class[T*3+:3] = sxb_xpt.g_row_tiles[gi].g_tile[go].u_tile.tile_uc_class_q;
+      assign offer_hold[T] = sxb_xpt.g_row_tiles[gi].g_tile[go].u_tile.u_garb.garb_use_hc_q;
+      assign gptr_bits[T*NC+:NC] = sxb_xpt.g_row_tiles[gi].g_tile[go].u_tile.u_garb.garb_gptr_q;
+      assign aptr0_bits[T] = sxb_xpt.g_row_tiles[gi].g_tile[go].u_tile.u_aarb.aarb_ptr0_q;
+      assign aptrn_bits[T] = sxb_xpt.g_row_tiles[gi].g_tile[go].u_tile.u_aarb.aarb_ptrn_q;
+    end
+  end
+
+  function automatic int pointer_of(input logic [RADIX-1:0] therm);
+    pointer_of = 0;
+    for (int k = 0; k < RADIX; k++) if (!therm[k]) pointer_of++;
+  endfunction
+
+  function automatic logic [RADIX-1:0] first_from(input logic [RADIX-1:0] bits, input int start);
+    first_from = '0;
+    for (int step = RADIX - 1; step >= 0; step--) begin
+      if (bits[(start+step)%RADIX]) begin
+        first_from = '0;
+        first_from[(start+step)%RADIX] = 1'b1;
+      end
+    end
+  endfunction
+
+  always_ff @(posedge clk) begin
+    offer_hold_q <= offer_hold;
+    // With one iteration the snapshot moves on in the accept step, so the
+    // tier of each grant is taken with the grant
+    if (seq_phase == 1) begin
+      grant1_q <= gnt_uc_q;
+      for (int t = 0; t < RADIX * RADIX; t++) grant1_tier0_q[t] <= snap_class[t*3+:3] == 0;
+    end
+  end
+
+  always_comb begin
+    for (int o = 0; o < RADIX; o++) begin
+      logic [RADIX-1:0] best;
+      logic [RADIX-1:0] therm;
+      logic [RADIX-1:0] grant;
+      int best_pos;
+      int best_class;
+      bit held;
+      best_pos = 8;
+      best_class = 0;
+      held = 1'b0;
+      for (int i = 0; i < RADIX; i++) begin
+        int t;
+        t = i * RADIX + o;
+        held |= offer_hold_q[t];
+        grant[i] = gnt_uc_q[t];
+        if (snap_valid[t] && xpt_row_en_q[i] && snap_pos[t*3+:3] < best_pos) begin
+          best_pos   = snap_pos[t*3+:3];
+          best_class = snap_class[t*3+:3];
+        end
+      end
+      for (int i = 0; i < RADIX; i++) begin
+        int t;
+        t = i * RADIX + o;
+        best[i] = snap_valid[t] && xpt_row_en_q[i] && (snap_pos[t*3+:3] == best_pos);
+        therm[i] = gptr_bits[t*NC+best_class];
+      end
+      grant_rule_ok[o] = held || !xpt_col_en_q[o] || (grant == first_from(best, pointer_of(therm)));
+    end
+    for (int i = 0; i < RADIX; i++) begin
+      logic [RADIX-1:0] granted;
+      logic [RADIX-1:0] granted0;
+      logic [RADIX-1:0] therm;
+      logic [RADIX-1:0] accepted;
+      bit tier0;
+      for (int o = 0; o < RADIX; o++) begin
+        int t;
+        t = i * RADIX + o;
+        granted[o] = grant1_q[t];
+        granted0[o] = grant1_q[t] && grant1_tier0_q[t];
+        accepted[o] = acc_uc_q[t];
+      end
+      tier0 = granted0 != '0;
+      for (int o = 0; o < RADIX; o++)
+      therm[o] = tier0 ? aptr0_bits[i*RADIX+o] : aptrn_bits[i*RADIX+o];
+      accept_rule_ok[i] = accepted == first_from(tier0 ? granted0 : granted, pointer_of(therm));
+    end
+  end
+
+  a_grant_rule :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      no_multicast && seq_phase == 1 |-> &grant_rule_ok);
+
+  a_accept_rule :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      no_multicast && seq_phase == 2 |-> &accept_rule_ok);
+
 endmodule
 
 module sxb_xpt_tile_chk #(
@@ -559,7 +674,9 @@ bind sxb_xpt sxb_xpt_chk #(
     .seq_col_hold_class(seq_col_hold_class),
     .mc_res(xpt_mc_res),
     .lane_valid(xpt_lane_valid_q),
-    .lane_next_valid(xpt_lane_next_valid_q)
+    .lane_next_valid(xpt_lane_next_valid_q),
+    .xpt_row_en_q(xpt_row_en_q),
+    .xpt_col_en_q(xpt_col_en_q)
 );
 
 bind sxb_tile sxb_xpt_tile_chk #(
