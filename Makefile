@@ -358,7 +358,7 @@ endef
 $(foreach r,$(SYNTH_RUNS),$(eval $(call synth_rule,$(r))))
 
 versions:
-	@$(TOOL_VERSIONS); verilator --version; slang --version; verible-verilog-format --version | head -1
+	@$(TOOL_VERSIONS); verilator --version; slang --version; verible-verilog-format --version | head -1; sby --version; yosys -V
 
 clean:
 	rm -rf $(BUILD)

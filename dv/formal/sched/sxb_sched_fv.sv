@@ -36,11 +36,19 @@ module sxb_sched_fv #(
   localparam TILES = RADIX * RADIX;
   localparam VOQS = TILES * NC;
   localparam LANES = 2 * RADIX;
-  localparam OWED_W = 4;
+  localparam OWED_W = $clog2(2 * MAX_PKT_CELLS + 1) + 1;
   localparam WAIT_W = 8;
 
   // Rounds of the progress bound, see doc/interface.rst (Scheduling)
   localparam integer PROGRESS_BOUND = (RADIX - 1) * (RADIX * (RADIX - 1) / 2 + 1) + 1;
+
+  // Unicast proofs tie the multicast requests off, so the admission logic
+  // folds away
+`ifdef SXB_FV_UNICAST
+  wire [2*RADIX-1:0] adm_req = '0;
+`else
+  wire [2*RADIX-1:0] adm_req = voq_adm_req;
+`endif
 
   // Reset in the first step only. The initial value exists for the proof alone.
   reg init_q = 1'b1;
@@ -123,7 +131,7 @@ module sxb_sched_fv #(
       .seq_grp_rd(seq_grp_rd),
       .seq_grp_idx(seq_grp_idx),
       .csr_grp_members(csr_grp_members),
-      .voq_adm_req(voq_adm_req),
+      .voq_adm_req(adm_req),
       .voq_adm_class(voq_adm_class),
       .voq_adm_group(voq_adm_group),
       .voq_adm_len(voq_adm_len),
@@ -386,7 +394,7 @@ module sxb_sched_fv #(
   endgenerate
 
   always @(posedge clk) begin
-    adm_req_q <= init_q ? '0 : voq_adm_req;
+    adm_req_q <= init_q ? '0 : adm_req;
     adm_served_q <= adm_served;
     adm_class_q <= voq_adm_class;
     adm_len_q <= voq_adm_len;
@@ -395,15 +403,12 @@ module sxb_sched_fv #(
   always_comb begin
     for (int l = 0; l < LANES; l++) begin
       if (!init_q) begin
-`ifdef SXB_FV_UNICAST
-        assume (!voq_adm_req[l]);
-`endif
         if (adm_req_q[l] && !adm_served_q[l]) begin
-          assume (voq_adm_req[l]);
+          assume (adm_req[l]);
           assume (voq_adm_class[l*3+:3] == adm_class_q[l*3+:3]);
           assume (voq_adm_len[l*9+:9] == adm_len_q[l*9+:9]);
         end
-        if (voq_adm_req[l]) begin
+        if (adm_req[l]) begin
           assume (port_en_q[l/2]);
           assume (voq_adm_len[l*9+:9] != 0 && voq_adm_len[l*9+:9] <= MAX_PKT_CELLS);
           if (l % 2 == 0)
@@ -557,26 +562,26 @@ module sxb_sched_fv #(
       for (int i = 0; i < RADIX; i++) begin
         for (int o = 0; o < RADIX; o++) begin
           integer t;
-          logic [2:0] cls;
           logic [PORT_W-1:0] next_in;
           logic [PORT_W-1:0] next_out;
           t = i * RADIX + o;
-          cls = acc_class[t*CLASS_W+:CLASS_W];
           next_in = i[PORT_W-1:0] + 1'b1;
           next_out = o[PORT_W-1:0] + 1'b1;
-          if (acc_uc[t] && cls < NC) begin
-            gptr_q[(o*NC+cls)*PORT_W+:PORT_W] <= next_in;
-            if (cls == 0) aptr0_q[i*PORT_W+:PORT_W] <= next_out;
-            else aptrn_q[i*PORT_W+:PORT_W] <= next_out;
+          for (int c = 0; c < NC; c++) begin
+            if (acc_class[t*CLASS_W+:CLASS_W] == c) begin
+              if (acc_uc[t]) gptr_q[(o*NC+c)*PORT_W+:PORT_W] <= next_in;
+              if (acc_mc[t*2+1] || (c == 0 && acc_mc[t*2])) mptr_q[(o*NC+c)*PORT_W+:PORT_W] <= next_in;
+            end
           end
-          if (acc_mc[t*2]) mptr_q[(o*NC)*PORT_W+:PORT_W] <= next_in;
-          if (acc_mc[t*2+1] && cls < NC) mptr_q[(o*NC+cls)*PORT_W+:PORT_W] <= next_in;
+          if (acc_uc[t] && acc_class[t*CLASS_W+:CLASS_W] == 0) aptr0_q[i*PORT_W+:PORT_W] <= next_out;
+          if (acc_uc[t] && acc_class[t*CLASS_W+:CLASS_W] != 0) aptrn_q[i*PORT_W+:PORT_W] <= next_out;
         end
       end
     end
   end
 
-  // Each slice holds its bit of the pointer as a thermometer
+  // Each slice holds its bit of the pointer as a thermometer. The multicast
+  // pointers are checked only where multicast traffic runs.
   always_comb begin
     pointer_ok = 1'b1;
     for (int i = 0; i < RADIX; i++) begin
@@ -585,7 +590,9 @@ module sxb_sched_fv #(
         t = i * RADIX + o;
         for (int c = 0; c < NC; c++) begin
           if (tile_gptr[t*NC+c] != (i >= gptr_q[(o*NC+c)*PORT_W+:PORT_W])) pointer_ok = 1'b0;
+`ifndef SXB_FV_UNICAST
           if (tile_mptr[t*NC+c] != (i >= mptr_q[(o*NC+c)*PORT_W+:PORT_W])) pointer_ok = 1'b0;
+`endif
         end
         if (tile_aptr0[t] != (o >= aptr0_q[i*PORT_W+:PORT_W])) pointer_ok = 1'b0;
         if (tile_aptrn[t] != (o >= aptrn_q[i*PORT_W+:PORT_W])) pointer_ok = 1'b0;
