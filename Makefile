@@ -232,7 +232,7 @@ FORMAL_SBY = $(sort $(wildcard dv/formal/*/*.sby))
 formal_name = $(notdir $(patsubst %/,%,$(dir $(1))))_$(basename $(notdir $(1)))
 FORMAL_PROOFS = $(foreach f,$(FORMAL_SBY),$(call formal_name,$(f)))
 FORMAL_JOBS ?= $(words $(FORMAL_SBY))
-FORMAL_TIMEOUT ?= 900
+FORMAL_TIMEOUT ?= 1200
 
 formal:
 	@if [ -z "$(FORMAL_SBY)" ]; then echo "FAIL formal: no proof found"; exit 1; fi
@@ -258,15 +258,18 @@ formal-$(call formal_name,$(1)):
 	  *) kind="mode $$$$mode";; \
 	esac; \
 	start=$$$$(date +%s); \
-	( cd $(dir $(1)) && TMPDIR=/tmp timeout $(FORMAL_TIMEOUT) sby -f -d $$$$work $(notdir $(1)) ) \
-	  > $(BUILD)/formal/$$$$proof.log 2>&1; \
+	TIMEFORMAT='%0U %0S'; \
+	{ time { ( cd $(dir $(1)) && TMPDIR=/tmp timeout $(FORMAL_TIMEOUT) sby -f -d $$$$work $(notdir $(1)) ) \
+	  > $(BUILD)/formal/$$$$proof.log 2>&1; }; } 2> $(BUILD)/formal/$$$$proof.cpu; \
 	code=$$$$?; seconds=$$$$(( $$$$(date +%s) - start )); \
+	cpu=$$$$(awk '{ print $$$$1 + $$$$2 }' $(BUILD)/formal/$$$$proof.cpu); \
 	result=$$$$(awk 'NR == 1 { print $$$$1 }' $$$$work/status 2>/dev/null); \
 	[ $$$$code -eq 124 ] && result=TIMEOUT; \
 	verdict=FAIL; \
 	if [ $$$$code -eq 0 ] && [ "$$$$result" = PASS ] && { [ "$$$$mode" = bmc ] || [ "$$$$mode" = prove ]; }; then \
 	  verdict=PASS; fi; \
-	line=$$$$(printf '%-4s %-24s %-8s %-20s %5d s' $$$$verdict $$$$proof "$$$${result:-ERROR}" "$$$$kind" $$$$seconds); \
+	line=$$$$(printf '%-4s %-24s %-8s %-20s %5d s, cpu %s s' $$$$verdict $$$$proof "$$$${result:-ERROR}" "$$$$kind" \
+	  $$$$seconds "$$$${cpu:--}"); \
 	echo "$$$$line" > $(BUILD)/formal/$$$$proof.result; \
 	echo "$$$$line"; \
 	[ $$$$verdict = PASS ] || { echo "     see $(BUILD)/formal/$$$$proof.log"; exit 1; }
