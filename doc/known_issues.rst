@@ -49,9 +49,22 @@ Targets missed
   slang only. ``make lint-full`` adds the Verilator run and has not
   completed here. Verilator does not lint ``sxb_xpt`` at RADIX 128 (slang
   does), and the array's RADIX 128 test runs on the simulator only.
-* ``make pnr``, line and branch coverage, and the formal proofs are not part
-  of this release. With port disable and reinitialization built, they are
-  the next steps.
+* ``make pnr`` and line and branch coverage are not part of this release.
+  With port disable and reinitialization built, they are the next steps.
+* The formal proofs of the scheduler are bounded at 13 to 16 cycles, two or
+  three rounds after reset (verification plan, Formal). No output runs
+  short of credit within that depth, so holds and the class 0 reserve are
+  not reached, and the progress bound of 22 rounds at RADIX 4 is checked
+  only through the round rules it rests on. No proof is unbounded: an abc
+  pdr run was far from closing, and k-induction was not tried. The proofs
+  leave out port disable, flushes and reinitialization, and all but the
+  unicast pointer proof run with one class.
+* ``make formal`` ran for 15 minutes on the loaded shared machine, more
+  than the ten minutes aimed at, and its pointer proof hit the 900 s limit
+  then in force. Run again, that proof took 996 s of wall-clock time and
+  286 s of CPU time. The limit is now 1200 s. Each proof got about a fifth
+  of a core there, so the four side by side should fit ten minutes on a
+  quiet machine, but that has not been measured.
 
 Mutants
 -------

@@ -536,6 +536,147 @@ counter flops (``u_stats.g_port[p].g_cnt[k].cnt_q``), because counting to
 2^32 by events would take hours. The suite runs at RADIX 4, 8, 16 and 64,
 with one and eight classes, and with 4 and 16 beats per cell.
 
+Formal
+------
+
+``make formal`` runs every SymbiYosys proof in dv/formal/, one job per
+proof, and passes only when every proof ends in PASS. An undecided proof, an
+error and a time-out (``FORMAL_TIMEOUT``, 1200 s) all fail. It prints one line
+per proof with its result, its kind (bounded with its depth in cycles, or
+unbounded) and its time. Yosys reads the design through its slang frontend,
+which takes immediate assertions and a clocked ``assert property`` of one
+expression, so the harnesses are written that way. Each property is also
+written as a concurrent SVA property in the bound checkers, so every
+simulation that binds them runs it as well.
+
+Scheduler
+~~~~~~~~~
+
+The harness (dv/formal/sched/sxb_sched_fv.sv) holds ``sxb_seq`` and
+``sxb_xpt`` as ``tb_sched_core`` wires them, at RADIX 4, CELL_BEATS 4,
+ITERATIONS 2, DATA_W 64, ING_CELLS 16, EGR_CELLS 32 and MAX_PKT_BYTES 64, so
+``MAX_PKT_CELLS`` is 2 and packets of one and two cells, with continuation
+cells, occur. Each proof sets NUM_CLASSES as the table gives. Every input of
+the pair is free except for these assumptions:
+
+* reset is asserted in the first cycle only, port enables and class weights
+  keep their first value, and no input is reinitialized;
+* a row event commits 1 to ``MAX_PKT_CELLS`` cells between two enabled
+  ports, with at most ``ING_CELLS`` cells queued per input, and a length
+  event fills a free slot with the length of a committed packet (Row events
+  in the architecture document);
+* an output returns credit only for cells it has received;
+* a multicast request stays up with the same class and length until its
+  admission is shown, lane 0 carries class 0 and lane 1 class 1, and the
+  group table returns any member set. The unicast proofs tie the requests
+  off.
+
+The harness keeps its own model of the buffer: per VOQ the cells queued, the
+committed cells and packets whose lengths have not gone to the tile, and the
+slots the buffer believes the tile holds. Only the sum of the waiting
+lengths is kept, so one model covers every order of packet lengths. Every
+proof also checks that the tiles' pending counts and length slots agree with
+this model.
+
+All four proofs run abc bmc3. The times are wall-clock times on the shared
+machine at a load average of about 50 on its 8 cores, so each proof got a
+fifth to a quarter of a core. Three come from one ``make formal`` run with
+the four proofs side by side, which took 8 minutes 46 seconds of CPU time in
+all. ``sched_pointer`` was cut at the 900 s limit of that run and comes from
+a second run with a longer limit, where it took 286 s of CPU time. Yosys
+takes about half of each proof's time before the engine starts.
+
+================= =============================================== ======= ========= ====== ======
+Proof             Property                                        Classes Depth     Time   Result
+================= =============================================== ======= ========= ====== ======
+sched_match       every accept is of a queued unicast cell or of  1       15 cycles 732 s  PASS
+                  an output owed a cell by an admitted multicast
+                  packet, every round's accepts are a partial
+                  permutation (an output once, a unicast input
+                  once, a multicast input on one lane), and the
+                  matching register presents exactly the round's
+                  accepts
+sched_pointer     every grant and accept pointer, per class and   2       13 cycles 996 s  PASS
+                  tier, equals a reference that moves only on an
+                  iteration 1 accept, to one past the accepted
+                  port (unicast traffic)
+sched_mc_pointer  the same for the multicast grant pointers, with 1       13 cycles 475 s  PASS
+                  multicast traffic
+sched_progress    the progress bound of the interface             1       16 cycles 731 s  PASS
+                  specification and the two round rules it rests
+                  on (unicast traffic)
+================= =============================================== ======= ========= ====== ======
+
+Step 0 is the reset cycle and the first cell time takes steps 1 to 4, so 13
+cycles hold two full rounds with their pointer updates, 15 cycles add the
+matching of the second round, and 16 cycles hold three full rounds. Within
+these depths no output runs short of credit, so holds, reserved holds and
+the class 0 reserve are not reached, and they rest on simulation alone. The
+bound ``B`` of 22 rounds also lies far beyond these depths, so the progress
+proof checks the bound directly only where it can be reached and relies on
+its two round rules for the rest: in grant step 1 every output grants the
+first input at or after its pointer among the best class's requests, and an
+input granted in iteration 1 accepts the first granting output at or after
+its accept pointer in its best tier. With the pointer rule these give ``B``
+as the interface specification shows (Scheduling, Progress bound). None of
+the proofs is unbounded. An abc pdr run of an earlier form of the matching
+proof, with each check as its own assertion, had proved 12 of 330
+assertions after two minutes, and k-induction was not tried, because it
+would first need invariants of the tiles' internal state. The proofs leave
+out port disable, flushes and reinitialization.
+
+Faults planted in copies of the RTL, one per run and outside ``make
+formal``, show that the proofs can fail. Each fault was caught at the first
+step where it could show:
+
+================================================= ================ ====
+Fault                                             Proof            Step
+================================================= ================ ====
+a grant slice ignores the keys of the tiles above sched_match      10
+it (``garb_first`` without ``~col_prev``), so two
+inputs are granted one output
+an accept pointer moves to two past the accepted  sched_pointer    8
+output (``<`` for ``<=`` in ``aarb_ptr_new``)
+the eligible request's pointer bit is held at 1   sched_progress   10
+in its key, so an output grants from input 0
+================================================= ================ ====
+
+The same properties run in every simulation of tb_sched and tb_top as these
+assertions:
+
+============================ ===================================================
+Checker                      Assertions
+============================ ===================================================
+sxb_xpt_chk                  ``a_round_column_once``, ``a_round_unicast_row_once``,
+                             ``a_round_one_lane``, ``a_col_update_first_accept``,
+                             ``a_row_update_first_accept``,
+                             ``a_col_report_accept``, ``a_row_report_accept``,
+                             ``a_progress``, ``a_grant_rule``, ``a_accept_rule``
+sxb_xpt_tile_chk             ``a_pending_underflow``, ``a_mc_accept_in_residue``
+sxb_xpt_garb_chk             ``a_pointer_rule``
+sxb_xpt_aarb_chk             ``a_pointer_rule``
+sxb_seq_chk                  ``a_match_consistent``, ``a_match_from_reports``,
+                             ``a_round_report_once``
+============================ ===================================================
+
+The pointer rule is split in simulation: the array checker ties each update
+to the iteration 1 accept and its port, and each slice checks its own
+thermometer bit. The progress bound and its round rules are checked in
+rounds without multicast, for every class, with the rooms and holds the
+round sees. ``sched_*`` (all but the two long runs) and twelve ``top_*``
+tests at RADIX 4 and 8 (``top_random_r4``, ``top_fairness_r4``,
+``top_random_r8``, ``top_multicast_r8``, ``top_jumbo_hold_r8``,
+``top_cb4_it1``, ``top_nc8``, ``top_mc_split_r8``,
+``top_port_disable_load_r8``, ``top_hold_round_it1``, ``top_small``,
+``top_fairness_r8``) pass with them, as do ``xpt_smoke_r4`` and
+``xpt_smoke_it1``.
+
+Yosys's slang frontend takes the row's write of its cast turn
+(``xpt_row_turn_uc_q``, indexed by the tier) as a driver of the whole
+vector. The proofs therefore read a copy of ``sxb_xpt.v`` in which that one
+write is split into its two constant-index cases (dv/formal/sched/
+turn_write.sed), and fail if the line is not found.
+
 Not covered yet
 ---------------
 

@@ -69,6 +69,7 @@ make lint     # Verible format check, Verilator -Wall and slang on the shipped b
 make elab     # synthesis read of the whole design: no latch, loop, undriven or multiply driven net
 make test     # every test suite in dv/tests/ on the simulator; T=glob selects, SIM=verilator switches
 make synth    # synthesis of the units, the tile array at RADIX 64 and the default build (not in CI)
+make formal   # every SymbiYosys proof in dv/formal/, one job per proof
 ```
 
 `make test` is the test command, and `.ci/run` runs lint, elab and the
@@ -89,6 +90,9 @@ specification's.
 | Matching equal to the reference matcher | every cell time | no mismatch in any passing test, RADIX 4 to 128 | `sched_*`, `top_*` |
 | Clock, default build, slow corner | 575 MHz (1739 ps) | missed: grant step -595 ps in the tile array, -1041 ps in the default build; accept step +414 ps | `make synth` |
 | Mutants killed | 30 drawn, at most two waived | 25 killed, 3 equivalent, 1 waived, 1 open | `make mutants` |
+| Scheduler proofs at RADIX 4 | permutation, pointer rule and progress bound proved, depth stated | all four pass, bounded at 13 to 16 cycles, none unbounded | `make formal` |
 
 doc/synthesis.rst gives the synthesis figures of every unit and the failing
-paths. `make pnr`, coverage and formal proofs are not part of this release.
+paths. `make pnr` and coverage are not part of this release. `make formal`
+proves the scheduler's matching, pointer and progress rules at RADIX 4 to a
+bounded depth (verification plan, Formal).
