@@ -39,7 +39,7 @@ module sxb_sched_fv #(
   localparam OWED_W = $clog2(2 * MAX_PKT_CELLS + 1) + 1;
   localparam WAIT_W = 8;
 
-  // Rounds of the progress bound, see doc/interface.rst (Scheduling)
+  // Rounds of the progress bound of the interface specification
   localparam integer PROGRESS_BOUND = (RADIX - 1) * (RADIX * (RADIX - 1) / 2 + 1) + 1;
 
   // Unicast proofs tie the multicast requests off, so the admission logic
@@ -570,11 +570,14 @@ module sxb_sched_fv #(
           for (int c = 0; c < NC; c++) begin
             if (acc_class[t*CLASS_W+:CLASS_W] == c) begin
               if (acc_uc[t]) gptr_q[(o*NC+c)*PORT_W+:PORT_W] <= next_in;
-              if (acc_mc[t*2+1] || (c == 0 && acc_mc[t*2])) mptr_q[(o*NC+c)*PORT_W+:PORT_W] <= next_in;
+              if (acc_mc[t*2+1] || (c == 0 && acc_mc[t*2]))
+                mptr_q[(o*NC+c)*PORT_W+:PORT_W] <= next_in;
             end
           end
-          if (acc_uc[t] && acc_class[t*CLASS_W+:CLASS_W] == 0) aptr0_q[i*PORT_W+:PORT_W] <= next_out;
-          if (acc_uc[t] && acc_class[t*CLASS_W+:CLASS_W] != 0) aptrn_q[i*PORT_W+:PORT_W] <= next_out;
+          if (acc_uc[t] && acc_class[t*CLASS_W+:CLASS_W] == 0)
+            aptr0_q[i*PORT_W+:PORT_W] <= next_out;
+          if (acc_uc[t] && acc_class[t*CLASS_W+:CLASS_W] != 0)
+            aptrn_q[i*PORT_W+:PORT_W] <= next_out;
         end
       end
     end
