@@ -626,8 +626,8 @@ would first need invariants of the tiles' internal state. The proofs leave
 out port disable, flushes and reinitialization.
 
 Faults planted in copies of the RTL, one per run and outside ``make
-formal``, show that the proofs can fail. Each fault was caught at the first
-step where it could show:
+formal``, show that the proofs can fail. Each was caught at the step
+given, the first round in which its effect can be seen:
 
 ================================================= ================ ====
 Fault                                             Proof            Step
@@ -668,14 +668,14 @@ tests at RADIX 4 and 8 (``top_random_r4``, ``top_fairness_r4``,
 ``top_random_r8``, ``top_multicast_r8``, ``top_jumbo_hold_r8``,
 ``top_cb4_it1``, ``top_nc8``, ``top_mc_split_r8``,
 ``top_port_disable_load_r8``, ``top_hold_round_it1``, ``top_small``,
-``top_fairness_r8``) pass with them, as do ``xpt_smoke_r4`` and
-``xpt_smoke_it1``.
+``top_fairness_r8``) pass with them, as do the ``xpt_smoke_*`` tests and
+``seq_smoke_r4``.
 
 Yosys's slang frontend takes the row's write of its cast turn
 (``xpt_row_turn_uc_q``, indexed by the tier) as a driver of the whole
 vector. The proofs therefore read a copy of ``sxb_xpt.v`` in which that one
-write is split into its two constant-index cases (dv/formal/sched/
-turn_write.sed), and fail if the line is not found.
+write is split into its two constant-index cases by the sed script
+``turn_write.sed`` beside the harness, and fail if the line is not found.
 
 Not covered yet
 ---------------
