@@ -59,12 +59,11 @@ Targets missed
   pdr run was far from closing, and k-induction was not tried. The proofs
   leave out port disable, flushes and reinitialization, and all but the
   unicast pointer proof run with one class.
-* ``make formal`` ran for 15 minutes on the loaded shared machine, more
-  than the ten minutes aimed at, and its pointer proof hit the 900 s limit
-  then in force. Run again, that proof took 996 s of wall-clock time and
-  286 s of CPU time. The limit is now 1200 s. Each proof got about a fifth
-  of a core there, so the four side by side should fit ten minutes on a
-  quiet machine, but that has not been measured.
+* ``make formal`` took 18 minutes on the loaded shared machine, more than
+  the ten minutes aimed at, because each proof got about a sixth of a core.
+  Its proofs used 74 to 234 s of CPU time each, so the four side by side
+  should take about four minutes on a quiet machine, but that has not been
+  measured.
 
 Mutants
 -------

@@ -578,34 +578,32 @@ lengths is kept, so one model covers every order of packet lengths. Every
 proof also checks that the tiles' pending counts and length slots agree with
 this model.
 
-All four proofs run abc bmc3. The times are wall-clock times on the shared
-machine at a load average of about 50 on its 8 cores, so each proof got a
-fifth to a quarter of a core. Three come from one ``make formal`` run with
-the four proofs side by side, which took 8 minutes 46 seconds of CPU time in
-all. ``sched_pointer`` was cut at the 900 s limit of that run and comes from
-a second run with a longer limit, where it took 286 s of CPU time. Yosys
-takes about half of each proof's time before the engine starts.
+All four proofs run abc bmc3. The times come from one ``make formal`` run
+with the four proofs side by side on the shared machine, at a load average
+of 30 to 50 on its 8 cores, as wall-clock time and, in parentheses, CPU
+time. Each proof got about a sixth of a core there. Yosys takes about half
+of each proof's time before the engine starts.
 
-================= =============================================== ======= ========= ====== ======
-Proof             Property                                        Classes Depth     Time   Result
-================= =============================================== ======= ========= ====== ======
-sched_match       every accept is of a queued unicast cell or of  1       15 cycles 732 s  PASS
+================= =============================================== ======= ========= ============== ======
+Proof             Property                                        Classes Depth     Time           Result
+================= =============================================== ======= ========= ============== ======
+sched_match       every accept is of a queued unicast cell or of  1       15 cycles 791 s (120 s)  PASS
                   an output owed a cell by an admitted multicast
                   packet, every round's accepts are a partial
                   permutation (an output once, a unicast input
                   once, a multicast input on one lane), and the
                   matching register presents exactly the round's
                   accepts
-sched_pointer     every grant and accept pointer, per class and   2       13 cycles 996 s  PASS
+sched_pointer     every grant and accept pointer, per class and   2       13 cycles 1092 s (234 s) PASS
                   tier, equals a reference that moves only on an
                   iteration 1 accept, to one past the accepted
                   port (unicast traffic)
-sched_mc_pointer  the same for the multicast grant pointers, with 1       13 cycles 475 s  PASS
+sched_mc_pointer  the same for the multicast grant pointers, with 1       13 cycles 561 s (74 s)   PASS
                   multicast traffic
-sched_progress    the progress bound of the interface             1       16 cycles 731 s  PASS
+sched_progress    the progress bound of the interface             1       16 cycles 797 s (114 s)  PASS
                   specification and the two round rules it rests
                   on (unicast traffic)
-================= =============================================== ======= ========= ====== ======
+================= =============================================== ======= ========= ============== ======
 
 Step 0 is the reset cycle and the first cell time takes steps 1 to 4, so 13
 cycles hold two full rounds with their pointer updates, 15 cycles add the
