@@ -279,12 +279,12 @@ module sxb_xpt_chk #(
   localparam int PROGRESS_BOUND = (RADIX - 1) * (RADIX * (RADIX - 1) / 2 + 1) + 1;
 
   logic [RADIX*RADIX*NC-1:0] voq_request;
-  logic [RADIX*RADIX*NC-1:0] voq_active;
-  logic [NC-1:0] class_request;
+  logic [RADIX*RADIX*NC-1:0] voq_eligible;
   logic [RADIX*RADIX-1:0] round_gnt_q;
   logic [RADIX*RADIX*NC-1:0] active_q;
   int wait_q[RADIX*RADIX*NC];
-  logic [RADIX*RADIX*NC-1:0] wait_ok;
+  logic progress_ok_q;
+  wire no_multicast = (mc_res == '0) && (lane_valid == '0) && (lane_next_valid == '0);
 
   for (genvar gi = 0; gi < RADIX; gi++) begin : g_progress_row
     for (genvar go = 0; go < RADIX; go++) begin : g_progress_col
@@ -301,31 +301,34 @@ module sxb_xpt_chk #(
             col_roomn[go*CRED_W+:CRED_W];
         wire eligible = request && seq_row_en[gi] && seq_col_en[go] && (left[gc*9+:9] != 0 ||
             (owner ? seq_col_hold_rsv[go] : slot0[gc*9+:9] <= room));
-        assign voq_request[V] = request;
-        assign voq_active[V] = eligible && (col_roomn[go*CRED_W+:CRED_W] >= MAX_PKT_CELLS) &&
-            (mc_res == '0) && (lane_valid == '0) && (lane_next_valid == '0) &&
-            ((class_request & ~(NC'(1) << gc)) == '0);
+        assign voq_request[V]  = request;
+        assign voq_eligible[V] = eligible && (col_roomn[go*CRED_W+:CRED_W] >= MAX_PKT_CELLS);
       end
     end
   end
 
-  always_comb begin
-    class_request = '0;
-    for (int v = 0; v < RADIX * RADIX * NC; v++) if (voq_request[v]) class_request[v%NC] = 1'b1;
-    for (int v = 0; v < RADIX * RADIX * NC; v++) wait_ok[v] = wait_q[v] < PROGRESS_BOUND;
-  end
-
+  // The wide loops run only at the snapshot edge, to keep large arrays fast
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       round_gnt_q <= '0;
       active_q <= '0;
+      progress_ok_q <= 1'b1;
       for (int v = 0; v < RADIX * RADIX * NC; v++) wait_q[v] <= 0;
     end else if (seq_phase == SNAP_PHASE) begin
-      round_gnt_q <= '0;
-      active_q <= voq_active;
+      logic [NC-1:0] class_request;
+      class_request = '0;
+      for (int v = 0; v < RADIX * RADIX * NC; v++) if (voq_request[v]) class_request[v%NC] = 1'b1;
+      round_gnt_q   <= '0;
+      progress_ok_q <= 1'b1;
       for (int v = 0; v < RADIX * RADIX * NC; v++) begin
-        if (active_q[v] && !round_gnt_q[v/NC] && !gnt_uc_q[v/NC]) wait_q[v] <= wait_q[v] + 1;
-        else wait_q[v] <= 0;
+        active_q[v] <= voq_eligible[v] && no_multicast &&
+            ((class_request & ~(NC'(1) << (v % NC))) == '0);
+        if (active_q[v] && !round_gnt_q[v/NC] && !gnt_uc_q[v/NC]) begin
+          wait_q[v] <= wait_q[v] + 1;
+          if (wait_q[v] + 1 >= PROGRESS_BOUND) progress_ok_q <= 1'b0;
+        end else begin
+          wait_q[v] <= 0;
+        end
       end
     end else begin
       round_gnt_q <= round_gnt_q | gnt_uc_q;
@@ -333,7 +336,7 @@ module sxb_xpt_chk #(
   end
 
   a_progress :
-  assert property (@(posedge clk) disable iff (!rst_n) &wait_ok);
+  assert property (@(posedge clk) disable iff (!rst_n) progress_ok_q);
 
   // Round rules of the progress bound, checked in rounds without multicast:
   // grant step 1 goes to the first input at or after the pointer among the
@@ -349,9 +352,8 @@ module sxb_xpt_chk #(
   logic [RADIX*RADIX-1:0] offer_hold_q;
   logic [RADIX*RADIX-1:0] grant1_q;
   logic [RADIX*RADIX-1:0] grant1_tier0_q;
-  logic [RADIX-1:0] grant_rule_ok;
-  logic [RADIX-1:0] accept_rule_ok;
-  wire no_multicast = (mc_res == '0) && (lane_valid == '0) && (lane_next_valid == '0);
+  logic grant_rule_q;
+  logic accept_rule_q;
 
   for (genvar gi = 0; gi < RADIX; gi++) begin : g_rule_row
     for (genvar go = 0; go < RADIX; go++) begin : g_rule_col
@@ -381,17 +383,10 @@ module sxb_xpt_chk #(
     end
   endfunction
 
-  always_ff @(posedge clk) begin
-    offer_hold_q <= offer_hold;
-    // With one iteration the snapshot moves on in the accept step, so the
-    // tier of each grant is taken with the grant
-    if (seq_phase == 1) begin
-      grant1_q <= gnt_uc_q;
-      for (int t = 0; t < RADIX * RADIX; t++) grant1_tier0_q[t] <= snap_class[t*3+:3] == 0;
-    end
-  end
-
-  always_comb begin
+  // Both rules as {grant, accept}, each true when it holds
+  function automatic logic [1:0] check_rules();
+    logic [RADIX-1:0] grant_rule_ok;
+    logic [RADIX-1:0] accept_rule_ok;
     for (int o = 0; o < RADIX; o++) begin
       logic [RADIX-1:0] best;
       logic [RADIX-1:0] therm;
@@ -438,15 +433,33 @@ module sxb_xpt_chk #(
       therm[o] = tier0 ? aptr0_bits[i*RADIX+o] : aptrn_bits[i*RADIX+o];
       accept_rule_ok[i] = accepted == first_from(tier0 ? granted0 : granted, pointer_of(therm));
     end
+    return {&grant_rule_ok, &accept_rule_ok};
+  endfunction
+
+  always_ff @(posedge clk) begin
+    offer_hold_q  <= offer_hold;
+    grant_rule_q  <= 1'b1;
+    accept_rule_q <= 1'b1;
+    if (rst_n && no_multicast && (seq_phase == 1 || seq_phase == 2)) begin
+      logic [1:0] rules;
+      rules = check_rules();
+      if (seq_phase == 1) grant_rule_q <= rules[1];
+      else accept_rule_q <= rules[0];
+    end
+    // With one iteration the snapshot moves on in the accept step, so the
+    // tier of each grant is taken with the grant
+    if (seq_phase == 1) begin
+      grant1_q <= gnt_uc_q;
+      for (int t = 0; t < RADIX * RADIX; t++) grant1_tier0_q[t] <= snap_class[t*3+:3] == 0;
+    end
   end
 
+  // Each rule is checked in the cycle after its step
   a_grant_rule :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      no_multicast && seq_phase == 1 |-> &grant_rule_ok);
+  assert property (@(posedge clk) disable iff (!rst_n) grant_rule_q);
 
   a_accept_rule :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      no_multicast && seq_phase == 2 |-> &accept_rule_ok);
+  assert property (@(posedge clk) disable iff (!rst_n) accept_rule_q);
 
 endmodule
 
