@@ -666,8 +666,11 @@ tests at RADIX 4 and 8 (``top_random_r4``, ``top_fairness_r4``,
 ``top_random_r8``, ``top_multicast_r8``, ``top_jumbo_hold_r8``,
 ``top_cb4_it1``, ``top_nc8``, ``top_mc_split_r8``,
 ``top_port_disable_load_r8``, ``top_hold_round_it1``, ``top_small``,
-``top_fairness_r8``) pass with them, as do the ``xpt_smoke_*`` tests and
-``seq_smoke_r4``.
+``top_fairness_r8``) pass with them, as do the ``xpt_smoke_*`` tests,
+``seq_smoke_r4`` and ``top_fairness_r64``, and ``sched_pointers`` on
+Verilator. The wide loops of these checks run only at the clock edges that
+need them. ``top_fairness_r64`` took 195 s with them, and 145 s without
+them in a run at another machine load.
 
 Yosys's slang frontend takes the row's write of its cast turn
 (``xpt_row_turn_uc_q``, indexed by the tier) as a driver of the whole
