@@ -92,7 +92,7 @@ SIM_PARAM_verilator := -G{name}={value}
 SUITES := dv/tests/suite_*.txt
 KNOWN_FAIL := dv/tests/known_fail.txt
 
-.PHONY: all lint lint-verilator lint-slang format format-check elab test coverage synth pnr versions clean
+.PHONY: all lint lint-verilator lint-slang format format-check elab test coverage formal synth pnr versions clean
 
 all: lint elab test
 
@@ -276,6 +276,58 @@ coverage:
 	fi; \
 	exit $$status
 
+# Formal proofs: every dv/formal/*/*.sby runs from its own folder into
+# $(BUILD)/formal/<folder>_<name>, one proof per job. Only a proof that ends in
+# PASS passes, and one cut by the time limit fails.
+FORMAL_SBY = $(sort $(wildcard dv/formal/*/*.sby))
+formal_name = $(notdir $(patsubst %/,%,$(dir $(1))))_$(basename $(notdir $(1)))
+FORMAL_PROOFS = $(foreach f,$(FORMAL_SBY),$(call formal_name,$(f)))
+FORMAL_JOBS ?= $(words $(FORMAL_SBY))
+FORMAL_TIMEOUT ?= 1200
+
+formal:
+	@if [ -z "$(FORMAL_SBY)" ]; then echo "FAIL formal: no proof found"; exit 1; fi
+	@mkdir -p $(BUILD)/formal
+	@rm -f $(addprefix $(BUILD)/formal/,$(addsuffix .result,$(FORMAL_PROOFS)))
+	@$(MAKE) --no-print-directory -k -j $(FORMAL_JOBS) $(addprefix formal-,$(FORMAL_PROOFS)) || true
+	@status=0; for proof in $(FORMAL_PROOFS); do \
+	  grep -qs '^PASS' $(BUILD)/formal/$$proof.result || { echo "failed: $$proof"; status=1; }; \
+	done; \
+	[ $$status -eq 0 ] || { echo "FAIL formal"; exit 1; }; \
+	echo "formal passed ($(words $(FORMAL_PROOFS)) proofs)"
+
+define formal_rule
+.PHONY: formal-$(call formal_name,$(1))
+formal-$(call formal_name,$(1)):
+	@mkdir -p $(BUILD)/formal
+	@proof=$(call formal_name,$(1)); work=$(abspath $(BUILD))/formal/$$$$proof; \
+	mode=$$$$(awk '$$$$1 == "mode" { print $$$$2 }' $(1)); \
+	depth=$$$$(awk '$$$$1 == "depth" { print $$$$2 }' $(1)); \
+	case "$$$$mode" in \
+	  bmc) kind="bounded, depth $$$${depth:-20}";; \
+	  prove) kind="unbounded";; \
+	  *) kind="mode $$$$mode";; \
+	esac; \
+	start=$$$$(date +%s); \
+	TIMEFORMAT='%0U %0S'; \
+	{ time { ( cd $(dir $(1)) && TMPDIR=/tmp timeout $(FORMAL_TIMEOUT) sby -f -d $$$$work $(notdir $(1)) ) \
+	  > $(BUILD)/formal/$$$$proof.log 2>&1; }; } 2> $(BUILD)/formal/$$$$proof.cpu; \
+	code=$$$$?; seconds=$$$$(( $$$$(date +%s) - start )); \
+	cpu=$$$$(awk '{ print $$$$1 + $$$$2 }' $(BUILD)/formal/$$$$proof.cpu); \
+	result=$$$$(awk 'NR == 1 { print $$$$1 }' $$$$work/status 2>/dev/null); \
+	[ $$$$code -eq 124 ] && result=TIMEOUT; \
+	verdict=FAIL; \
+	if [ $$$$code -eq 0 ] && [ "$$$$result" = PASS ] && { [ "$$$$mode" = bmc ] || [ "$$$$mode" = prove ]; }; then \
+	  verdict=PASS; fi; \
+	line=$$$$(printf '%-4s %-24s %-8s %-20s %5d s, cpu %s s' $$$$verdict $$$$proof "$$$${result:-ERROR}" "$$$$kind" \
+	  $$$$seconds "$$$${cpu:--}"); \
+	echo "$$$$line" > $(BUILD)/formal/$$$$proof.result; \
+	echo "$$$$line"; \
+	[ $$$$verdict = PASS ] || { echo "     see $(BUILD)/formal/$$$$proof.log"; exit 1; }
+endef
+
+$(foreach f,$(FORMAL_SBY),$(eval $(call formal_rule,$(f))))
+
 # Long runs, not part of CI
 LONG_SUITES := dv/tests/long_*.txt
 
@@ -449,7 +501,7 @@ endef
 $(foreach c,$(PNR_CONFIGS),$(foreach u,$(PNR_UNITS_$(c)),$(eval $(call pnr_rule,$(c),$(u)))))
 
 versions:
-	@$(TOOL_VERSIONS); verilator --version; slang --version; verible-verilog-format --version | head -1
+	@$(TOOL_VERSIONS); verilator --version; slang --version; verible-verilog-format --version | head -1; sby --version; yosys -V
 
 clean:
 	rm -rf $(BUILD)

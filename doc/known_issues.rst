@@ -109,6 +109,19 @@ Targets missed
   slang only. ``make lint-full`` adds the Verilator run and has not
   completed here. Verilator does not lint ``sxb_xpt`` at RADIX 128 (slang
   does), and the array's RADIX 128 test runs on the simulator only.
+* The formal proofs of the scheduler are bounded at 13 to 16 cycles, two or
+  three rounds after reset (verification plan, Formal). No output runs
+  short of credit within that depth, so holds and the class 0 reserve are
+  not reached, and the progress bound of 22 rounds at RADIX 4 is checked
+  only through the round rules it rests on. No proof is unbounded: an abc
+  pdr run was far from closing, and k-induction was not tried. The proofs
+  leave out port disable, flushes and reinitialization, and all but the
+  unicast pointer proof run with one class.
+* ``make formal`` took 18 minutes on the loaded shared machine, more than
+  the ten minutes aimed at, because each proof got about a sixth of a core.
+  Its proofs used 74 to 234 s of CPU time each, so the four side by side
+  should take about four minutes on a quiet machine, but that has not been
+  measured.
 
 Mutants
 -------
