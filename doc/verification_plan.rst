@@ -801,11 +801,9 @@ Verilator. The wide loops of these checks run only at the clock edges that
 need them. ``top_fairness_r64`` took 195 s with them, and 145 s without
 them in a run at another machine load.
 
-Yosys's slang frontend takes the row's write of its cast turn
-(``xpt_row_turn_uc_q``, indexed by the tier) as a driver of the whole
-vector. The proofs therefore read a copy of ``sxb_xpt.v`` in which that one
-write is split into its two constant-index cases by the sed script
-``turn_write.sed`` beside the harness, and fail if the line is not found.
+Yosys's slang frontend takes a write indexed by a signal as a driver of the
+whole vector, so the row's write of its cast turn (``xpt_row_turn_uc_q``)
+is written as two constant-index cases in the RTL.
 
 Input buffer
 ~~~~~~~~~~~~

@@ -621,7 +621,8 @@ module sxb_xpt #(
           end
           // Tier turn of iteration 1 moves to the cast not taken
           if (xpt_first_accept && (row_pick_uc || row_pick_mc)) begin
-            xpt_row_turn_uc_q[row*2+(row_tier0?0 : 1)] <= row_pick_mc;
+            if (row_tier0) xpt_row_turn_uc_q[row*2] <= row_pick_mc;
+            else xpt_row_turn_uc_q[row*2+1] <= row_pick_mc;
           end
         end
       end

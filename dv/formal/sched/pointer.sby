@@ -6,8 +6,6 @@ depth 13
 abc bmc3
 
 [script]
-exec -expect-return 0 -- sed -i -f turn_write.sed rtl/units/sxb_xpt.v
-exec -expect-return 0 -expect-stdout ^1$ -- grep -c "xpt_row_turn_uc_q.row.2.1. <= row_pick_mc" rtl/units/sxb_xpt.v
 read_slang -D SXB_FV_POINTER -D SXB_FV_UNICAST -f rtl/sxb_sched.f dv/tb/tb_sched_core.sv dv/formal/sched/sxb_sched_fv.sv --top sxb_sched_fv
 prep -top sxb_sched_fv
 flatten
@@ -20,4 +18,3 @@ setundef -anyseq
 rtl ../../../rtl
 dv/tb/tb_sched_core.sv ../../tb/tb_sched_core.sv
 dv/formal/sched/sxb_sched_fv.sv sxb_sched_fv.sv
-turn_write.sed
