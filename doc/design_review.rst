@@ -7,7 +7,7 @@ concrete cases through it and reported faults they could show. A second
 reading of the plan and the requirements found DR-14 to DR-18. Every finding
 below changed the plan, and the fix is part of doc/interface.rst and
 doc/architecture.rst. The last column names the test or run that covers the
-case, or says that it has not landed yet.
+case.
 
 .. list-table::
    :header-rows: 1
@@ -56,9 +56,10 @@ case, or says that it has not landed yet.
      - Reinitialization is sequenced like a port disable: mask, drain, drop
        the packet in progress to its last beat without returning its chain,
        then reset the buffer and purge every egress.
-     - ``top_ecc_link_double_r8``, ``top_ecc_hdr_double_r8`` and the
-       reinitialization steps of ``tb_voq`` (``voq_*``); ``top_ecc_pkt_double_r8``
-       and ``top_ecc_mc_double_r8`` fail (see known issues)
+     - ``top_ecc_link_double_r8``, ``top_ecc_hdr_double_r8``,
+       ``top_ecc_pkt_double_r8``, ``top_ecc_mc_double_r8``,
+       ``top_ecc_mc_next_double_r8``, the reinitialization steps of ``tb_voq``
+       (``voq_*``), and the checker's conservation and ownership assertions
    * - DR-5
      - Port 4 is disabled in the middle of a multicast packet to group {4}.
        The next cell becomes active with an empty residue and a reference
