@@ -213,6 +213,14 @@ module sxb_voq_chk #(
   a_reinit_once :
   assert property (reinit_req |-> !reinit_asked)
   else $error("second reinitialization request before the reinitialization");
+
+  // Drain window, from the request to the reinitialization
+  bit draining;
+  always_comb draining = reinit_req || reinit_asked;
+
+  a_drain_window :
+  assert property (broken == draining)
+  else $error("buffer drain flag %0d outside the window from request to reinitialization", broken);
   a_flush_bound :
   assert property (flush_start |-> ##[1:FLUSH_BOUND] !flush_busy)
   else $error("flush longer than %0d cycles", FLUSH_BOUND);
@@ -249,6 +257,7 @@ module sxb_voq_chk #(
   int commit_clash_cell;
   int reading;
   int mc_held;
+  int drain_held;
   bit cell_first[ING_CELLS];
   int mc_order[NUM_CLASSES][$];
   int mc_head[NUM_CLASSES];
@@ -316,6 +325,7 @@ module sxb_voq_chk #(
       shadow_free = ING_CELLS;
       reading = 0;
       mc_held = 0;
+      drain_held = 0;
     end else begin
       if (alloc_take) begin
         if (!alloc_from_free) begin
@@ -341,6 +351,11 @@ module sxb_voq_chk #(
 
       // Cells between dequeue and release, and multicast cells not yet back
       reading += int'(deq_take) + int'(mc_take_done) - int'(free_start);
+
+      // A cell read out in the drain window stays out of the free list
+      // until the reinitialization, once per read, because the queue or lane
+      // can read the same cell again
+      if (free_start && draining) drain_held++;
       if (mc_commit) mc_held += int'(commit_cells);
       if (mc_take_done) mc_held--;
       if (ret_capture) mc_held -= int'(mc_retire_cells);
@@ -435,8 +450,9 @@ module sxb_voq_chk #(
     );
 
   // Free-list conservation by parts: free cells and cells on their way to
-  // the free list, cells queued or being read, and the arriving packet add
-  // up to the buffer in every cycle, flushes and reinitializations included
+  // the free list, cells queued or being read, cells held by the drain and
+  // the arriving packet add up to the buffer in every cycle, flushes and
+  // reinitializations included
   int free_part;
   int queued_part;
   always_comb begin
@@ -447,12 +463,13 @@ module sxb_voq_chk #(
   end
 
   a_conserve_parts :
-  assert property (free_part + queued_part + int'(chain_cells) == ING_CELLS)
+  assert property (free_part + queued_part + drain_held + int'(chain_cells) == ING_CELLS)
   else
     $error(
-        "free %0d, queued %0d and arriving %0d cells do not add up to %0d",
+        "free %0d, queued %0d, drain-held %0d and arriving %0d cells do not add up to %0d",
         free_part,
         queued_part,
+        drain_held,
         chain_cells,
         ING_CELLS
     );
