@@ -88,6 +88,9 @@ module sxb_voq_chk #(
     input wire [$clog2(ING_CELLS+1)-1:0] chain_cells,
     input wire abort_return,
     input wire [$clog2(ING_CELLS)-1:0] deq_cell,
+    input wire hdr_uc,
+    input wire [VOQ_W-1:0] hdr_voq,
+    input wire hdr_link_bad,
     input wire mc_take_done,
     input wire splice_take,
     input wire [$clog2(ING_CELLS)-1:0] splice_head,
@@ -251,6 +254,11 @@ module sxb_voq_chk #(
   int voq_head[NUM_VOQ];
   int voq_tail[NUM_VOQ];
   int voq_size[NUM_VOQ];
+  int held_head[NUM_VOQ];
+  bit head_by_commit[NUM_VOQ];
+  int last_read[NUM_VOQ];
+  int pkt_cells[NUM_VOQ][$];
+  int pkt_sent[NUM_VOQ];
   bit return_clash;
   int return_clash_cell;
   bit commit_clash;
@@ -309,6 +317,10 @@ module sxb_voq_chk #(
     for (int n = 0; n < voq_order[voq].size(); n++) cell_owner[voq_order[voq][n]] = -1;
     voq_order[voq].delete();
     queue_update(voq);
+    held_head[voq] = -1;
+    head_by_commit[voq] = 1'b0;
+    pkt_cells[voq].delete();
+    pkt_sent[voq] = 0;
   endfunction
 
   always @(posedge clk or negedge rst_n) begin
@@ -360,13 +372,30 @@ module sxb_voq_chk #(
       if (mc_take_done) mc_held--;
       if (ret_capture) mc_held -= int'(mc_retire_cells);
 
-      // Unicast order: a dequeue takes the head, a flush the whole queue
+      // Unicast order: a dequeue takes the head, a flush the whole queue.
+      // In the drain the shadow still pops one cell per read, so its size
+      // follows the queue's count while the head is held.
+      if (deq_take) begin
+        last_read[deq_voq] = int'(deq_cell);
+        head_by_commit[deq_voq] = 1'b0;
+        pkt_sent[deq_voq]++;
+        if (pkt_cells[deq_voq].size() != 0 && pkt_sent[deq_voq] == pkt_cells[deq_voq][0]) begin
+          void'(pkt_cells[deq_voq].pop_front());
+          pkt_sent[deq_voq] = 0;
+        end
+      end
       if (deq_take && voq_size[deq_voq] != 0) begin
         cell_owner[voq_order[deq_voq][0]] = -1;
         void'(voq_order[deq_voq].pop_front());
         queue_update(deq_voq);
       end
       if (splice_take) queue_clear(flush_voq);
+
+      // A link not followed holds the head on the cell just read, unless
+      // the queue is empty or a commit to the empty queue has set the head
+      if (hdr_uc && (draining || hdr_link_bad) && voq_size[hdr_voq] != 0 &&
+          !head_by_commit[hdr_voq])
+        held_head[hdr_voq] = last_read[hdr_voq];
 
       // Multicast packets leave their class queue in commit order
       if (mc_adm_take && mc_order[mc_adm_class].size() != 0)
@@ -377,8 +406,14 @@ module sxb_voq_chk #(
     end
     if (link_a_we) link_shadow[link_a_addr] = link_a_next;
     if (link_b_we) link_shadow[link_b_addr] = link_b_next;
-    if (rst_n && !reinit && uc_commit && !broken)
+    if (rst_n && !reinit && uc_commit) begin
+      if (voq_size[uc_commit_voq] == 0) begin
+        held_head[uc_commit_voq] = -1;
+        head_by_commit[uc_commit_voq] = 1'b1;
+      end
+      pkt_cells[uc_commit_voq].push_back(int'(commit_cells));
       queue_commit(uc_commit_voq, commit_head, commit_cells);
+    end
   end
 
   // Exclusive ownership: a cell is allocated only while it is free and in
@@ -391,8 +426,14 @@ module sxb_voq_chk #(
   end
 
   a_alloc_owned :
-  assert property (alloc_take && !broken |-> alloc_cell_free && alloc_cell_owner < 0)
+  assert property (alloc_take |-> alloc_cell_free && alloc_cell_owner < 0)
   else $error("cell %0d allocated while in use (VOQ %0d)", alloc_cell, alloc_cell_owner);
+  a_drain_alloc_new :
+  assert property (alloc_take && draining |-> !alloc_from_free && int'(alloc_cell) == int'(never_used))
+  else
+    $error(
+        "cell %0d allocated in the drain, the next never-used cell is %0d", alloc_cell, never_used
+    );
   a_commit_owned :
   assert property (!commit_clash)
   else $error("cell %0d committed while free or already queued", commit_clash_cell);
@@ -400,12 +441,30 @@ module sxb_voq_chk #(
   assert property (!return_clash)
   else $error("cell %0d given back while free", return_clash_cell);
 
-  // Order within a VOQ, and a flush takes exactly its cells
+  // Order within a VOQ, and a flush takes exactly its cells. A held head
+  // is read again for every cell time matched in the drain.
+  int deq_expected;
+  always_comb deq_expected = (held_head[deq_voq] >= 0) ? held_head[deq_voq] : voq_head[deq_voq];
+
   a_deq_head :
-  assert property (deq_take && !broken |-> voq_size[deq_voq] != 0 && deq_cell == voq_head[deq_voq])
+  assert property (deq_take |-> voq_size[deq_voq] != 0 && int'(deq_cell) == deq_expected)
+  else $error("VOQ %0d gave cell %0d, its head is %0d", deq_voq, deq_cell, $sampled(deq_expected));
+
+  // Packet boundaries by the committed lengths, which hold in the drain
+  // too, and by the first cell of each chain outside it
+  bit deq_count_first;
+  always_comb deq_count_first = (pkt_sent[deq_voq] == 0);
+
+  a_deq_boundary :
+  assert property (deq_take |-> deq_first == deq_count_first)
   else
     $error(
-        "VOQ %0d gave cell %0d, its head is %0d", deq_voq, deq_cell, $sampled(voq_head[deq_voq])
+        "VOQ %0d dequeued with first %0d after %0d cells of its packet",
+        deq_voq,
+        deq_first,
+        $sampled(
+            pkt_sent[deq_voq]
+        )
     );
   bit deq_cell_first;
   always_comb deq_cell_first = cell_first[deq_cell];
@@ -616,6 +675,9 @@ bind sxb_voq sxb_voq_chk #(
     .chain_cells(u_links.chain_cells_q),
     .abort_return(u_links.abort_return),
     .deq_cell(deq_cell),
+    .hdr_uc(hdr_check && rd_uc_q),
+    .hdr_voq(rd_voq_q),
+    .hdr_link_bad(deq_link_double),
     .mc_take_done(mc_take && mc_deq_done),
     .splice_take(splice_take),
     .splice_head(splice_head),
