@@ -926,10 +926,10 @@ a_flush_cells                   a_flush_chain
 a_flush_bound                   a_flush_bound
 a_deq_queued                    a_deq_queued
 a_len_slot                      a_slots_max
-a_alloc_free                    a_alloc_owned
+a_alloc_free                    a_alloc_owned, a_drain_alloc_new
 a_release_once                  a_return_once
 a_deq_order                     a_deq_head, a_commit_owned
-a_deq_first                     a_deq_first_cell
+a_deq_first                     a_deq_first_cell, a_deq_boundary
 a_adm_order                     a_mc_order
 =============================== =================================================
 
@@ -941,8 +941,10 @@ them.
 The checker was run in the whole tb_voq suite (and voq_radix4 on
 Verilator), in top_ecc_*, top_port_disable_load_r8 and top_random_r8, and in
 the port disable and multicast tests at RADIX 8. Its assertions hold in all
-of them, and the three ECC tests that fail do so for the reasons given in
-Known issues only. Planted faults on copies of the RTL (a flush that splices
+of them. From an uncorrectable word to the reinitialization the buffer
+keeps the cells it reads out of the free list, and the checker counts them
+as their own part of the conservation sum (``a_drain_window`` checks that
+window against the buffer's drain flag). Planted faults on copies of the RTL (a flush that splices
 to the wrong tail, a last cell whose link is always taken, a free list that
 does not count allocations, a dequeue that calls every cell a first cell)
 each made tb_voq fail on these assertions. One planted fault was caught by
