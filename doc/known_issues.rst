@@ -213,6 +213,11 @@ Weaknesses
   reports the pass as a failure.
 * Software must wait for ``FLUSH_DONE`` before it enables a disabled port
   again. Nothing in the block enforces it.
+* ``make pnr`` and ``make synth`` ran on the RTL before the last changes
+  to ``sxb_voq``, ``sxb_egr`` and ``sxb_xpt`` (the reserved length on the
+  row accept report, the header and drain rules after an uncorrectable
+  word). Their figures have not been measured again on the RTL as it
+  stands.
 * ``make pnr`` lays out the RADIX 8 build unit by unit, each unit against
   port budgets of a third of the period, so a path from one unit into
   another is never timed in full after layout. The synthesis of the

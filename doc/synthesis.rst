@@ -396,6 +396,12 @@ own registers ``sxb_voq`` has +40 ps.
 What was run and what was not
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
+The layout ran on the RTL of commit ``25c5ff0``. Later in the same release
+``sxb_voq``, ``sxb_egr`` and ``sxb_xpt`` changed (the reserved length carried
+with the row accept report, a header word broken in a cell and the drain
+after an uncorrectable word), and these three have not been laid out or
+synthesized again since.
+
 The netlist test passed on the flat synthesized build (9.2 minutes of
 synthesis, 0.9 minutes of simulation): the control outputs were unknown
 before the reset and known in every cycle after it, and all 96 packets
