@@ -996,32 +996,13 @@ is an ordinary random test.
 Verilator in CI
 ~~~~~~~~~~~~~~~
 
-CI runs every suite on the simulator and a subset on Verilator. The subset
-builds each testbench once, at its smallest RADIX, and runs every test that
-shares one of those builds:
-
-============== ==============================================================
-Testbench      Tests on Verilator in CI
-============== ==============================================================
-tb_ram_secded  ram_secded, ram_secded_seed7
-tb_csr         csr_radix4
-tb_egr         egr_r4
-tb_voq         voq_radix4
-tb_seq_smoke   seq_smoke_r4
-tb_xpt_smoke   xpt_smoke_r4
-tb_sched       sched_r4_random, sched_r4_random_seed7, sched_pointers,
-               sched_back_to_back, sched_jumbo_hold, sched_class_weights,
-               sched_class_weights_311, sched_class0_reserve, sched_mc_turns,
-               sched_mc_class0
-tb_top         top_random_r4, top_fairness_r4
-============== ==============================================================
-
-The other Verilator runs stay outside CI because of their builds, not their
-run times. A testbench that holds the tile array spends minutes compiling
-C++ for every parameter set, and the RADIX 4 to 16 tests of the suites need
-39 builds besides the subset's, 30 of them with the array. Tests that share a build cost seconds,
-so they are in the subset. The rest are run with ``make test SIM=verilator``
-before a release.
+CI runs every suite on the simulator, and on Verilator the tests of the
+coverage run (dv/coverage/tests.txt, described under Coverage). These build
+each unit testbench and tb_sched once at RADIX 4 and tb_top once at RADIX 8,
+and every test of the list runs on one of those builds, so the coverage run
+is also CI's Verilator run. The other Verilator builds stay outside CI
+because of their C++ compile times, and are run with
+``make test SIM=verilator`` before a release.
 
 Verilator sweep
 ~~~~~~~~~~~~~~~

@@ -41,9 +41,10 @@ What works and is tested at the top level:
   interrupt follow within a stated bound. The port can be enabled again.
 - SECDED on every input memory (data, cell links, headers, packet links and
   multicast records). A single-bit error is corrected and counted, an
-  uncorrectable data word drops its packet at the output, and an
-  uncorrectable link, header or record word reinitializes the input without
-  handing a cell out twice.
+  uncorrectable data or header word drops its packet whole at the output,
+  and an uncorrectable link, header, length or record word reinitializes
+  the input without handing a cell out twice. Until then the input follows
+  no broken word, and every cell it still sends carries ERR.
 - APB4 registers: shadow configuration applied at a round boundary, the
   256-entry group table, per-port statistics, logs and interrupts. The
   software header is `sw/sxb_regs.h`.
@@ -62,16 +63,19 @@ RADIX 64 and every other open point.
 ## Build and test
 
 ```
-make lint     # Verible format check, Verilator -Wall and slang on the shipped builds (see doc/known_issues.rst)
-make elab     # synthesis read of the whole design: no latch, loop, undriven or multiply driven net
-make test     # every test suite in dv/tests/ on the simulator; T=glob selects, SIM=verilator switches
-make synth    # synthesis of the units, the tile array at RADIX 64 and the default build (not in CI)
-make formal   # every SymbiYosys proof in dv/formal/, one job per proof
+make lint      # Verible format check, Verilator -Wall and slang on the shipped builds (see doc/known_issues.rst)
+make elab      # synthesis read of the whole design: no latch, loop, undriven or multiply driven net
+make test      # every test suite in dv/tests/ on the simulator; T=glob selects, SIM=verilator switches
+make coverage  # line, branch and cover-point coverage of a fixed test set on Verilator
+make formal    # every SymbiYosys proof in dv/formal/, one job per proof
+make mutants   # the 30 one-line faults of dv/mutants/table.tsv, each against its test
+make synth     # synthesis of the units, the tile array at RADIX 64 and the default build (not in CI)
+make pnr       # place and route of the RADIX 8 build unit by unit and the array at RADIX 4 (not in CI)
 ```
 
-`make test` is the test command, and `.ci/run` runs lint, elab and the
-tests. The tools behind each step, and their versions, are in
-tools/README.rst.
+`make test` is the test command. `.ci/run` runs lint, elab, coverage,
+formal, mutants and the tests. The tools behind each step, and their
+versions, are in tools/README.rst.
 
 ## Measured results
 
@@ -86,10 +90,13 @@ specification's.
 | Fairness window, one output saturated by every input | one cell per input in every window of RADIX | no bad window at RADIX 4, 8, 16 and 64 | `top_fairness_r*` |
 | Matching equal to the reference matcher | every cell time | no mismatch in any passing test, RADIX 4 to 128 | `sched_*`, `top_*` |
 | Clock, default build, slow corner | 575 MHz (1739 ps) | missed: grant step -595 ps in the tile array, -1041 ps in the default build; accept step +414 ps | `make synth` |
-| Mutants killed | 30 drawn, at most two waived | 25 killed, 3 equivalent, 1 waived, 1 open | `make mutants` |
+| Mutants killed | 30 drawn, at most two waived | 26 killed, 3 proved equivalent, 1 waived | `make mutants` |
 | Scheduler proofs at RADIX 4 | permutation, pointer rule and progress bound proved, depth stated | all four pass, bounded at 13 to 16 cycles, none unbounded | `make formal` |
+| Input buffer proofs at RADIX 4, ING_CELLS 16 | free-list conservation proved, depth stated | all six pass, bounded at 15 to 18 cycles, none unbounded | `make formal` |
+| Line and branch coverage of the RTL | 90% each | COVLINE lines, COVBRANCH branches, all 17 cover points hit | `make coverage` |
+| Layout, RADIX 8 build unit by unit and the array at RADIX 4, WC and BC | routed, no DRC, no negative setup or hold slack | met on the RTL before the last buffer, egress and array changes: worst setup +18 ps (`sxb_voq`), worst hold +16 ps, every routed netlist equal to its RTL | `make pnr` |
 
-doc/synthesis.rst gives the synthesis figures of every unit and the failing
-paths. `make pnr` and coverage are not part of this release. `make formal`
-proves the scheduler's matching, pointer and progress rules at RADIX 4 to a
-bounded depth (verification plan, Formal).
+doc/synthesis.rst gives the synthesis and layout figures of every unit,
+the failing paths of the default build, and the RTL they were measured on.
+doc/verification_plan.rst describes the proofs, their depths and the
+coverage run.
