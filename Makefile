@@ -306,6 +306,7 @@ formal-$(call formal_name,$(1)):
 	case "$$$$mode" in \
 	  bmc) kind="bounded, depth $$$${depth:-20}";; \
 	  prove) kind="unbounded";; \
+	  cover) kind="cover, depth $$$${depth:-20}";; \
 	  *) kind="mode $$$$mode";; \
 	esac; \
 	start=$$$$(date +%s); \
@@ -317,7 +318,7 @@ formal-$(call formal_name,$(1)):
 	result=$$$$(awk 'NR == 1 { print $$$$1 }' $$$$work/status 2>/dev/null); \
 	[ $$$$code -eq 124 ] && result=TIMEOUT; \
 	verdict=FAIL; \
-	if [ $$$$code -eq 0 ] && [ "$$$$result" = PASS ] && { [ "$$$$mode" = bmc ] || [ "$$$$mode" = prove ]; }; then \
+	if [ $$$$code -eq 0 ] && [ "$$$$result" = PASS ] && { [ "$$$$mode" = bmc ] || [ "$$$$mode" = prove ] || [ "$$$$mode" = cover ]; }; then \
 	  verdict=PASS; fi; \
 	line=$$$$(printf '%-4s %-24s %-8s %-20s %5d s, cpu %s s' $$$$verdict $$$$proof "$$$${result:-ERROR}" "$$$$kind" \
 	  $$$$seconds "$$$${cpu:--}"); \

@@ -93,14 +93,14 @@ Targets missed
   buffer for about one and a half cycles (-832 ps), and ``sxb_voq``,
   ``sxb_seq`` and ``sxb_csr`` miss by 143, 17 and 56 ps between their own
   registers.
-* Branch coverage of two files. ``make coverage`` measures 99.3% of the
-  lines and 98.3% of the branches in total, but 85.7% of the branches of
-  ``sxb_voq_ecc.v`` and 89.1% of those of ``sxb_voq_mc.v`` (Sullana-XBAR
-  verification plan, Coverage). The missed arms are a second chain waiting
-  to be freed in a multicast lane, the log address of a bad record in the
-  second admission candidate, a flush adjusting an admitted packet that
-  waits behind the active one, a free-list link error logged first, and an
-  ECC count saturated by eight errors in one cycle.
+* Branch coverage of one file. ``make coverage`` measures 99.4% of the
+  lines and 98.6% of the branches in total, against the 90% asked, but
+  85.7% of the branches of ``sxb_voq_ecc.v`` (Sullana-XBAR verification
+  plan, Coverage). Its missed arms are a free-list link error logged first
+  and an ECC count saturated by eight errors in one cycle. ``sxb_voq_mc.v``
+  has 90.4% of its branches; its missed arms include a second chain waiting
+  to be freed in a multicast lane and the log address of a bad record in
+  the second admission candidate.
 * CI takes longer than its ten-minute aim. The full suite took 14.5 minutes
   with six jobs on a loaded machine, and CI adds lint, elaboration, the
   Verilator subset and the mutants beside it.
