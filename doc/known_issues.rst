@@ -151,32 +151,25 @@ Verilator
 
 Every testbench runs on Verilator 5.052 at RADIX 4 to 16, and
 doc/verification_plan.rst lists the results of the last sweep. CI runs the
-subset named there.
+tests of the coverage run on Verilator.
 
 * ``top_rand_init_r8`` does not build on Verilator, because its file list
   (tools/top_rand_init.f) holds the simulator's random-start options.
   ``top_rand_init_r8_vl`` runs the same test with
   ``+verilator+rand+reset+2``.
-* ``top_port_disable_load_r8`` and ``top_port_disable_stalled_r8`` pass on
-  the simulator and fail on Verilator, whose random numbers for the same
-  seed may differ. In the first, the ``EGR_DISCARD`` counter of port 5 reads
-  6 where the scoreboard allows 1 to 5 (cycle 23422, seed 8). In the second,
-  the reference matcher reports at cycle 785 (seed 10) that an admission of
-  input 6 on lane 1, 41 cells long, over-commits output 6 (room 22), the
-  same report as in ``top_port_disable_load_r16``. Neither failure has been
-  looked into, so it is not known whether the traffic or a fault makes it.
-  Both tests are in the coverage run, so ``make coverage`` prints its
-  figures without their data and exits 1. They are not in
-  dv/tests/known_fail.txt, which is shared by both simulators.
+* ``top_port_disable_load_r8`` and ``top_port_disable_stalled_r8`` failed
+  on Verilator before the reference model learned the pending first-cell
+  rule and the discard counts of a disabled output (the same groups 1 and 2
+  as the seed sweep). Both pass in the coverage run of the CI rehearsal.
 * A Verilator build of tb_top for ``make test`` spends most of its time in
   the C++ compiler at ``-Os`` on one coroutine of about 150,000 lines, the
   testbench's test sequence. The build of ``top_random_r8`` took 1,458 s on
   the shared machine. The coverage builds compile at ``-O0``, and the same
   testbench built in 352 s there.
-* The two tb_top tests of the CI subset (``top_random_r4``,
-  ``top_fairness_r4``) still carry a limit of 1,800 s, set when a test's
-  time-out included its build. The runner now builds in a step of its own,
-  so the limit could go back to 600 s, but it has not been changed.
+* ``top_random_r4`` and ``top_fairness_r4`` still carry a limit of 1,800 s,
+  set when a test's time-out included its Verilator build. The runner now
+  builds in a step of its own, so the limit could go back to 600 s, but it
+  has not been changed.
 * Eight tests of tb_top (the three at RADIX 16, ``top_dw256`` and the four
   with 4 or 16 beats per cell) have not been run on Verilator. Of the tests
   added with the flush and reinitialization, those at RADIX 8 ran in the

@@ -1117,56 +1117,45 @@ tb_top         RADIX 8    34 tests: random traffic, drops and occupancy,
                           reset and random start, and registers
 ============== ========== ====================================================
 
-Two tests of the run fail on Verilator and pass on the simulator, so the
-figures below leave out their data and ``make coverage`` exits 1 until they
-pass (see Known issues, Verilator): ``top_port_disable_load_r8``
-and ``top_port_disable_stalled_r8``.
-
 Results
 ~~~~~~~
 
-We ran the target three times with ``JOBS=2`` on the shared machine, and
-every run gave the figures below. Two runs made every build. At a load of
-45 to 60 on the eight cores the first took 25 minutes, with 747 s for the
-build of tb_top. At a load of 25 to 35 the third took 634 s (10.6 minutes),
-with 352 s for that build, 34 to 104 s for each of the others, and 1,441 s
-of CPU time for all builds and tests. The second run reused the builds,
-because Verilator skips a build whose inputs have not changed, and took
-425 s. The time on an idle machine with eight jobs has not been measured.
-The CPU time alone would fill eight cores for about three minutes, and the
-build of tb_top, which the 34 tests of tb_top wait for, is the longest step.
+The figures below come from the run of ``make coverage`` inside a
+rehearsal of CI from a fresh clone, with eight jobs on an otherwise quiet
+machine (``make formal`` and ``make lint`` ran beside it). It made every
+build and took 330 s, and all 52 tests passed.
 
 ========================= =============== ===============
 RTL file                  Lines           Branches
 ========================= =============== ===============
 sxb_ing.v                 122/122 100.0%  54/54 100.0%
-sxb_voq.v                 44/44 100.0%    14/14 100.0%
-sxb_voq_read.v            61/61 100.0%    22/22 100.0%
+sxb_voq_read.v            66/66 100.0%    24/24 100.0%
 sxb_voq_queue.v           140/140 100.0%  46/46 100.0%
 sxb_voq_ecc.v             67/70 95.7%     12/14 85.7%
-sxb_voq_links.v           128/128 100.0%  38/38 100.0%
-sxb_voq_mc.v              223/234 95.3%   82/92 89.1%
+sxb_voq_links.v           135/135 100.0%  40/40 100.0%
+sxb_voq.v                 48/48 100.0%    18/18 100.0%
 sxb_xbar.v                46/46 100.0%    18/18 100.0%
-sxb_egr.v                 242/242 100.0%  115/116 99.1%
-sxb_egr_tx.v              142/142 100.0%  54/54 100.0%
-sxb_csr.v                 242/244 99.2%   95/98 96.9%
+sxb_egr.v                 241/241 100.0%  115/116 99.1%
 sxb_csr_grp.v             51/51 100.0%    30/30 100.0%
 sxb_csr_stats.v           22/22 100.0%    10/10 100.0%
+sxb_csr.v                 244/244 100.0%  97/98 99.0%
+sxb_egr_tx.v              142/142 100.0%  54/54 100.0%
+sxb_voq_mc.v              223/234 95.3%   85/94 90.4%
 sxb_ram_sp.v              15/15 100.0%    10/10 100.0%
-sxb_xpt.v                 163/163 100.0%  66/66 100.0%
 sxb_tile.v                198/198 100.0%  82/82 100.0%
 sxb_garb.v                70/70 100.0%    44/44 100.0%
 sxb_aarb.v                16/16 100.0%    10/10 100.0%
-sxb_seq.v                 62/62 100.0%    14/14 100.0%
+sxb_xpt.v                 169/169 100.0%  70/70 100.0%
 sxb_seq_adm.v             73/73 100.0%    22/22 100.0%
 sxb_seq_col.v             86/86 100.0%    50/50 100.0%
 sxb_seq_pick.v            2/2 100.0%      4/4 100.0%
+sxb_seq.v                 62/62 100.0%    14/14 100.0%
 sxb_seq_flush.v           50/50 100.0%    20/20 100.0%
-total                     2265/2281 99.3% 912/928 98.3%
+total                     2288/2302 99.4% 929/942 98.6%
 ========================= =============== ===============
 
 Both totals and every file's line figure meet the target of 90%. The branch
-figures of sxb_voq_ecc.v and sxb_voq_mc.v miss it. The uncovered code is:
+figure of sxb_voq_ecc.v misses it. The uncovered code is:
 
 =============================== ==========================================
 Place                           What is not reached
