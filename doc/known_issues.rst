@@ -117,11 +117,9 @@ Targets missed
   pdr run was far from closing, and k-induction was not tried. The proofs
   leave out port disable, flushes and reinitialization, and all but the
   unicast pointer proof run with one class.
-* ``make formal`` took 18 minutes on the loaded shared machine, more than
-  the ten minutes aimed at, because each proof got about a sixth of a core.
-  Its proofs used 74 to 234 s of CPU time each, so the four side by side
-  should take about four minutes on a quiet machine, but that has not been
-  measured.
+* ``make formal`` took 9.3 minutes in the CI rehearsal, where its eleven
+  proofs ran side by side with coverage and lint on eight cores, using 50 to
+  237 s of CPU time each. Its own aim was about ten minutes.
 
 Mutants
 -------
