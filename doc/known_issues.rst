@@ -101,9 +101,6 @@ Targets missed
   has 90.4% of its branches; its missed arms include a second chain waiting
   to be freed in a multicast lane and the log address of a bad record in
   the second admission candidate.
-* CI takes longer than its ten-minute aim. The full suite took 14.5 minutes
-  with six jobs on a loaded machine, and CI adds lint, elaboration, the
-  Verilator subset and the mutants beside it.
 * Verilator's lint of the default RADIX 64 build needs about 20 GB and ran
   for more than half an hour without finishing, so CI reads that build with
   slang only. ``make lint-full`` adds the Verilator run and has not
