@@ -227,6 +227,12 @@ def run_test(test, build, args):
     return True, "", elapsed
 
 
+def longest_first(tests):
+    # A test's time limit stands for its length, and the long runs start first
+    # so that they do not end the suite alone
+    return sorted(tests, key=lambda test: -test.timeout_s)
+
+
 def log_tail(path, lines):
     try:
         with open(path, errors="replace") as handle:
@@ -316,7 +322,7 @@ def main():
             for build in sorted(builds.values(), key=lambda b: -len(b.tests)):
                 pending[build_pool.submit(run_build, build, args)] = ("build", build)
             if not args.build_cmd:
-                for test in runnable:
+                for test in longest_first(runnable):
                     pending[test_pool.submit(run_test, test, None, args)] = ("test", test)
             while pending:
                 done, _ = concurrent.futures.wait(
@@ -341,7 +347,7 @@ def main():
                         else:
                             print(f"BUILD {item.describe()} made in {elapsed:.1f} s "
                                   f"for {len(item.tests)} tests", flush=True)
-                            for test in item.tests:
+                            for test in longest_first(item.tests):
                                 pending[test_pool.submit(run_test, test, item, args)] = ("test", test)
                     else:
                         try:
