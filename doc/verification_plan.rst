@@ -978,7 +978,16 @@ the suite line sets ``+timeout_s``). At most two builds run at once, because
 a build of tb_top can take 3 to 4 GB, and a build's tests start as soon as it
 is made. A build that fails or runs out of time fails every test that needs
 it, and its log is in the build folder under ``build/test/verilator/``. The
-simulator has no build step, so its tests run as before.
+simulator has no build step. It keeps its compiled work in
+``build/test/poppy_cache``, so tests of one testbench and parameter set
+compile once between them.
+
+Tests start in the order of their limits, longest first, so that the
+RADIX 64 and 128 runs do not finish the suite alone. Those runs hold 3.5 to
+9.5 GB each (``sched_r128_random_long`` the most), and their suite lines
+give that peak with ``+mem_gb``. The runner lets tests start only while the
+sum of their figures (1 GB where none is given) stays within the memory
+available when it starts, less 2 GB, so they never all run at once.
 
 With the build step, ``make test SIM=verilator T='voq_*,egr_*'`` made 24
 builds and passed its 25 tests in 11 minutes with ``JOBS=2`` on the shared

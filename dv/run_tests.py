@@ -20,6 +20,7 @@ DEFAULT_SEED = 1
 DEFAULT_TIMEOUT_S = 600
 DEFAULT_BUILD_TIMEOUT_S = 3600
 DEFAULT_MAX_BUILDS = 2
+DEFAULT_MEM_GB = 1
 VERDICT = re.compile(r"^\s*TEST (PASSED|FAILED)\s*$")
 
 
@@ -33,6 +34,7 @@ class Test:
         self.source = source
         self.seed = DEFAULT_SEED
         self.timeout_s = DEFAULT_TIMEOUT_S
+        self.mem_gb = DEFAULT_MEM_GB
         self.problem = None
 
 
@@ -62,6 +64,8 @@ def parse_suites(patterns):
                         test.params.append((key, value))
                     elif word.startswith("+timeout_s="):
                         test.timeout_s = int(word.split("=", 1)[1])
+                    elif word.startswith("+mem_gb="):
+                        test.mem_gb = float(word.split("=", 1)[1])
                     elif word.startswith("+seed="):
                         test.seed = int(word.split("=", 1)[1])
                         test.plusargs.append(word)
@@ -115,6 +119,37 @@ def run_command(command, log, deadline):
     finally:
         with RUNNING_GUARD:
             RUNNING.discard(process)
+
+
+# Gigabytes that the running tests may hold together. A suite line gives a
+# large run's peak with +mem_gb, so that the RADIX 64 and 128 runs do not all
+# start at once and push the machine into swap.
+class MemoryBudget:
+    def __init__(self, total):
+        self.total = total
+        self.free = total
+        self.cond = threading.Condition()
+
+    def take(self, amount):
+        amount = min(amount, self.total)
+        with self.cond:
+            while self.free < amount and not STOPPING.is_set():
+                self.cond.wait(timeout=1.0)
+            self.free -= amount
+        return amount
+
+    def give(self, amount):
+        with self.cond:
+            self.free += amount
+            self.cond.notify_all()
+
+
+def available_gb():
+    with open("/proc/meminfo") as handle:
+        for line in handle:
+            if line.startswith("MemAvailable:"):
+                return int(line.split()[1]) / 1048576.0
+    raise RuntimeError("no MemAvailable line in /proc/meminfo")
 
 
 def stop_all():
@@ -188,6 +223,14 @@ def run_build(build, args):
 
 
 def run_test(test, build, args):
+    held = args.memory.take(test.mem_gb)
+    try:
+        return run_test_alone(test, build, args)
+    finally:
+        args.memory.give(held)
+
+
+def run_test_alone(test, build, args):
     workdir = build.workdir if build else os.path.join(args.outdir, args.sim_name, test.top)
     os.makedirs(workdir, exist_ok=True)
     log_path = os.path.join(args.outdir, f"{test.name}.log")
@@ -260,8 +303,12 @@ def main():
     parser.add_argument("--max-builds", type=int, default=DEFAULT_MAX_BUILDS)
     parser.add_argument("--run-cmd", required=True)
     parser.add_argument("--param-format", default="-G{name}={value}")
+    parser.add_argument("--mem-gb", type=float, default=0.0,
+                        help="memory the tests may hold together (default: available less 2 GB)")
     args = parser.parse_args()
     args.jobs = max(1, args.jobs)
+    args.memory = MemoryBudget(args.mem_gb if args.mem_gb > 0 else max(2.0, available_gb() - 2.0))
+    print(f"memory for tests: {args.memory.total:.1f} GB", flush=True)
 
     files, tests = parse_suites(args.suites)
     known = read_known(args.known)
