@@ -4,7 +4,7 @@
 # Simulation, as templates that dv/run_tests.py fills in
 SIM_DEFAULT := poppy
 SIM_BUILD_poppy :=
-SIM_RUN_poppy := poppy sim -f {filelist} --top {top} --seed {seed} --threads 1 --cache {outdir}/poppy_cache {params} {plusargs}
+SIM_RUN_poppy := poppy sim -f {filelist} --top {top} --seed {seed} --threads 1 --cache {outdir}/sim_cache {params} {plusargs}
 SIM_PARAM_poppy := -G{name}={value}
 
 # Lint read of the whole design: latches, loops, undriven and multiply driven nets
