@@ -979,7 +979,7 @@ a build of tb_top can take 3 to 4 GB, and a build's tests start as soon as it
 is made. A build that fails or runs out of time fails every test that needs
 it, and its log is in the build folder under ``build/test/verilator/``. The
 simulator has no build step. It keeps its compiled work in
-``build/test/poppy_cache``, so tests of one testbench and parameter set
+``build/test/sim_cache``, so tests of one testbench and parameter set
 compile once between them.
 
 Tests start in the order of their limits, longest first, so that the
