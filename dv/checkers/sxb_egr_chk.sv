@@ -5,7 +5,8 @@ module sxb_egr_chk #(
     parameter DATA_W = 128,
     parameter CELL_BEATS = 8,
     parameter NUM_CLASSES = 4,
-    parameter EGR_CELLS = 256
+    parameter EGR_CELLS = 256,
+    parameter MAX_PKT_CELLS = 72
 ) (
     input wire clk,
     input wire rst_n,
@@ -28,10 +29,12 @@ module sxb_egr_chk #(
     input wire hdr_err,
     input wire [8:0] hdr_len,
     input wire arr_alloc,
+    input wire arr_stray,
+    input wire arr_restart,
     input wire [$clog2(EGR_CELLS)-1:0] arr_new_cell,
     input wire [$clog2(2*RADIX*NUM_CLASSES)-1:0] arr_ctx,
-    input wire [2*RADIX*NUM_CLASSES-1:0] ctx_active,
-    input wire [2*RADIX*NUM_CLASSES-1:0] ctx_clear,
+    input wire pg_clear,
+    input wire [$clog2(2*RADIX*NUM_CLASSES)-1:0] pg_clear_ctx,
 
     // Reassembly memory
     input wire wr_now,
@@ -45,6 +48,11 @@ module sxb_egr_chk #(
     input wire [$clog2(EGR_CELLS)-1:0] fl_splice_head,
     input wire [$clog2(EGR_CELLS)-1:0] fl_splice_tail,
     input wire [$clog2(EGR_CELLS+1)-1:0] fl_splice_cells,
+    input wire fl_drop,
+    input wire [$clog2(EGR_CELLS)-1:0] drop_head,
+    input wire [$clog2(EGR_CELLS)-1:0] drop_tail,
+    input wire [$clog2(EGR_CELLS+1)-1:0] drop_cells,
+    input wire [$clog2(EGR_CELLS+1)-1:0] drop_reserved,
     input wire [$clog2(EGR_CELLS)-1:0] link_next[EGR_CELLS],
     input wire err_done,
     input wire sp_err_valid,
@@ -55,11 +63,17 @@ module sxb_egr_chk #(
     // Credits and discards
     input wire egr_cred_valid,
     input wire [$clog2(EGR_CELLS+1)-1:0] egr_cred_cnt,
+    input wire egr_err_drop,
     input wire [2:0] disc_pend_q
 );
 
   localparam CELL_W = $clog2(EGR_CELLS);
   localparam CRED_W = $clog2(EGR_CELLS + 1);
+  localparam NUM_CTX = 2 * RADIX * NUM_CLASSES;
+
+  // Set by a testbench that sends stray cells on purpose, which turns off the
+  // statements of the normal flow below
+  bit stray_allowed = 1'b0;
 
   default clocking cb @(posedge clk);
   endclocking
@@ -139,43 +153,78 @@ module sxb_egr_chk #(
   assert property (xb_eg_sop |-> !seq_phase[0])
   else $error("cell arrived in an odd phase");
 
-  // Contexts
-  a_continuation_active :
-  assert property (arr_alloc && !hdr_first |-> ctx_active[arr_ctx])
-  else $error("continuation cell for context %0d with no packet", arr_ctx);
-
-  a_first_idle :
-  assert property (arr_alloc && hdr_first |-> !ctx_active[arr_ctx] || ctx_clear[arr_ctx])
-  else $error("first cell for context %0d over a partial packet", arr_ctx);
-
-  // The egress ends a packet after the length its first cell brought, which
-  // is the length the scheduler reserved and a purge would return. The LAST
-  // flag of every header without ERR must agree with that count.
-  localparam NUM_CTX = 2 * RADIX * NUM_CLASSES;
+  // Contexts. We keep our own open flag per context from the lengths and
+  // counts, and check every arrival against it.
   int   ctx_len   [NUM_CTX];
   int   ctx_cells [NUM_CTX];
+  bit   ctx_open  [NUM_CTX];
   logic count_last;
+  logic model_open;
+  logic len_bad;
 
   always_comb begin
     if (hdr_first) count_last = (int'(hdr_len) == 1);
     else count_last = (ctx_cells[arr_ctx] + 1 == ctx_len[arr_ctx]);
+    model_open = ctx_open[arr_ctx] && !(pg_clear && pg_clear_ctx == arr_ctx);
+    len_bad = (hdr_len == '0) || (int'(hdr_len) > MAX_PKT_CELLS);
   end
 
-  always @(posedge clk) begin
-    if (rst_n && arr_alloc) begin
-      if (hdr_first) begin
-        ctx_len[arr_ctx]   = int'(hdr_len);
-        ctx_cells[arr_ctx] = 1;
-      end else begin
-        ctx_cells[arr_ctx]++;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      foreach (ctx_open[ctx]) ctx_open[ctx] = 1'b0;
+    end else begin
+      if (pg_clear) ctx_open[pg_clear_ctx] = 1'b0;
+      if (arr_alloc) begin
+        if (hdr_first) begin
+          ctx_len[arr_ctx]   = int'(hdr_len);
+          ctx_cells[arr_ctx] = 1;
+        end else begin
+          ctx_cells[arr_ctx]++;
+        end
+        ctx_open[arr_ctx] = (ctx_cells[arr_ctx] != ctx_len[arr_ctx]);
       end
     end
   end
 
-  a_first_len :
-  assert property (arr_alloc && hdr_first |-> hdr_len != '0)
-  else $error("first cell for context %0d with no length", arr_ctx);
+  // Statements of the normal flow: a purge comes only after the drain, so no
+  // cell arrives for a context without an open packet, and a first cell never
+  // meets one
+  a_continuation_open :
+  assert property (xb_eg_sop && !hdr_first && !stray_allowed |-> model_open)
+  else $error("continuation cell for context %0d with no packet", arr_ctx);
 
+  a_first_idle :
+  assert property (xb_eg_sop && hdr_first && !stray_allowed |-> !model_open)
+  else $error("first cell for context %0d over a partial packet", arr_ctx);
+
+  a_first_len :
+  assert property (xb_eg_sop && hdr_first && !stray_allowed |-> !len_bad)
+  else $error("first cell for context %0d with length %0d", arr_ctx, hdr_len);
+
+  // Arrival rules of the egress, in every flow
+  a_stray_discarded :
+  assert property (xb_eg_sop |-> arr_stray == (hdr_first ? len_bad : !model_open))
+  else $error("context %0d: stray decision %b is wrong", arr_ctx, arr_stray);
+
+  a_stray_no_cell :
+  assert property (arr_stray |-> !arr_alloc)
+  else $error("stray cell for context %0d took a cell", arr_ctx);
+
+  a_restart :
+  assert property (xb_eg_sop |-> arr_restart == (hdr_first && !len_bad && model_open))
+  else $error("context %0d: drop of the open packet is %b", arr_ctx, arr_restart);
+
+  a_stray_counted :
+  assert property (arr_stray || arr_restart |-> ##2 egr_err_drop)
+  else $error("discarded cell or dropped packet not counted");
+
+  a_sop_spacing :
+  assert property (xb_eg_sop |=> !xb_eg_sop [* 3])
+  else $error("cells closer than four cycles");
+
+  // The egress ends a packet after the length its first cell brought, which
+  // is the length the scheduler reserved and a purge would return. The LAST
+  // flag of every header without ERR must agree with that count.
   a_last_count :
   assert property (arr_alloc && !hdr_err |-> hdr_last == count_last)
   else $error("context %0d: LAST is %b where the count gives %b", arr_ctx, hdr_last, count_last);
@@ -185,7 +234,7 @@ module sxb_egr_chk #(
   int stored_count;
   int freed_cells;
   int walk_cells;
-  int walk_errors;
+  int drop_walk;
   logic [CRED_W-1:0] expected_cred;
 
   function automatic int chain_length(input logic [CELL_W-1:0] head, input logic [CELL_W-1:0] tail);
@@ -213,6 +262,21 @@ module sxb_egr_chk #(
         stored_count--;
         freed_cells = 1;
       end
+      drop_walk = 0;
+      if (fl_drop) begin
+        drop_walk = chain_length(drop_head, drop_tail);
+        if (drop_walk != int'(drop_cells)) begin
+          $error("dropped chain holds %0d cells, %0d counted", drop_walk, drop_cells);
+        end
+        cell_id = drop_head;
+        for (int step = 0; step < drop_walk && step < EGR_CELLS; step++) begin
+          if (!stored[cell_id]) $error("dropped cell %0d not held", cell_id);
+          stored[cell_id] = 1'b0;
+          stored_count--;
+          cell_id = link_next[cell_id];
+        end
+        freed_cells += drop_walk;
+      end
       if (fl_splice) begin
         walk_cells = chain_length(fl_splice_head, fl_splice_tail);
         if (walk_cells != int'(fl_splice_cells)) begin
@@ -225,7 +289,7 @@ module sxb_egr_chk #(
           stored_count--;
           cell_id = link_next[cell_id];
         end
-        freed_cells = walk_cells;
+        freed_cells += walk_cells;
       end
       if (arr_alloc) begin
         if (fl_free_cnt == '0) $error("cell arrived with no free cell");
@@ -233,7 +297,8 @@ module sxb_egr_chk #(
         stored[arr_new_cell] = 1'b1;
         stored_count++;
       end
-      expected_cred <= CRED_W'(freed_cells + (sp_take_pg ? int'(pg_reserved) - walk_cells : 0));
+      expected_cred <= CRED_W'(freed_cells + (sp_take_pg ? int'(pg_reserved) - walk_cells : 0) +
+                               (fl_drop ? int'(drop_reserved) - drop_walk : 0));
     end
   end
 
@@ -256,7 +321,8 @@ module sxb_egr_chk #(
   else $error("reassembly memory overflow");
 
   a_one_free_op :
-  assert property (!(fl_push && fl_splice) && !(fl_push && arr_alloc))
+  assert property (!(fl_push && fl_splice) && !(fl_push && arr_alloc) &&
+                   !(fl_drop && (fl_splice || arr_alloc)))
   else $error("two free list operations in one cycle");
 
   a_error_drop_kept :
@@ -265,11 +331,11 @@ module sxb_egr_chk #(
 
   // Credits: cells freed plus the rest of a purged reservation
   a_credit_return :
-  assert property (fl_push || fl_splice |=> egr_cred_valid && egr_cred_cnt == expected_cred)
+  assert property (fl_push || fl_splice || fl_drop |=> egr_cred_valid && egr_cred_cnt == expected_cred)
   else $error("credit return %0d, expected %0d", $sampled(egr_cred_cnt), $sampled(expected_cred));
 
   a_credit_idle :
-  assert property (!(fl_push || fl_splice) |=> !egr_cred_valid)
+  assert property (!(fl_push || fl_splice || fl_drop) |=> !egr_cred_valid)
   else $error("credit returned with no cell freed");
 
 endmodule
@@ -279,7 +345,8 @@ bind sxb_egr sxb_egr_chk #(
     .DATA_W(DATA_W),
     .CELL_BEATS(CELL_BEATS),
     .NUM_CLASSES(NUM_CLASSES),
-    .EGR_CELLS(EGR_CELLS)
+    .EGR_CELLS(EGR_CELLS),
+    .MAX_PKT_CELLS(MAX_PKT_CELLS)
 ) u_egr_chk (
     .clk(clk),
     .rst_n(rst_n),
@@ -298,10 +365,12 @@ bind sxb_egr sxb_egr_chk #(
     .hdr_err(hdr_err),
     .hdr_len(hdr_len),
     .arr_alloc(arr_alloc),
+    .arr_stray(arr_stray),
+    .arr_restart(arr_restart),
     .arr_new_cell(arr_new_cell),
     .arr_ctx(arr_ctx),
-    .ctx_active(ctx_active),
-    .ctx_clear(ctx_clear),
+    .pg_clear(pg_clear),
+    .pg_clear_ctx(pg_clear_ctx),
     .wr_now(wr_now),
     .ram_read(tx_ram_read),
     .fl_free_cnt(fl_free_cnt),
@@ -311,6 +380,11 @@ bind sxb_egr sxb_egr_chk #(
     .fl_splice_head(fl_splice_head),
     .fl_splice_tail(fl_splice_tail),
     .fl_splice_cells(fl_splice_cells),
+    .fl_drop(fl_drop),
+    .drop_head(ctx_old_head),
+    .drop_tail(ctx_old_tail),
+    .drop_cells(ctx_old_count),
+    .drop_reserved(ctx_old_len),
     .link_next(link_next),
     .err_done(err_done),
     .sp_err_valid(sp_err_valid),
@@ -319,5 +393,6 @@ bind sxb_egr sxb_egr_chk #(
     .pg_reserved(pg_reserved),
     .egr_cred_valid(egr_cred_valid),
     .egr_cred_cnt(egr_cred_cnt),
+    .egr_err_drop(egr_err_drop),
     .disc_pend_q(disc_pend_q)
 );

@@ -144,18 +144,48 @@ module sxb_egr #(
   reg [CELL_BYTE_W-1:0] cell_bytes_less[0:EGR_CELLS-1];
   reg cell_last[0:EGR_CELLS-1];
 
+  // Context record read for the arriving cell
+  wire [CTX_REC_W-1:0] ctx_rdata;
+  wire [EGR_CELL_W-1:0] ctx_old_head = ctx_rdata[CTX_HEAD_LSB+:EGR_CELL_W];
+  wire [EGR_CELL_W-1:0] ctx_old_tail = ctx_rdata[CTX_TAIL_LSB+:EGR_CELL_W];
+  wire [CRED_W-1:0] ctx_old_count = ctx_rdata[CTX_COUNT_LSB+:CRED_W];
+  wire [CRED_W-1:0] ctx_old_len = ctx_rdata[CTX_LEN_LSB+:CRED_W];
+  wire ctx_old_err = ctx_rdata[CTX_ERR_BIT];
+
   // Free list, never-used cells first
   reg [CRED_W-1:0] fl_never_cnt;
   reg [EGR_CELL_W-1:0] fl_head;
   reg [CRED_W-1:0] fl_free_cnt;
 
   wire fl_never_left = (fl_never_cnt != ALL_CELLS);
-  wire arr_alloc = xb_eg_sop;
+
+  // Open packets, one flag per context. A flag is set by an arriving cell
+  // that leaves its packet short of the reserved length, and cleared by the
+  // cell that completes it or by a purge.
+  reg [NUM_CTX-1:0] ctx_open;
+
+  wire pg_clear;
+  wire [CTX_W-1:0] pg_clear_ctx;
+  wire [CTX_W-1:0] arr_ctx = ctx_of(hdr_mc, hdr_src, hdr_class);
+
+  // Arrival checks. A continuation with no open packet, or a first cell with
+  // a length no reservation can have, is discarded before it takes a cell,
+  // because linking it would chain a freed cell or overrun the memory. A
+  // first cell over an open packet drops that packet whole (drop below).
+  localparam integer MAX_CELLS_INT = MAX_PKT_CELLS;
+  localparam [LEN_W-1:0] MAX_LEN = MAX_CELLS_INT[LEN_W-1:0];
+
+  wire arr_open = ctx_open[arr_ctx] && !(pg_clear && (pg_clear_ctx == arr_ctx));
+  wire arr_len_bad = (hdr_len == {LEN_W{1'b0}}) || (hdr_len > MAX_LEN);
+  wire arr_stray = xb_eg_sop && (hdr_first ? arr_len_bad : !arr_open);
+  wire arr_alloc = xb_eg_sop && !arr_stray;
+  wire arr_restart = arr_alloc && hdr_first && arr_open;
   wire fl_pop = arr_alloc && !fl_never_left;
 
   wire fl_push;
   wire [EGR_CELL_W-1:0] fl_push_cell;
   wire fl_splice;
+  wire fl_drop;
   wire [EGR_CELL_W-1:0] fl_splice_head;
   wire [EGR_CELL_W-1:0] fl_splice_tail;
   wire [CRED_W-1:0] fl_splice_cells;
@@ -178,17 +208,22 @@ module sxb_egr #(
         fl_head <= link_next[fl_head];
       end else if (fl_push) begin
         fl_head <= fl_push_cell;
+      end else if (fl_drop) begin
+        fl_head <= ctx_old_head;
       end else if (fl_splice) begin
         fl_head <= fl_splice_head;
       end
 
       fl_free_cnt <= fl_free_cnt + {{(CRED_W - 1) {1'b0}}, fl_push} +
-          (fl_splice ? fl_splice_cells : {CRED_W{1'b0}}) - {{(CRED_W - 1) {1'b0}}, arr_alloc};
+          (fl_splice ? fl_splice_cells : {CRED_W{1'b0}}) +
+          (fl_drop ? ctx_old_count : {CRED_W{1'b0}}) - {{(CRED_W - 1) {1'b0}}, arr_alloc};
     end
   end
 
   // Arrival, first cycle: allocate, read the context
   reg arr_valid_s1;
+  reg arr_stray_s1;
+  reg arr_restart_s1;
   reg [EGR_CELL_W-1:0] arr_cell_s1;
   reg arr_first_s1;
   reg arr_err_s1;
@@ -198,13 +233,15 @@ module sxb_egr #(
   reg [CLASS_W-1:0] arr_class_s1;
   reg arr_mc_s1;
 
-  wire [CTX_W-1:0] arr_ctx = ctx_of(hdr_mc, hdr_src, hdr_class);
-
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      arr_valid_s1 <= 1'b0;
+      arr_valid_s1   <= 1'b0;
+      arr_stray_s1   <= 1'b0;
+      arr_restart_s1 <= 1'b0;
     end else begin
-      arr_valid_s1 <= arr_alloc;
+      arr_valid_s1   <= arr_alloc;
+      arr_stray_s1   <= arr_stray;
+      arr_restart_s1 <= arr_restart;
     end
   end
 
@@ -227,7 +264,6 @@ module sxb_egr #(
   wire ctx_we;
   wire [CTX_W-1:0] ctx_addr;
   wire [CTX_REC_W-1:0] ctx_wdata;
-  wire [CTX_REC_W-1:0] ctx_rdata;
 
   sxb_ram_sp #(
       .DEPTH(NUM_CTX),
@@ -242,12 +278,6 @@ module sxb_egr #(
   );
 
   // Arrival, second cycle: update the context and link the new cell
-  wire [EGR_CELL_W-1:0] ctx_old_head = ctx_rdata[CTX_HEAD_LSB+:EGR_CELL_W];
-  wire [EGR_CELL_W-1:0] ctx_old_tail = ctx_rdata[CTX_TAIL_LSB+:EGR_CELL_W];
-  wire [CRED_W-1:0] ctx_old_count = ctx_rdata[CTX_COUNT_LSB+:CRED_W];
-  wire [CRED_W-1:0] ctx_old_len = ctx_rdata[CTX_LEN_LSB+:CRED_W];
-  wire ctx_old_err = ctx_rdata[CTX_ERR_BIT];
-
   wire [EGR_CELL_W-1:0] arr_head = arr_first_s1 ? arr_cell_s1 : ctx_old_head;
   wire [CRED_W-1:0] arr_count = arr_first_s1 ? {{(CRED_W - 1) {1'b0}}, 1'b1} : ctx_old_count + 1'b1;
   wire [CRED_W-1:0] arr_len = arr_first_s1 ? arr_len_s1 : ctx_old_len;
@@ -255,13 +285,31 @@ module sxb_egr #(
   wire arr_last = (arr_count == arr_len);
   wire [CTX_REC_W-1:0] arr_ctx_rec = {arr_err, arr_len, arr_count, arr_cell_s1, arr_head};
 
+  wire [NUM_CTX-1:0] ctx_one = {{(NUM_CTX - 1) {1'b0}}, 1'b1};
+  wire [NUM_CTX-1:0] ctx_arrival = arr_valid_s1 ? (ctx_one << arr_ctx_s1) : {NUM_CTX{1'b0}};
+  wire [NUM_CTX-1:0] ctx_set = arr_last ? {NUM_CTX{1'b0}} : ctx_arrival;
+  wire [NUM_CTX-1:0] ctx_clear = (arr_last ? ctx_arrival : {NUM_CTX{1'b0}}) |
+      (pg_clear ? (ctx_one << pg_clear_ctx) : {NUM_CTX{1'b0}});
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ctx_open <= {NUM_CTX{1'b0}};
+    end else begin
+      ctx_open <= (ctx_open & ~ctx_clear) | ctx_set;
+    end
+  end
+
+  // Drop of an open packet under a new first cell. Its chain joins the free
+  // list at once through the arrival's link port, which a first cell leaves
+  // unused, and its whole reservation is returned as a purge would.
+  assign fl_drop = arr_restart_s1;
+
   // Completion of the arriving cell, held until its last word is written
   reg cmp_last;
   reg cmp_err;
   reg [EGR_CELL_W-1:0] cmp_head;
   reg [EGR_CELL_W-1:0] cmp_tail;
   reg [CRED_W-1:0] cmp_count;
-  reg [CTX_W-1:0] cmp_ctx;
   reg [PORT_W-1:0] cmp_src;
   reg [CLASS_W-1:0] cmp_class;
   reg cmp_mc;
@@ -274,7 +322,6 @@ module sxb_egr #(
       cmp_head <= arr_head;
       cmp_tail <= arr_cell_s1;
       cmp_count <= arr_count;
-      cmp_ctx <= arr_ctx_s1;
       cmp_src <= arr_src_s1;
       cmp_class <= arr_class_s1;
       cmp_mc <= arr_mc_s1;
@@ -294,7 +341,7 @@ module sxb_egr #(
 
   wire [BEAT_IDX_W-1:0] beat_idx = xb_eg_sop ? {BEAT_IDX_W{1'b0}} : arr_beat_next;
   wire [BEAT_IDX_W-1:0] beat_last = xb_eg_sop ? hdr_last_beat : arr_last_beat;
-  wire beat_use = xb_eg_valid && (xb_eg_sop || arr_in_cell) && (beat_idx <= beat_last);
+  wire beat_use = xb_eg_valid && (arr_alloc || arr_in_cell) && (beat_idx <= beat_last);
   wire beat_final = (beat_idx == beat_last);
   wire word_ready = beat_use && (beat_idx[0] || beat_final);
   wire wr_now = wr_pend && slot_write;
@@ -311,7 +358,7 @@ module sxb_egr #(
       end
 
       if (xb_eg_sop) begin
-        arr_in_cell <= 1'b1;
+        arr_in_cell <= arr_alloc;
       end else if (beat_use && beat_final) begin
         arr_in_cell <= 1'b0;
       end
@@ -379,25 +426,6 @@ module sxb_egr #(
   wire cq_push = pkt_done && !pkt_err;
   wire err_done = pkt_done && pkt_err;
 
-  // Context state in flops, for purge
-  reg [NUM_CTX-1:0] ctx_active;
-
-  wire pg_clear;
-  wire [CTX_W-1:0] pg_clear_ctx;
-
-  wire [NUM_CTX-1:0] ctx_one = {{(NUM_CTX - 1) {1'b0}}, 1'b1};
-  wire [NUM_CTX-1:0] ctx_set = arr_valid_s1 ? (ctx_one << arr_ctx_s1) : {NUM_CTX{1'b0}};
-  wire [NUM_CTX-1:0] ctx_clear = (pkt_done ? (ctx_one << cmp_ctx) : {NUM_CTX{1'b0}}) |
-      (pg_clear ? (ctx_one << pg_clear_ctx) : {NUM_CTX{1'b0}});
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ctx_active <= {NUM_CTX{1'b0}};
-    end else begin
-      ctx_active <= (ctx_active & ~ctx_clear) | ctx_set;
-    end
-  end
-
   // Error drop, waiting for a splice slot
   reg sp_err_valid;
   reg [EGR_CELL_W-1:0] sp_err_head;
@@ -420,10 +448,10 @@ module sxb_egr #(
   reg [CRED_W-1:0] pg_cells;
   reg [CRED_W-1:0] pg_reserved;
 
-  wire [NUM_CLASSES-1:0] pg_uc_active = ctx_active[ctx_of(
+  wire [NUM_CLASSES-1:0] pg_uc_active = ctx_open[ctx_of(
       1'b0, pg_src, {CLASS_W{1'b0}}
   )+:NUM_CLASSES];
-  wire [NUM_CLASSES-1:0] pg_mc_active = ctx_active[ctx_of(
+  wire [NUM_CLASSES-1:0] pg_mc_active = ctx_open[ctx_of(
       1'b1, pg_src, {CLASS_W{1'b0}}
   )+:NUM_CLASSES];
 
@@ -654,13 +682,16 @@ module sxb_egr #(
       .m_tuser(m_tuser)
   );
 
-  // Link writes: the arrival link and one push or splice per cycle
+  // Link writes: the arrival link and one push or splice per cycle. A dropped
+  // chain goes in behind a cell pushed in the same cycle.
   always @(posedge clk) begin
     if (arr_valid_s1 && !arr_first_s1) begin
       link_next[ctx_old_tail] <= arr_cell_s1;
+    end else if (fl_drop) begin
+      link_next[ctx_old_tail] <= fl_head;
     end
     if (fl_push) begin
-      link_next[fl_push_cell] <= fl_head;
+      link_next[fl_push_cell] <= fl_drop ? ctx_old_head : fl_head;
     end else if (fl_splice) begin
       link_next[fl_splice_tail] <= fl_head;
     end
@@ -717,8 +748,10 @@ module sxb_egr #(
       egr_err_drop_q <= 1'b0;
       egr_discard_q <= 1'b0;
     end else begin
-      egr_cred_valid_q <= fl_push || fl_splice;
-      if (fl_push) begin
+      egr_cred_valid_q <= fl_push || fl_splice || fl_drop;
+      if (fl_drop) begin
+        egr_cred_cnt_q <= ctx_old_len + {{(CRED_W - 1) {1'b0}}, fl_push};
+      end else if (fl_push) begin
         egr_cred_cnt_q <= {{(CRED_W - 1) {1'b0}}, 1'b1};
       end else if (sp_take_err) begin
         egr_cred_cnt_q <= sp_err_cells;
@@ -728,7 +761,7 @@ module sxb_egr #(
         egr_cred_cnt_q <= {CRED_W{1'b0}};
       end
       egr_tx_pkt_q   <= tx_pkt;
-      egr_err_drop_q <= sp_take_err;
+      egr_err_drop_q <= sp_take_err || arr_stray_s1 || arr_restart_s1;
       egr_discard_q  <= disc_report;
     end
   end
