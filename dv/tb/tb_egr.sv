@@ -31,6 +31,16 @@ module tb_egr;
     int done_cycle;
   } pkt_t;
 
+  // A cell that belongs to no packet of the model, with its header given
+  typedef struct {
+    int src;
+    int class_id;
+    bit mc;
+    bit first;
+    int len;
+    bit err;
+  } raw_cell_t;
+
   logic clk = 1'b0;
   logic rst_n = 1'b1;
   logic [PHASE_W-1:0] phase;
@@ -125,6 +135,10 @@ module tb_egr;
   bit full_cells;
   int line_bubbles;
   int force_cells[$];
+  raw_cell_t raw_cells[$];
+  int stray_percent = 0;
+  int strays;
+  int restarts;
 
   function automatic int ctx_index(bit mc, int src, int class_id);
     return (int'(mc) * RADIX + src) * NUM_CLASSES + class_id;
@@ -203,6 +217,80 @@ module tb_egr;
     xb_eg_sop   = 1'b0;
   endtask
 
+  // Drive one full cell that no packet of the model owns
+  task automatic drive_raw_cell(input raw_cell_t raw);
+    logic [HDR_W-1:0] hdr;
+    hdr = '0;
+    hdr[HDR_SRC_LSB+:HDR_SRC_W] = HDR_SRC_W'(raw.src);
+    hdr[HDR_CLASS_LSB+:HDR_CLASS_W] = HDR_CLASS_W'(raw.class_id);
+    hdr[HDR_MC_BIT] = raw.mc;
+    hdr[HDR_FIRST_BIT] = raw.first;
+    hdr[HDR_BYTES_LSB+:HDR_BYTES_W] = HDR_BYTES_W'(CELL_BYTES);
+    hdr[HDR_LEN_LSB+:HDR_LEN_W] = HDR_LEN_W'(raw.len);
+    hdr[HDR_DEST_LSB+:HDR_DEST_W] = 8'd3;
+    hdr[HDR_ERR_BIT] = raw.err;
+    for (int beat = 0; beat < CELL_BEATS; beat++) begin
+      xb_eg_valid = 1'b1;
+      xb_eg_sop = (beat == 0);
+      xb_eg_hdr = hdr;
+      for (int k = 0; k < DATA_W; k += 32) xb_eg_data[k+:32] = $urandom();
+      @(negedge clk);
+    end
+    xb_eg_valid = 1'b0;
+    xb_eg_sop   = 1'b0;
+  endtask
+
+  // A continuation for a context with no open packet
+  function automatic raw_cell_t stray_continuation(int src, int class_id, bit mc);
+    raw_cell_t raw;
+    raw.src = src;
+    raw.class_id = class_id;
+    raw.mc = mc;
+    raw.first = 1'b0;
+    raw.len = $urandom_range(1, MAX_PKT_CELLS);
+    raw.err = ($urandom_range(3) == 0);
+    return raw;
+  endfunction
+
+  // One bad cell among random traffic. Every kind counts once as an error
+  // drop: a continuation with no open packet and a first cell with a length
+  // no reservation can have are discarded, and a first cell over an open
+  // packet drops that packet and starts its own.
+  task automatic drive_bad_cell();
+    int active[$];
+    int kind;
+    int ctx;
+    int id;
+    raw_cell_t raw;
+    for (int index = 0; index < NUM_CTX; index++) begin
+      if (ctx_pkt[index] >= 0 && !blocked[pkts[ctx_pkt[index]].src]) active.push_back(index);
+    end
+    kind = $urandom_range(2);
+    if (kind == 0 && active.size() > 0) begin
+      ctx = active[$urandom_range(active.size()-1)];
+      id  = ctx_pkt[ctx];
+      id  = random_packet(pkts[id].src, pkts[id].class_id, pkts[id].mc);
+      if (id >= 0) begin
+        err_drops_expected++;
+        restarts++;
+        drive_cell(id);
+        return;
+      end
+    end
+    raw = stray_continuation($urandom_range(RADIX - 1), $urandom_range(NUM_CLASSES - 1),
+                              ($urandom_range(99) < mc_percent));
+    if (kind == 1) begin
+      raw.first = 1'b1;
+      raw.len   = ($urandom_range(1) == 0) ? 0 : MAX_PKT_CELLS + 1 + $urandom_range(3);
+    end else if (ctx_pkt[ctx_index(raw.mc, raw.src, raw.class_id)] >= 0) begin
+      drive_cell(-1);
+      return;
+    end
+    err_drops_expected++;
+    strays++;
+    drive_raw_cell(raw);
+  endtask
+
   task automatic cell_arrived(input int id);
     pkts[id].sent_cells++;
     if (pkts[id].sent_cells == pkts[id].cells) begin
@@ -235,6 +323,18 @@ module tb_egr;
     if (blocked[pkt.src] || ctx_pkt[ctx_index(pkt.mc, pkt.src, pkt.class_id)] >= 0) begin
       return (active.size() > 0) ? active[0] : -1;
     end
+    id = random_packet(pkt.src, pkt.class_id, pkt.mc);
+    if (id < 0) return (active.size() > 0) ? active[0] : -1;
+    return id;
+  endfunction
+
+  // A packet of random size for one context, or -1 when the credit is short
+  function automatic int random_packet(int src, int class_id, bit mc);
+    pkt_t pkt;
+    int   id;
+    pkt.src = src;
+    pkt.class_id = class_id;
+    pkt.mc = mc;
     case ($urandom_range(
         3
     ))
@@ -245,7 +345,7 @@ module tb_egr;
     if (full_cells) pkt.bytes = $urandom_range(min_cells, max_cells) * CELL_BYTES;
     if (pkt.bytes > MAX_PKT_BYTES) pkt.bytes = MAX_PKT_BYTES;
     pkt.cells = (pkt.bytes + CELL_BYTES - 1) / CELL_BYTES;
-    if (pkt.cells > credit) return (active.size() > 0) ? active[0] : -1;
+    if (pkt.cells > credit) return -1;
     pkt.err_cell = ($urandom_range(99) < err_percent) ? $urandom_range(pkt.cells - 1) : -1;
     pkt.hdr_broken = ($urandom_range(99) < broken_percent);
     pkt.sent_cells = 0;
@@ -264,7 +364,10 @@ module tb_egr;
       @(negedge clk);
       if (phase == PHASE_W'(ARRIVE_PHASE)) begin
         while (1) begin
-          if (force_cells.size() > 0) drive_cell(force_cells.pop_front());
+          if (raw_cells.size() > 0) drive_raw_cell(raw_cells.pop_front());
+          else if (force_cells.size() > 0) drive_cell(force_cells.pop_front());
+          else if (traffic_on && !no_new && stray_percent > 0 && $urandom_range(99) < stray_percent)
+            drive_bad_cell();
           else drive_cell(traffic_on ? pick_cell() : -1);
           if (phase != PHASE_W'(ARRIVE_PHASE)) break;
         end
@@ -804,6 +907,219 @@ module tb_egr;
     run_to_end(100);
   endtask
 
+  // Sends cells of a packet, or the stray cells of a scenario, and waits
+  task automatic send_cells(input int id, input int count);
+    repeat (count) force_cells.push_back(id);
+    while (force_cells.size() > 0 || raw_cells.size() > 0) @(negedge clk);
+    wait_cycles(2 * CELL_BEATS);
+  endtask
+
+  task automatic send_raw(input raw_cell_t raw);
+    raw_cells.push_back(raw);
+    while (raw_cells.size() > 0) @(negedge clk);
+    wait_cycles(2 * CELL_BEATS);
+  endtask
+
+  // Checks the error drops and credit seen since a step began, and that the
+  // memory is whole again once the step's packets have left
+  task automatic check_step(input string step, input int drops_before, input int drops,
+                            input int delivered_before, input int packets);
+    drain(20000);
+    if (err_drops_seen - drops_before != drops)
+      fail($sformatf("%s: %0d error drops, expected %0d", step, err_drops_seen - drops_before,
+                     drops));
+    if (delivered - delivered_before != packets)
+      fail($sformatf("%s: %0d packets sent, expected %0d", step, delivered - delivered_before,
+                     packets));
+    if (credit != EGR_CELLS)
+      fail($sformatf("%s: credit %0d, expected %0d", step, credit, EGR_CELLS));
+    if (dut.fl_free_cnt != EGR_CELLS)
+      fail($sformatf("%s: %0d cells free at idle, expected %0d", step, dut.fl_free_cnt, EGR_CELLS));
+  endtask
+
+  // Cells that no open packet owns. Each is discarded without taking a cell
+  // or credit and counts once in the error drops, and the context then takes
+  // its next packet as usual.
+  task automatic scenario_stray_cells();
+    int src;
+    int class_id;
+    int drops_before;
+    int delivered_before;
+    int old_id;
+    int id;
+    raw_cell_t raw;
+    $display("scenario: stray cells");
+    dut.u_egr_chk.stray_allowed = 1'b1;
+    ready_percent = 100;
+    idle_percent = 0;
+    traffic_on = 1'b0;
+    src = 5 % RADIX;
+    class_id = 1 % NUM_CLASSES;
+
+    for (int cast = 0; cast < 2; cast++) begin
+      // A continuation on an idle output, then a packet of that context
+      drops_before = err_drops_seen;
+      delivered_before = delivered;
+      err_drops_expected += 1;
+      send_raw(stray_continuation(src, class_id, cast[0]));
+      if (credit != EGR_CELLS) fail("a stray cell on an idle output returned credit");
+      send_cells(new_packet(src, class_id, cast[0], 2 * CELL_BYTES), 2);
+      check_step("continuation on an idle output", drops_before, 1, delivered_before, 1);
+
+      // The rest of a packet whose source was purged
+      drops_before = err_drops_seen;
+      delivered_before = delivered;
+      old_id = new_packet(src, class_id, cast[0], 4 * CELL_BYTES - 3);
+      send_cells(old_id, 2);
+      begin
+        int sources[$];
+        sources.push_back(src);
+        purge_sources(sources, 4);
+      end
+      raw = stray_continuation(src, class_id, cast[0]);
+      raw.len = 4;
+      raw.err = 1'b0;
+      err_drops_expected += 2;
+      send_raw(raw);
+      send_raw(raw);
+      send_cells(new_packet(src, class_id, cast[0], 3 * CELL_BYTES), 3);
+      check_step("continuations after a purge", drops_before, 2, delivered_before, 1);
+
+      // One cell more than the packet reserved
+      drops_before = err_drops_seen;
+      delivered_before = delivered;
+      id = new_packet(src, class_id, cast[0], 2 * CELL_BYTES - 40);
+      send_cells(id, 2);
+      raw.len = 2;
+      err_drops_expected += 1;
+      send_raw(raw);
+      check_step("continuation after the last cell", drops_before, 1, delivered_before, 1);
+
+      // First cells with no valid length, alone and over an open packet
+      drops_before = err_drops_seen;
+      delivered_before = delivered;
+      raw.first = 1'b1;
+      raw.len = 0;
+      err_drops_expected += 4;
+      send_raw(raw);
+      raw.len = MAX_PKT_CELLS + 1;
+      send_raw(raw);
+      id = new_packet(src, class_id, cast[0], 3 * CELL_BYTES);
+      send_cells(id, 1);
+      raw.len = 0;
+      send_raw(raw);
+      raw.len = MAX_PKT_CELLS + 1;
+      send_raw(raw);
+      send_cells(id, 2);
+      check_step("first cells with no valid length", drops_before, 4, delivered_before, 1);
+
+      // A first cell over an open packet drops that packet and returns its
+      // reservation, and its own packet goes through
+      for (int sent = 1; sent < 3; sent++) begin
+        drops_before = err_drops_seen;
+        delivered_before = delivered;
+        old_id = new_packet(src, class_id, cast[0], 3 * CELL_BYTES - 1);
+        if (sent == 2) pkts[old_id].err_cell = 0;
+        send_cells(old_id, sent);
+        id = new_packet(src, class_id, cast[0], 2 * CELL_BYTES - 7);
+        err_drops_expected += 1;
+        send_cells(id, 2);
+        check_step("first cell over an open packet", drops_before, 1, delivered_before, 1);
+      end
+    end
+    dut.u_egr_chk.stray_allowed = 1'b0;
+  endtask
+
+  // A purge of a source around the arrival of a continuation of its open
+  // packet, at every offset from a few cycles after the cell to several
+  // before it. Either the cell joins the packet and the purge frees both, or
+  // the purge comes first and the cell is discarded. The packet is never
+  // sent and its reservation comes back once.
+  task automatic scenario_stray_purge_race();
+    int src;
+    int id;
+    int drops_before;
+    int delivered_before;
+    int credit_before;
+    int lead;
+    int cell_time_ahead;
+    int discarded;
+    raw_cell_t raw;
+    $display("scenario: purge against a continuation, every offset");
+    discarded = 0;
+    dut.u_egr_chk.stray_allowed = 1'b1;
+    ready_percent = 100;
+    idle_percent = 0;
+    traffic_on = 1'b0;
+    src = 6 % RADIX;
+    for (int offset = -3; offset <= 8; offset++) begin
+      drops_before = err_drops_seen;
+      delivered_before = delivered;
+      id = new_packet(src, 0, offset[0], 3 * CELL_BYTES);
+      send_cells(id, 1);
+      credit_before = credit;
+      raw = stray_continuation(src, 0, offset[0]);
+      raw.len = 3;
+      raw.err = 1'b0;
+
+      // From a cycle just after an arrival slot, the cell goes into the slot
+      // cell_time_ahead cell times on and the purge offset cycles before it
+      while (phase != PHASE_W'((ARRIVE_PHASE + 1) % CELL_BEATS)) @(negedge clk);
+      cell_time_ahead = (offset > CELL_BEATS - 2) ? 1 : 0;
+      lead = CELL_BEATS - 1 + cell_time_ahead * CELL_BEATS;
+      fork
+        begin
+          repeat (lead - CELL_BEATS + 1) @(negedge clk);
+          raw_cells.push_back(raw);
+        end
+        begin
+          repeat (lead - offset) @(negedge clk);
+          seq_purge_valid = 1'b1;
+          seq_purge_src   = PORT_W'(src);
+          @(negedge clk);
+          seq_purge_valid = 1'b0;
+        end
+      join
+      wait_cycles(40 * CELL_BEATS);
+      ctx_pkt[ctx_index(offset[0], src, 0)] = -1;
+      if (credit - credit_before != 3)
+        fail($sformatf("purge at offset %0d returned %0d credits, expected 3", offset,
+                       credit - credit_before));
+      if (err_drops_seen - drops_before > 1)
+        fail($sformatf("purge at offset %0d: %0d error drops", offset,
+                       err_drops_seen - drops_before));
+      err_drops_expected += err_drops_seen - drops_before;
+      discarded += err_drops_seen - drops_before;
+      check_step("purge against a continuation", drops_before, err_drops_seen - drops_before,
+                 delivered_before, 0);
+    end
+    $display("purge against a continuation: cell discarded at %0d of 12 offsets", discarded);
+    if (discarded == 0 || discarded == 12) fail("the purge did not meet the cell from both sides");
+    dut.u_egr_chk.stray_allowed = 1'b0;
+  endtask
+
+  // Bad cells among random traffic at a random sink
+  task automatic scenario_stray_traffic();
+    int strays_before;
+    int restarts_before;
+    $display("scenario: bad cells among random traffic");
+    dut.u_egr_chk.stray_allowed = 1'b1;
+    strays_before = strays;
+    restarts_before = restarts;
+    ready_percent = 70;
+    idle_percent = 5;
+    mc_percent = 30;
+    stray_percent = 8;
+    run_to_end(600);
+    stray_percent = 0;
+    if (strays == strays_before || restarts == restarts_before)
+      fail($sformatf("%0d discarded cells and %0d dropped packets, expected some of each",
+                     strays - strays_before, restarts - restarts_before));
+    $display("bad cells: %0d discarded, %0d packets dropped under a first cell",
+             strays - strays_before, restarts - restarts_before);
+    dut.u_egr_chk.stray_allowed = 1'b0;
+  endtask
+
   initial begin
     int seed;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -822,6 +1138,9 @@ module tb_egr;
     scenario_disable();
     scenario_disable_started();
     scenario_disable_presented();
+    scenario_stray_cells();
+    scenario_stray_purge_race();
+    scenario_stray_traffic();
 
     // Final accounting
     wait_cycles(20 * CELL_BEATS);
