@@ -28,6 +28,7 @@ module sxb_egr_chk #(
     input wire hdr_last,
     input wire hdr_err,
     input wire [8:0] hdr_len,
+    input wire [2:0] hdr_class,
     input wire arr_alloc,
     input wire arr_stray,
     input wire arr_restart,
@@ -161,12 +162,14 @@ module sxb_egr_chk #(
   logic count_last;
   logic model_open;
   logic len_bad;
+  logic class_bad;
 
   always_comb begin
     if (hdr_first) count_last = (int'(hdr_len) == 1);
     else count_last = (ctx_cells[arr_ctx] + 1 == ctx_len[arr_ctx]);
     model_open = ctx_open[arr_ctx] && !(pg_clear && pg_clear_ctx == arr_ctx);
     len_bad = (hdr_len == '0) || (int'(hdr_len) > MAX_PKT_CELLS);
+    class_bad = (int'(hdr_class) >= NUM_CLASSES);
   end
 
   always @(posedge clk or negedge rst_n) begin
@@ -201,9 +204,13 @@ module sxb_egr_chk #(
   assert property (xb_eg_sop && hdr_first && !stray_allowed |-> !len_bad)
   else $error("first cell for context %0d with length %0d", arr_ctx, hdr_len);
 
+  a_class_range :
+  assert property (xb_eg_sop && !stray_allowed |-> !class_bad)
+  else $error("cell of class %0d", hdr_class);
+
   // Arrival rules of the egress, in every flow
   a_stray_discarded :
-  assert property (xb_eg_sop |-> arr_stray == (hdr_first ? len_bad : !model_open))
+  assert property (xb_eg_sop |-> arr_stray == (class_bad || (hdr_first ? len_bad : !model_open)))
   else $error("context %0d: stray decision %b is wrong", arr_ctx, arr_stray);
 
   a_stray_no_cell :
@@ -211,7 +218,7 @@ module sxb_egr_chk #(
   else $error("stray cell for context %0d took a cell", arr_ctx);
 
   a_restart :
-  assert property (xb_eg_sop |-> arr_restart == (hdr_first && !len_bad && model_open))
+  assert property (xb_eg_sop |-> arr_restart == (hdr_first && !class_bad && !len_bad && model_open))
   else $error("context %0d: drop of the open packet is %b", arr_ctx, arr_restart);
 
   a_stray_counted :
@@ -364,6 +371,7 @@ bind sxb_egr sxb_egr_chk #(
     .hdr_last(xb_eg_hdr[HDR_LAST_BIT]),
     .hdr_err(hdr_err),
     .hdr_len(hdr_len),
+    .hdr_class(hdr_class),
     .arr_alloc(arr_alloc),
     .arr_stray(arr_stray),
     .arr_restart(arr_restart),

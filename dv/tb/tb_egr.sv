@@ -253,9 +253,10 @@ module tb_egr;
   endfunction
 
   // One bad cell among random traffic. Every kind counts once as an error
-  // drop: a continuation with no open packet and a first cell with a length
-  // no reservation can have are discarded, and a first cell over an open
-  // packet drops that packet and starts its own.
+  // drop: a continuation with no open packet, a first cell with a length no
+  // reservation can have and a cell of a class with no context are
+  // discarded, and a first cell over an open packet drops that packet and
+  // starts its own.
   task automatic drive_bad_cell();
     int active[$];
     int kind;
@@ -265,7 +266,7 @@ module tb_egr;
     for (int index = 0; index < NUM_CTX; index++) begin
       if (ctx_pkt[index] >= 0 && !blocked[pkts[ctx_pkt[index]].src]) active.push_back(index);
     end
-    kind = $urandom_range(2);
+    kind = $urandom_range(3);
     if (kind == 0 && active.size() > 0) begin
       ctx = active[$urandom_range(active.size()-1)];
       id  = ctx_pkt[ctx];
@@ -282,6 +283,9 @@ module tb_egr;
     if (kind == 1) begin
       raw.first = 1'b1;
       raw.len   = ($urandom_range(1) == 0) ? 0 : MAX_PKT_CELLS + 1 + $urandom_range(3);
+    end else if (kind == 3 && NUM_CLASSES < 8) begin
+      raw.class_id = NUM_CLASSES + $urandom_range(7 - NUM_CLASSES);
+      raw.first = $urandom_range(1);
     end else if (ctx_pkt[ctx_index(raw.mc, raw.src, raw.class_id)] >= 0) begin
       drive_cell(-1);
       return;
@@ -1012,6 +1016,20 @@ module tb_egr;
       send_raw(raw);
       send_cells(id, 2);
       check_step("first cells with no valid length", drops_before, 4, delivered_before, 1);
+
+      // Cells of a class with no context, on the last context number
+      if (NUM_CLASSES < 8) begin
+        drops_before = err_drops_seen;
+        delivered_before = delivered;
+        raw = stray_continuation(RADIX - 1, NUM_CLASSES + $urandom_range(7 - NUM_CLASSES),
+                                 cast[0]);
+        err_drops_expected += 2;
+        send_raw(raw);
+        raw.first = 1'b1;
+        raw.len   = 2;
+        send_raw(raw);
+        check_step("cells of a class with no context", drops_before, 2, delivered_before, 0);
+      end
 
       // A first cell over an open packet drops that packet and returns its
       // reservation, and its own packet goes through

@@ -168,16 +168,18 @@ module sxb_egr #(
   wire [CTX_W-1:0] pg_clear_ctx;
   wire [CTX_W-1:0] arr_ctx = ctx_of(hdr_mc, hdr_src, hdr_class);
 
-  // Arrival checks. A continuation with no open packet, or a first cell with
-  // a length no reservation can have, is discarded before it takes a cell,
-  // because linking it would chain a freed cell or overrun the memory. A
-  // first cell over an open packet drops that packet whole (drop below).
+  // Arrival checks. A continuation with no open packet, or a cell whose class
+  // or first-cell length has no context or reservation, is discarded before
+  // it takes a cell, because linking it would chain a freed cell or overrun
+  // the memory. A first cell over an open packet drops that packet whole.
   localparam integer MAX_CELLS_INT = MAX_PKT_CELLS;
   localparam [LEN_W-1:0] MAX_LEN = MAX_CELLS_INT[LEN_W-1:0];
+  localparam [CLASS_W:0] CLASS_LIMIT = CLASSES_INT[CLASS_W:0];
 
   wire arr_open = ctx_open[arr_ctx] && !(pg_clear && (pg_clear_ctx == arr_ctx));
   wire arr_len_bad = (hdr_len == {LEN_W{1'b0}}) || (hdr_len > MAX_LEN);
-  wire arr_stray = xb_eg_sop && (hdr_first ? arr_len_bad : !arr_open);
+  wire arr_class_bad = ({1'b0, hdr_class} >= CLASS_LIMIT);
+  wire arr_stray = xb_eg_sop && (arr_class_bad || (hdr_first ? arr_len_bad : !arr_open));
   wire arr_alloc = xb_eg_sop && !arr_stray;
   wire arr_restart = arr_alloc && hdr_first && arr_open;
   wire fl_pop = arr_alloc && !fl_never_left;
@@ -285,26 +287,14 @@ module sxb_egr #(
   wire arr_last = (arr_count == arr_len);
   wire [CTX_REC_W-1:0] arr_ctx_rec = {arr_err, arr_len, arr_count, arr_cell_s1, arr_head};
 
-  wire [NUM_CTX-1:0] ctx_one = {{(NUM_CTX - 1) {1'b0}}, 1'b1};
-  wire [NUM_CTX-1:0] ctx_arrival = arr_valid_s1 ? (ctx_one << arr_ctx_s1) : {NUM_CTX{1'b0}};
-  wire [NUM_CTX-1:0] ctx_set = arr_last ? {NUM_CTX{1'b0}} : ctx_arrival;
-  wire [NUM_CTX-1:0] ctx_clear = (arr_last ? ctx_arrival : {NUM_CTX{1'b0}}) |
-      (pg_clear ? (ctx_one << pg_clear_ctx) : {NUM_CTX{1'b0}});
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ctx_open <= {NUM_CTX{1'b0}};
-    end else begin
-      ctx_open <= (ctx_open & ~ctx_clear) | ctx_set;
-    end
-  end
-
   // Drop of an open packet under a new first cell. Its chain joins the free
   // list at once through the arrival's link port, which a first cell leaves
   // unused, and its whole reservation is returned as a purge would.
   assign fl_drop = arr_restart_s1;
 
   // Completion of the arriving cell, held until its last word is written
+  reg arr_valid_s2;
+  reg [CTX_W-1:0] cmp_ctx;
   reg cmp_last;
   reg cmp_err;
   reg [EGR_CELL_W-1:0] cmp_head;
@@ -325,6 +315,26 @@ module sxb_egr #(
       cmp_src <= arr_src_s1;
       cmp_class <= arr_class_s1;
       cmp_mc <= arr_mc_s1;
+      cmp_ctx <= arr_ctx_s1;
+    end
+  end
+
+  // Open flags follow the context one cycle late, which keeps the context
+  // read off their 512 enables. The next cell of a context comes at least
+  // four cycles after the last, and the purge does not read in that cycle.
+  wire [NUM_CTX-1:0] ctx_one = {{(NUM_CTX - 1) {1'b0}}, 1'b1};
+  wire [NUM_CTX-1:0] ctx_arrival = arr_valid_s2 ? (ctx_one << cmp_ctx) : {NUM_CTX{1'b0}};
+  wire [NUM_CTX-1:0] ctx_set = cmp_last ? {NUM_CTX{1'b0}} : ctx_arrival;
+  wire [NUM_CTX-1:0] ctx_clear = (cmp_last ? ctx_arrival : {NUM_CTX{1'b0}}) |
+      (pg_clear ? (ctx_one << pg_clear_ctx) : {NUM_CTX{1'b0}});
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      arr_valid_s2 <= 1'b0;
+      ctx_open <= {NUM_CTX{1'b0}};
+    end else begin
+      arr_valid_s2 <= arr_valid_s1;
+      ctx_open <= (ctx_open & ~ctx_clear) | ctx_set;
     end
   end
 
@@ -529,8 +539,9 @@ module sxb_egr #(
     end
   end
 
-  // The context port is taken by arrivals in both of their cycles
-  wire ctx_free = !arr_alloc && !arr_valid_s1;
+  // The context port is taken by arrivals in both of their cycles, and the
+  // purge also waits for the open flags of the cycle after
+  wire ctx_free = !arr_alloc && !arr_valid_s1 && !arr_valid_s2;
   wire pg_read = (pg_state == PG_SCAN) && pg_found && ctx_free;
   // Splices take even slots without an arrival, so they never meet a push
   wire sp_slot = slot_write && !arr_alloc;
