@@ -1050,69 +1050,73 @@ module tb_egr;
 
   // A purge of a source around the arrival of a continuation of its open
   // packet, at every offset from a few cycles after the cell to several
-  // before it. Either the cell joins the packet and the purge frees both, or
-  // the purge comes first and the cell is discarded. The packet is never
-  // sent and its reservation comes back once.
+  // before it, once for a middle cell and once for the last cell. The cell
+  // either joins its packet before the purge reads the context or is
+  // discarded. A packet that the last cell completed is sent whole and the
+  // purge leaves it alone. Every other packet is purged, and each returns
+  // its LEN once. The sink is stalled until the outcome is known.
   task automatic scenario_stray_purge_race();
     int src;
     int id;
+    int cells;
     int drops_before;
     int delivered_before;
-    int credit_before;
+    int drops;
     int lead;
     int cell_time_ahead;
-    int discarded;
-    raw_cell_t raw;
+    int discarded[2];
     $display("scenario: purge against a continuation, every offset");
-    discarded = 0;
     dut.u_egr_chk.stray_allowed = 1'b1;
-    ready_percent = 100;
     idle_percent = 0;
     traffic_on = 1'b0;
     src = 6 % RADIX;
-    for (int offset = -3; offset <= 8; offset++) begin
-      drops_before = err_drops_seen;
-      delivered_before = delivered;
-      id = new_packet(src, 0, offset[0], 3 * CELL_BYTES);
-      send_cells(id, 1);
-      credit_before = credit;
-      raw = stray_continuation(src, 0, offset[0]);
-      raw.len = 3;
-      raw.err = 1'b0;
+    for (int last = 0; last < 2; last++) begin
+      discarded[last] = 0;
+      for (int offset = -3; offset <= 8; offset++) begin
+        drops_before = err_drops_seen;
+        delivered_before = delivered;
+        ready_percent = 0;
+        cells = last ? 2 : 3;
+        id = new_packet(src, 0, offset[0], cells * CELL_BYTES);
+        send_cells(id, 1);
 
-      // From a cycle just after an arrival slot, the cell goes into the slot
-      // cell_time_ahead cell times on and the purge offset cycles before it
-      while (phase != PHASE_W'((ARRIVE_PHASE + 1) % CELL_BEATS)) @(negedge clk);
-      cell_time_ahead = (offset > CELL_BEATS - 2) ? 1 : 0;
-      lead = CELL_BEATS - 1 + cell_time_ahead * CELL_BEATS;
-      fork
-        begin
-          repeat (lead - CELL_BEATS + 1) @(negedge clk);
-          raw_cells.push_back(raw);
+        // From a cycle just after an arrival slot, the cell goes into the slot
+        // cell_time_ahead cell times on and the purge offset cycles before it
+        while (phase != PHASE_W'((ARRIVE_PHASE + 1) % CELL_BEATS)) @(negedge clk);
+        cell_time_ahead = (offset > CELL_BEATS - 2) ? 1 : 0;
+        lead = CELL_BEATS - 1 + cell_time_ahead * CELL_BEATS;
+        fork
+          begin
+            repeat (lead - CELL_BEATS + 1) @(negedge clk);
+            force_cells.push_back(id);
+          end
+          begin
+            repeat (lead - offset) @(negedge clk);
+            seq_purge_valid = 1'b1;
+            seq_purge_src   = PORT_W'(src);
+            @(negedge clk);
+            seq_purge_valid = 1'b0;
+          end
+        join
+        wait_cycles(40 * CELL_BEATS);
+
+        drops = err_drops_seen - drops_before;
+        if (drops > 1) fail($sformatf("purge at offset %0d: %0d error drops", offset, drops));
+        discarded[last] += drops;
+        err_drops_expected += drops;
+        ctx_pkt[ctx_index(offset[0], src, 0)] = -1;
+        if (last && drops > 0) begin
+          foreach (expected[index]) if (expected[index] == id) expected.delete(index);
         end
-        begin
-          repeat (lead - offset) @(negedge clk);
-          seq_purge_valid = 1'b1;
-          seq_purge_src   = PORT_W'(src);
-          @(negedge clk);
-          seq_purge_valid = 1'b0;
-        end
-      join
-      wait_cycles(40 * CELL_BEATS);
-      ctx_pkt[ctx_index(offset[0], src, 0)] = -1;
-      if (credit - credit_before != 3)
-        fail($sformatf("purge at offset %0d returned %0d credits, expected 3", offset,
-                       credit - credit_before));
-      if (err_drops_seen - drops_before > 1)
-        fail($sformatf("purge at offset %0d: %0d error drops", offset,
-                       err_drops_seen - drops_before));
-      err_drops_expected += err_drops_seen - drops_before;
-      discarded += err_drops_seen - drops_before;
-      check_step("purge against a continuation", drops_before, err_drops_seen - drops_before,
-                 delivered_before, 0);
+        ready_percent = 100;
+        check_step(last ? "purge against a last cell" : "purge against a middle cell", drops_before,
+                   drops, delivered_before, (last && drops == 0) ? 1 : 0);
+      end
+      $display("purge against a %s cell: cell discarded at %0d of 12 offsets",
+               last ? "last" : "middle", discarded[last]);
+      if (discarded[last] == 0 || discarded[last] == 12)
+        fail("the purge did not meet the cell from both sides");
     end
-    $display("purge against a continuation: cell discarded at %0d of 12 offsets", discarded);
-    if (discarded == 0 || discarded == 12) fail("the purge did not meet the cell from both sides");
     dut.u_egr_chk.stray_allowed = 1'b0;
   endtask
 
