@@ -650,9 +650,45 @@ a jumbo of 72 cells with 10 arrived frees 10 cells and returns 72 credits.
 Purges of several sources are queued, and a context takes at least three
 cycles.
 
-The sequencer purges only after the cell times in flight have drained, so no
-cell of a purged context can arrive later. A checker asserts this, because
-such a cell would be linked behind a cell that is already free.
+The sequencer purges only after the cell times in flight have drained, so
+in normal operation no cell of a purged packet arrives later.
+
+Cells that fit no packet
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+We do not rely on the drain to keep the free list whole, because a late
+continuation would be linked behind a cell that is already free. Each
+context has an open flag in flops (``ctx_open``), set by a cell that leaves
+its packet short of LEN and cleared by the cell that completes it or by the
+purge. The flag is looked up in the cycle of the first beat, before the
+cell takes a cell from the free list. A continuation without the flag, a
+first cell with LEN 0 or above ``MAX_PKT_CELLS`` and a cell whose class has
+no context are dropped there: they take no cell, their beats are not
+written and the context is not read. A purge that clears the flag in that
+same cycle is taken into account, so a continuation racing the purge is
+either linked before the purge reads the context or discarded.
+
+The flag is written one cycle after the context record, from the
+completion registers, so the context read does not drive the flags' 512
+enables at the defaults. That is early enough, because the next cell of a
+context comes at least four cycles after the last. The purge does not read
+a context in that cycle either, so it never sees a flag that lags its
+record.
+
+A first cell that finds the flag set opens its packet as usual, and in its
+second cycle the old chain, which the context read has just returned, goes
+onto the free list. A first cell writes no arrival link, so that port writes
+the old tail's link to the free-list head, and when the sender frees a cell
+in the same cycle the chain goes in behind it. The credit return of that
+cycle carries the old LEN, plus one for the freed cell. Arrivals come in
+even phases, so the second cycle is odd and meets no splice or pop.
+
+A discarded cell and a dropped packet each pulse ``egr_err_drop`` two
+cycles after the first beat. The checker ``sxb_egr_chk`` keeps open flags
+of its own from the lengths and counts and checks every arrival against
+them. It also asserts the normal flow (``a_continuation_open``,
+``a_first_idle``, ``a_first_len``, ``a_class_range``), except while tb_egr
+sends such cells on purpose (``stray_allowed``).
 
 Port disable
 ~~~~~~~~~~~~

@@ -165,6 +165,44 @@ constant over the packet:
 ``m_axis_tready`` may be held low for any time. It only slows the output,
 and the scheduler stops sending cells to an output whose memory is full.
 
+Cells that fit no packet
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+An output reassembles the cells of one input, class and cast (unicast or
+multicast) as one packet at a time. The packet opens with its first cell,
+whose LEN is the length the scheduler reserved, and is complete when LEN
+cells have arrived. LAST is not used. In normal operation every cell fits
+this, because an output purges an input only after the cell times in
+flight have drained. A cell that does not fit never takes reassembly memory
+that the output could not give back:
+
+=============================== ===============================================
+Arriving cell                   Action at the output
+=============================== ===============================================
+continuation (FIRST clear) and  discarded, taking no memory, returning no
+no packet of its input, class   credit and changing no packet
+and cast open
+first cell with LEN 0 or above  discarded in the same way. A packet open for
+MAX_PKT_CELLS                   its input, class and cast stays open.
+cell with CLASS at or above     discarded in the same way
+NUM_CLASSES
+first cell while a packet of    the open packet is dropped whole, its cells are
+its input, class and cast is    freed and its whole LEN is returned as credit,
+open                            and the first cell opens its own packet
+=============================== ===============================================
+
+Each row counts once in ``EGR_ERR_DROP`` of the output and sets
+``IRQ_EGR_ERR``. A cell beyond the LEN of its packet is therefore
+discarded, and a packet that gets fewer than LEN cells is dropped by the
+next first cell of its input, class and cast, or purged. A continuation
+that arrives while the output purges its input either joins its packet
+before the purge reaches it and is freed with it, or is discarded. The
+packet's LEN is returned once either way. For example, output 3 holds two
+cells of a 4-cell packet from input 5 when it purges input 5, and two more
+cells of that packet arrive later. Output 3 returns 4 credits at the purge,
+discards the two cells, adds 2 to ``EGR_ERR_DROP`` and sends nothing of the
+packet.
+
 Ordering and delivery
 ~~~~~~~~~~~~~~~~~~~~~
 
@@ -717,7 +755,8 @@ Bit Name           Event
 2   REINIT         an input was reinitialized after a memory error
 3   DROP           an ingress packet was dropped
 4   FLUSH_DONE     a port disable completed
-5   EGR_ERR        an output dropped a packet with an uncorrectable error
+5   EGR_ERR        an output dropped a packet with an uncorrectable error, or a
+                   cell or packet that fit no packet
 === ============== ==========================================================
 
 ``REINIT`` is set when the input is reinitialized, not when the error is
@@ -762,7 +801,9 @@ k  Name               Counts
 8  DROP_NOBUF
 9  DROP_DISABLED
 10 FLUSH_CELLS        cells of this input discarded by flush or reinitialization
-11 EGR_ERR_DROP       packets this output dropped for an uncorrectable error
+11 EGR_ERR_DROP       packets this output dropped for an uncorrectable error,
+                      and its cells and packets that fit no packet (see
+                      Egress stream)
 12 ECC_CORR           corrected errors in this input's memories
 13 ECC_UNCORR         uncorrectable errors in this input's memories
 14 MC_RETIRED         multicast packets of this input retired with no member

@@ -173,9 +173,21 @@ tests of the coverage run on Verilator.
 Weaknesses
 ----------
 
-* A continuation cell that reaches an egress after its context was purged
-  would corrupt that egress's free list. Purges come only after the drain,
-  and a checker asserts it.
+* An egress takes the LEN of a first cell as the length the scheduler
+  reserved. A LEN from 1 to ``MAX_PKT_CELLS`` that is larger than the
+  reservation would let the output store more cells than its credit
+  allows, and a packet dropped under the next first cell (Egress stream,
+  Cells that fit no packet, in the interface specification) returns that
+  LEN. The input takes LEN from its own reservation state, so only a fault
+  outside the egress can cause it, and no test sends it.
+* After a disable, the egress purges every source one after another, at
+  least two cycles per source, from ``6 * CELL_BEATS + 8`` cycles after the
+  disable. At RADIX 64 that is at least 184 cycles, and ``FLUSH_DONE`` can
+  be set within 114. If software enables the port as soon as ``FLUSH_DONE``
+  is set and a packet from a source not yet walked reaches it, the purge
+  drops that packet (counted in ``EGR_DISCARD``), and its later cells are
+  discarded and counted in ``EGR_ERR_DROP``. The free list stays whole. We
+  found this by reading the RTL, and no test runs it.
 * ``sxb_voq`` keeps the per-VOQ queue state in flops, not behind
   ``sxb_ram_sp``. At RADIX 128 with 8 classes that is about 30,000 flops per
   input.
@@ -205,7 +217,13 @@ Weaknesses
   to ``sxb_voq``, ``sxb_egr`` and ``sxb_xpt`` (the reserved length on the
   row accept report, the header and drain rules after an uncorrectable
   word). Their figures have not been measured again on the RTL as it
-  stands.
+  stands. Only ``sxb_egr`` was synthesized again alone (``make
+  synth-sxb_egr``, one run each on the RTL before and after its checks on
+  arriving cells). Its worst register-to-register slack fell from +137 to
+  +32 ps, on the context read into the last-cell flags, and its worst slack
+  from the crossbar inputs, with a third of the period left outside every
+  port, from -83 to -137 ps, through the open flags into the free-list
+  head. The layout estimate went from +0 to +3 ps.
 * ``make pnr`` lays out the RADIX 8 build unit by unit, each unit against
   port budgets of a third of the period, so a path from one unit into
   another is never timed in full after layout. The synthesis of the

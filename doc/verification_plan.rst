@@ -665,6 +665,95 @@ counter flops (``u_stats.g_port[p].g_cnt[k].cnt_q``), because counting to
 2^32 by events would take hours. The suite runs at RADIX 4, 8, 16 and 64,
 with one and eight classes, and with 4 and 16 beats per cell.
 
+Egress unit
+-----------
+
+``tb_egr`` drives one ``sxb_egr`` as the crossbar and the sequencer would,
+one cell per cell time, and takes its stream with a sink of random
+``TREADY``. A packet model written from the interface specification picks
+each cell the way a scheduler could (a continuation of an open packet or a
+new packet that fits the credit it keeps) and checks every beat that
+leaves: bytes, ``TKEEP``, ``TLAST``, ``TDEST``, ``TUSER`` and the order of
+completion. The credit returned must never take the model's credit above
+``EGR_CELLS``, and at the end the credit is back at ``EGR_CELLS`` and the
+``EGR_ERR_DROP``, ``EGR_DISCARD`` and ``TX_PKTS`` pulses equal the model's
+counts. Every line of dv/tests/suite_egr.txt runs all the scenarios below
+at one parameter set and seed.
+
+=================================== ===============================================
+Scenario                            What it checks
+=================================== ===============================================
+mixed traffic, line rate, slow sink unicast and multicast packets of 1 to 6 cells,
+                                    and full cells every cell time with no idle
+                                    cycle while a packet waits
+uncorrectable cells, broken headers ERR on a late beat or a broken header word:
+                                    the packet dropped whole after LEN cells
+                                    whatever LAST says
+purge, purge with a stalled sink    partial packets of one or two sources purged,
+                                    their whole LEN returned
+port disable (three cases)          a presented first beat kept, stored and
+                                    prefetched packets discarded, also when the
+                                    port comes back before the sink moves
+stray cells                         for each cast: a continuation on an idle
+                                    output, two continuations after their source
+                                    was purged, a cell beyond LEN, first cells
+                                    with LEN 0 and ``MAX_PKT_CELLS + 1`` alone
+                                    and over an open packet, a continuation and
+                                    a first cell of a class at or above
+                                    NUM_CLASSES from the last input (when
+                                    NUM_CLASSES is below 8), and a first cell
+                                    over an open packet with one or two of its
+                                    cells stored (one carrying ERR)
+purge against a continuation        the purge strobe 3 cycles after to 8 cycles
+                                    before the first beat of a middle cell of
+                                    the purged packet, then of its last cell
+bad cells among random traffic      up to 8% of cell times carry one of the four
+                                    kinds of bad cell, at 70% ``TREADY``
+=================================== ===============================================
+
+In the stray steps each bad cell or dropped packet must count once in
+``EGR_ERR_DROP``, the credit must come back to ``EGR_CELLS`` with no more
+than the reserved lengths returned, the packet of the next first cell must
+leave intact, and ``fl_free_cnt`` must read ``EGR_CELLS`` at idle. The race
+step accepts either order of the purge and the cell. A packet that its last
+cell completed must then be sent whole, any other packet must not be sent,
+its LEN must come back exactly once, and both orders must occur across the
+offsets. At every parameter set of the suite the cell was discarded at 6 of
+the 12 offsets, for the middle and for the last cell.
+
+``sxb_egr_chk`` is bound into every ``sxb_egr`` of tb_egr and tb_top. It
+checks the stream rules, the slots of the reassembly memory, the free list
+against a bitmap of the cells held (every splice and dropped chain walked
+cell by cell), the credit of every return and the arrival of every cell
+against its own open flags. ``a_continuation_open``, ``a_first_idle``,
+``a_first_len`` and ``a_class_range`` state the normal flow, and only the
+three stray scenarios above turn them off. They held in every egress and
+top-level test run after the change.
+
+Faults planted one at a time in copies of ``sxb_egr.v`` were each caught by
+``egr_default`` (the class fault also with NUM_CLASSES 1):
+
+================================================ ==============================
+Fault                                            First failure
+================================================ ==============================
+continuations never checked for an open packet   ``a_stray_discarded``, then a
+                                                 dropped chain of 13 cells
+                                                 counted as 3
+open flag read without the purge of that cycle   ``a_stray_discarded``, then a
+                                                 spliced chain of 257 cells
+first cell over an open packet keeps the old     credit 253 at idle and 255
+chain                                            cells free
+LEN above ``MAX_PKT_CELLS`` accepted             ``a_stray_discarded``, credit
+                                                 above ``EGR_CELLS``
+dropped packet returns its cells, not its LEN    ``a_credit_return``
+bad cells not counted                            ``a_stray_counted`` and the
+                                                 step's drop count
+cells of a class with no context accepted        ``a_stray_discarded``, then 255
+                                                 cells free at idle
+purge reads a context in the cycle its open flag a cell freed twice, credit above
+is written                                       ``EGR_CELLS``
+================================================ ==============================
+
 Formal
 ------
 
@@ -1176,6 +1265,11 @@ sxb_csr.v, lines 517 to 525     clearing the VALID bit of the corrected and
                                 uncorrectable error logs by a write
 sxb_egr.v, line 529             the purge scan waiting with a context found
 =============================== ==========================================
+
+These figures predate the egress checks on arriving cells. After them,
+``make coverage`` with ``egr_r4`` alone gave 255/255 lines and 120/120
+branches of ``sxb_egr.v``, the purge scan waiting included. The full run has
+not been repeated.
 
 Exclusions
 ~~~~~~~~~~
