@@ -2,7 +2,8 @@
 // written on even slots into cells taken from our own free list, and the cells
 // of each packet are chained per context (source, class and cast). A packet
 // whose last cell has arrived goes to the sender (sxb_egr_tx), and every cell
-// that leaves the memory returns one credit.
+// that leaves the memory returns one credit. A cell that fits no open packet
+// is dropped before it takes a cell, so it never reaches the free list.
 module sxb_egr #(
     // verilator lint_off UNUSEDPARAM
     parameter PORT_ID = 0,
@@ -294,12 +295,12 @@ module sxb_egr #(
 
   // Completion of the arriving cell, held until its last word is written
   reg arr_valid_s2;
-  reg [CTX_W-1:0] cmp_ctx;
   reg cmp_last;
   reg cmp_err;
   reg [EGR_CELL_W-1:0] cmp_head;
   reg [EGR_CELL_W-1:0] cmp_tail;
   reg [CRED_W-1:0] cmp_count;
+  reg [CTX_W-1:0] cmp_ctx;
   reg [PORT_W-1:0] cmp_src;
   reg [CLASS_W-1:0] cmp_class;
   reg cmp_mc;
@@ -312,10 +313,10 @@ module sxb_egr #(
       cmp_head <= arr_head;
       cmp_tail <= arr_cell_s1;
       cmp_count <= arr_count;
+      cmp_ctx <= arr_ctx_s1;
       cmp_src <= arr_src_s1;
       cmp_class <= arr_class_s1;
       cmp_mc <= arr_mc_s1;
-      cmp_ctx <= arr_ctx_s1;
     end
   end
 
