@@ -91,6 +91,16 @@ module sxb_ref_scoreboard #(
   // Cycles between the enables an admission masks with and its broadcast
   localparam ADM_SKEW = 4;
 
+  // A cell presented this many cycles or fewer before a reinitialization
+  // request may still be leaving the input when the error is found, so it may
+  // carry ERR. The last beat leaves CELL_BEATS + 3 cycles after the cell is
+  // presented, and the request follows the error by up to two cycles.
+  localparam ERR_EARLY = CELL_BEATS + 5;
+
+  // Cycles after a reinitialization request in which an admission sampled
+  // before it may still be presented
+  localparam ADM_LATE = ADM_SKEW;
+
   // Cycles the group vector may take to follow an apply
   localparam REBUILD_CYCLES = 256 * CELL_BEATS + 257 + 16;
 
@@ -166,6 +176,22 @@ module sxb_ref_scoreboard #(
   int expect_q[NUM_KEYS][$];
   int crossed[NUM_KEYS];
   int gone_q[NUM_KEYS][$];
+
+  // Drain before a reinitialization. Every cell an input sends from its
+  // request on carries ERR, so a copy that gets such a cell is never
+  // delivered. The last two presentations of each flow are kept to find the
+  // copies whose cells were leaving when the error was found.
+  localparam TAINT_MAYBE = 1;
+  localparam TAINT_SURE = 2;
+  longint reinit_req_at[RADIX];
+  longint cross_at[NUM_KEYS][$];
+  int cross_pk[NUM_KEYS][$];
+  int taint[longint];
+  bit optional_copy[longint];
+  int err_drops_extra[RADIX];
+  int drain_err_drops;
+  int drain_err_maybe;
+  int drain_maybe_delivered;
 
   // Per output: packet being sent
   bit tx_busy[RADIX];
@@ -361,7 +387,9 @@ module sxb_ref_scoreboard #(
       discard_min[p] = 0;
       discard_max[p] = 0;
       err_drops[p] = 0;
+      err_drops_extra[p] = 0;
       hdr_err_drops[p] = 0;
+      reinit_req_at[p] = -1;
       for (int u = 0; u < 2; u++) begin
         ecc_min[p][u] = 0;
         ecc_max[p][u] = 0;
@@ -371,7 +399,14 @@ module sxb_ref_scoreboard #(
       expect_q[k].delete();
       gone_q[k].delete();
       crossed[k] = 0;
+      cross_at[k].delete();
+      cross_pk[k].delete();
     end
+    taint.delete();
+    optional_copy.delete();
+    drain_err_drops = 0;
+    drain_err_maybe = 0;
+    drain_maybe_delivered = 0;
     release_time.delete();
     release_port.delete();
     release_class.delete();
@@ -764,6 +799,63 @@ module sxb_ref_scoreboard #(
     end
   endtask
 
+  // Drain window
+
+  function automatic longint copy_id(input int key, input int n);
+    return longint'(key) * 64'h1_0000_0000 + longint'(n);
+  endfunction
+
+  task automatic mark_taint(input int key, input int n, input int level);
+    longint id;
+    id = copy_id(key, n);
+    if (!taint.exists(id) || taint[id] < level) taint[id] = level;
+  endtask
+
+  // Packet that owns the cell just counted in crossed[key], or -1
+  function automatic int crossing_owner(input int key);
+    int left;
+    left = crossed[key];
+    for (int i = 0; i < expect_q[key].size(); i++) begin
+      int n;
+      n = expect_q[key][i];
+      if (pk_state[n] == ST_DROPPED) continue;
+      if (left <= pk_cells[n]) return n;
+      left -= pk_cells[n];
+    end
+    return -1;
+  endfunction
+
+  task automatic note_crossing(input int src, input int key);
+    int n;
+    n = crossing_owner(key);
+    cross_at[key].push_back(cycle);
+    cross_pk[key].push_back(n);
+    if (cross_at[key].size() > 2) begin
+      void'(cross_at[key].pop_front());
+      void'(cross_pk[key].pop_front());
+    end
+    if (n >= 0 && reinit_req_at[src] >= 0) mark_taint(key, n, TAINT_SURE);
+  endtask
+
+  // The input found an uncorrectable word. A cell presented in this cycle is
+  // read after the error, and one presented shortly before may still be
+  // leaving.
+  task automatic reinit_request(input int src);
+    reinit_req_at[src] = cycle;
+    for (int out = 0; out < RADIX; out++) begin
+      for (int cls = 0; cls < NUM_CLASSES; cls++) begin
+        for (int mc = 0; mc < 2; mc++) begin
+          int key;
+          key = key_of(src, out, cls, mc);
+          for (int h = 0; h < cross_at[key].size(); h++) begin
+            if (cross_pk[key][h] < 0 || cross_at[key][h] < cycle - ERR_EARLY) continue;
+            mark_taint(key, cross_pk[key][h], cross_at[key][h] == cycle ? TAINT_SURE : TAINT_MAYBE);
+          end
+        end
+      end
+    end
+  endtask
+
   // A copy of packet n is given up: it was flushed, purged or discarded
   task automatic lose_copy(input int key, input int n);
     gone_q[key].push_back(n);
@@ -897,6 +989,21 @@ module sxb_ref_scoreboard #(
               lose_copy(key, n);
               continue;
             end
+
+            // A whole copy with a cell sent in the drain is dropped at the
+            // output for its ERR, and one whose cell was leaving at the
+            // error may be
+            if (split[i] == pk_cells[n] && taint.exists(copy_id(key, n))) begin
+              if (taint[copy_id(key, n)] == TAINT_SURE) begin
+                err_drops[out]++;
+                drain_err_drops++;
+                lose_copy(key, n);
+                continue;
+              end
+              optional_copy[copy_id(key, n)] = 1;
+              err_drops_extra[out]++;
+              drain_err_maybe++;
+            end
             if (split[i] == pk_cells[n]) begin
               kept.push_back(n);
               kept_cells += split[i];
@@ -923,6 +1030,25 @@ module sxb_ref_scoreboard #(
     end
     // A multicast cell is in use until every member has it
     foreach (low_cells[n]) flush_cells[src] += pk_cells[n] - low_cells[n];
+
+    // The drain ends here
+    for (int out = 0; out < RADIX; out++) begin
+      for (int cls = 0; cls < NUM_CLASSES; cls++) begin
+        for (int mc = 0; mc < 2; mc++) begin
+          cross_at[key_of(src, out, cls, mc)].delete();
+          cross_pk[key_of(src, out, cls, mc)].delete();
+        end
+      end
+    end
+    begin
+      longint id;
+      longint stale[$];
+      if (taint.first(id)) begin
+        do if (key_src(int'(id / 64'h1_0000_0000)) == src) stale.push_back(id); while (taint.next(id));
+      end
+      foreach (stale[k]) taint.delete(stale[k]);
+    end
+    reinit_req_at[src] = -1;
 
     // Accepted multicast packets with no copy left to send are already freed;
     // the packet still arriving loses the cells it was given
@@ -963,6 +1089,13 @@ module sxb_ref_scoreboard #(
       fail($sformatf("admission at input %0d class %0d with no packet waiting", src, cls));
       return;
     end
+    if (reinit_req_at[src] >= 0 && cycle - reinit_req_at[src] > ADM_LATE)
+      fail($sformatf(
+           "admission of packet %0d at input %0d, %0d cycles after its reinitialization request",
+           n,
+           src,
+           cycle - reinit_req_at[src]
+           ));
 
     legal = 0;
     for (int h = 0; h < ADM_SKEW; h++) begin
@@ -1058,9 +1191,20 @@ module sxb_ref_scoreboard #(
       return;
     end
     key = key_of(tx_src[o], o, tx_class[o], tx_mc[o]);
-    // Skip entries already known to be dropped
+    // Skip entries already known to be dropped, and a copy that may have
+    // been dropped for ERR when a later one leaves instead
     while (expect_q[key].size() != 0 && pk_state[expect_q[key][0]] == ST_DROPPED) begin
       void'(expect_q[key].pop_front());
+    end
+    while (expect_q[key].size() > 1 && optional_copy.exists(copy_id(key, expect_q[key][0]))
+           && pk_sig[expect_q[key][0]] != tx_sig[o]) begin
+      int skipped;
+      skipped = expect_q[key].pop_front();
+      optional_copy.delete(copy_id(key, skipped));
+      err_drops[o]++;
+      err_drops_extra[o]--;
+      crossed[key] -= pk_cells[skipped];
+      lose_copy(key, skipped);
     end
     if (expect_q[key].size() == 0 || pk_sig[expect_q[key][0]] != tx_sig[o]) begin
       for (int i = 0; i < gone_q[key].size(); i++) begin
@@ -1128,6 +1272,18 @@ module sxb_ref_scoreboard #(
 
     if (pk_hdr_err[n])
       fail($sformatf("output %0d: packet %0d delivered with an uncorrectable header", o, n));
+    if (taint.exists(copy_id(key, n)) && taint[copy_id(key, n)] == TAINT_SURE)
+      fail($sformatf(
+           "output %0d: packet %0d delivered with a cell sent after input %0d asked for its reinitialization",
+           o,
+           n,
+           tx_src[o]
+           ));
+    if (optional_copy.exists(copy_id(key, n))) begin
+      optional_copy.delete(copy_id(key, n));
+      err_drops_extra[o]--;
+      drain_maybe_delivered++;
+    end
 
     // Its cells crossed before it left
     if (crossed[key] < pk_cells[n]) begin
@@ -1169,11 +1325,14 @@ module sxb_ref_scoreboard #(
         out = int'(seq_deq_out[i*PORT_W+:PORT_W]);
         key = key_of(i, out, cls, 0);
         crossed[key]++;
+        note_crossing(i, key);
         unicast_cell_read(i, cls, key);
       end else begin
         for (int o = 0; o < RADIX; o++) begin
-          if (seq_xb_valid[o] === 1'b1 && int'(seq_xb_src[o*PORT_W+:PORT_W]) == i)
+          if (seq_xb_valid[o] === 1'b1 && int'(seq_xb_src[o*PORT_W+:PORT_W]) == i) begin
             crossed[key_of(i, o, cls, 1)]++;
+            note_crossing(i, key_of(i, o, cls, 1));
+          end
         end
       end
     end
@@ -1280,6 +1439,7 @@ module sxb_ref_scoreboard #(
           reinit_pending[p] = 0;
         end else if (voq_reinit_req[p] === 1'b1) begin
           reinit_pending[p] = 1;
+          if (reinit_req_at[p] < 0) reinit_request(p);
         end
       end
       if (seq_flush_valid === 1'b1) flush_output(int'(seq_flush_port));
@@ -1304,7 +1464,9 @@ module sxb_ref_scoreboard #(
     int n = 0;
     // A dropped packet stays in its queue until a later delivery skips it
     for (int k = 0; k < NUM_KEYS; k++) begin
-      for (int i = 0; i < expect_q[k].size(); i++) n += (pk_state[expect_q[k][i]] != ST_DROPPED);
+      for (int i = 0; i < expect_q[k].size(); i++) begin
+        n += pk_state[expect_q[k][i]] != ST_DROPPED && !optional_copy.exists(copy_id(k, expect_q[k][i]));
+      end
     end
     for (int p = 0; p < RADIX; p++) n += open_list[p].size() + (rx_packet[p] >= 0);
     return n;
@@ -1345,12 +1507,25 @@ module sxb_ref_scoreboard #(
     int key;
     int live[$];
     key = key_of(src, out, cls, mc);
-    foreach (expect_q[key][i])
-    if (pk_state[expect_q[key][i]] != ST_DROPPED) live.push_back(expect_q[key][i]);
+    for (int i = 0; i < expect_q[key].size(); i++) begin
+      if (pk_state[expect_q[key][i]] != ST_DROPPED) live.push_back(expect_q[key][i]);
+    end
     if (live.size() == 0 || nth >= live.size()) return -1;
     if (nth < 0) nth = live.size() - 1;
     pk_hdr_err[live[nth]] = 1;
     return live[nth];
+  endfunction
+
+  // IRQ_RAW.EGR_ERR must be set when some output surely dropped a packet for
+  // an uncorrectable error, and may be when one may have
+  function automatic void egr_err_irq(output bit must, output bit may);
+    must = 0;
+    may  = 0;
+    for (int o = 0; o < RADIX; o++) begin
+      if (err_drops[o] != 0) must = 1;
+      if (err_drops_extra[o] != 0) may = 1;
+    end
+    may = may || must;
   endfunction
 
   // Range a statistics counter must read in, from the model's counts
@@ -1373,6 +1548,7 @@ module sxb_ref_scoreboard #(
     if (k == 13) high = ecc_max[p][1];
     if (k == 10) high = flush_cells[p];
     if (k == 15) high = discard_max[p];
+    if (k == 11) high = err_drops[p] + err_drops_extra[p];
   endfunction
 
   // End of test: every packet resolved and delivered
@@ -1396,7 +1572,8 @@ module sxb_ref_scoreboard #(
     end
     for (int k = 0; k < NUM_KEYS; k++) begin
       for (int i = 0; i < expect_q[k].size(); i++) begin
-        if (pk_state[expect_q[k][i]] != ST_DROPPED) begin
+        if (pk_state[expect_q[k][i]] != ST_DROPPED && !optional_copy.exists(copy_id(k, expect_q[k][i])))
+        begin
           lost++;
           if (lost <= 8) begin
             fail($sformatf(
@@ -1420,6 +1597,11 @@ module sxb_ref_scoreboard #(
     if (flushes != 0 || reinits != 0) begin
       $display("scoreboard: %0d flushes, %0d reinitializations, %0d copies given up", flushes,
                reinits, packets_lost);
+    end
+    if (drain_err_drops != 0 || drain_err_maybe != 0) begin
+      $display(
+          "scoreboard: %0d copies dropped for a cell sent in a drain, %0d more allowed to be, %0d of these delivered",
+          drain_err_drops, drain_err_maybe, drain_maybe_delivered);
     end
   endtask
 
