@@ -718,6 +718,7 @@ module tb_top;
     end
     errors += u_matcher.mismatches + u_matcher.checks_failed;
 `endif
+    $display("tb: %0d multicast admissions, %0d of them retirements", admissions, retirements);
     $display("tb: test %s seed %0d, %0d cycles, %0d errors (scoreboard %0d, sinks %0d, apb %0d)",
              test_name, seed, cycle, errors, u_sb.errors, sink_total, u_apb.errors);
     if (errors == 0) begin
@@ -1906,7 +1907,8 @@ module tb_top;
     max_cycles = 400000;
     in = 0;
     port = 3;
-    witness = RADIX - 1;
+    // At RADIX 4 the last port is the disabled one, so port 1 is the witness
+    witness = RADIX - 1 != port ? RADIX - 1 : 1;
     cls = 1 % NUM_CLASSES;
     write_group(4, (1 << port) | (1 << witness) | (1 << (RADIX / 2)));
     for (int k = 0; k < 4; k++) send(in, 40 * CELL_BYTES, 256 + 4, cls, -1, 0);
@@ -1921,6 +1923,8 @@ module tb_top;
     $display("tb: cycle %0d: %0d multicast cells across, disabling port %0d", cycle,
              u_sb.crossed[key], port);
     disable_ports(1 << port);
+    if (u_sb.tx_pkts[witness] != 0 || u_sb.crossed[key] >= 40)
+      fail("the first packet crossed whole to the witness before the disable, the case is not reached");
     expect_flush_done(port);
     set_port_enables('1);
     send(in, 10 * CELL_BYTES, 256 + 4, cls, -1, 0);
@@ -1941,7 +1945,7 @@ module tb_top;
   endfunction
 
   function automatic bit still_expected(input int key, input int n);
-    foreach (u_sb.expect_q[key][k]) if (u_sb.expect_q[key][k] == n) return 1;
+    for (int k = 0; k < u_sb.expect_q[key].size(); k++) if (u_sb.expect_q[key][k] == n) return 1;
     return 0;
   endfunction
 
@@ -1965,28 +1969,41 @@ module tb_top;
   // admitted on the lane a retirement has just left. The group is a high
   // entry, so that the ingress still accepts its packets for a while after
   // the flush, and those are retired at admission with no flush behind them.
+  //
+  // Each of the four streams takes the next input after 0 that is not the
+  // port. At RADIX 4 only three inputs are left, so the fourth stream shares
+  // input 1 with the first jumbo and uses that input's other lane.
+  localparam STREAMS = 4;
+
   task automatic test_disable_mc_only();
     int port;
     int group;
     int late;
-    int sources[$];
-    int first_cells[RADIX];
-    int first_pkt[RADIX];
-    int cls_of[RADIX];
+    int inputs[$];
+    int stream_in[STREAMS];
+    int stream_cls[STREAMS];
+    int first_cells[STREAMS];
+    int first_pkt[STREAMS];
+    int streams_at[RADIX];
     int waited;
     int partial;
     bit reached;
     max_cycles = 800000;
-    port = RADIX - 3;
-    sources = '{1, 2, 3, 4};
+    port = RADIX > 4 ? RADIX - 3 : RADIX - 1;
+    for (int p = 1; p <= RADIX && inputs.size() < STREAMS; p++) begin
+      if (p % RADIX != port) inputs.push_back(p % RADIX);
+    end
+    for (int p = 0; p < RADIX; p++) streams_at[p] = 0;
+    for (int j = 0; j < STREAMS; j++) begin
+      stream_in[j] = inputs[j%inputs.size()];
+      stream_cls[j] = j < 2 ? 0 : 2 % NUM_CLASSES;
+      first_cells[j] = j < 2 ? MAX_PKT_CELLS : 8;
+      first_pkt[j] = -1;
+      streams_at[stream_in[j]]++;
+    end
     group = 250;
     write_group(group, 1 << port);
     write_group(6, 1 << 0);
-    foreach (sources[j]) begin
-      cls_of[sources[j]] = j < 2 ? 0 : 2 % NUM_CLASSES;
-      first_cells[sources[j]] = j < 2 ? MAX_PKT_CELLS : 8;
-      first_pkt[sources[j]] = -1;
-    end
 
     // Unicast beside
     for (int p = 0; p < RADIX; p++) begin
@@ -1998,7 +2015,7 @@ module tb_top;
     end
 
     // The jumbos first, then the lane 1 packets once the jumbos hold the port
-    for (int j = 0; j < 2; j++) send_retiring(sources[j], group, cls_of[sources[j]], MAX_PKT_CELLS);
+    for (int j = 0; j < 2; j++) send_retiring(stream_in[j], group, stream_cls[j], MAX_PKT_CELLS);
     waited = 0;
     do begin
       @(posedge clk);
@@ -2006,14 +2023,14 @@ module tb_top;
       partial = 0;
       for (int j = 0; j < 2; j++) begin
         int in;
-        in = sources[j];
-        if (first_pkt[in] < 0)
-          first_pkt[in] = find_mc_packet(in, group, first_cells[in] * CELL_BYTES);
-        if (first_pkt[in] >= 0 && u_sb.crossed[u_sb.key_of(in, port, cls_of[in], 1)] > 0) partial++;
+        in = stream_in[j];
+        if (first_pkt[j] < 0) first_pkt[j] = find_mc_packet(in, group, first_cells[j] * CELL_BYTES);
+        if (first_pkt[j] >= 0 && u_sb.crossed[u_sb.key_of(in, port, stream_cls[j], 1)] > 0)
+          partial++;
       end
     end while (partial != 2 && waited < 100000);
-    for (int j = 2; j < 4; j++)
-      send_retiring(sources[j], group, cls_of[sources[j]], first_cells[sources[j]]);
+    for (int j = 2; j < STREAMS; j++)
+      send_retiring(stream_in[j], group, stream_cls[j], first_cells[j]);
 
     // Unicast to the port waits behind class 0 until the flush
     for (int p = 0; p < RADIX; p++) begin
@@ -2031,20 +2048,19 @@ module tb_top;
       waited++;
       reached = 1;
       partial = 0;
-      foreach (sources[j]) begin
+      for (int j = 0; j < STREAMS; j++) begin
         int in;
         int key;
-        in  = sources[j];
-        key = u_sb.key_of(in, port, cls_of[in], 1);
-        if (first_pkt[in] < 0)
-          first_pkt[in] = find_mc_packet(in, group, first_cells[in] * CELL_BYTES);
-        if (first_pkt[in] < 0 || src_backlog[in] + feed_q[in].size() != 0) begin
+        in  = stream_in[j];
+        key = u_sb.key_of(in, port, stream_cls[j], 1);
+        if (first_pkt[j] < 0) first_pkt[j] = find_mc_packet(in, group, first_cells[j] * CELL_BYTES);
+        if (first_pkt[j] < 0 || src_backlog[in] + feed_q[in].size() != 0) begin
           reached = 0;
           continue;
         end
-        if (!still_expected(key, first_pkt[in]) || !u_sb.pk_admitted[first_pkt[in]]) reached = 0;
-        if (cls_of[in] == 0 && u_sb.crossed[key] > 0) partial++;
-        if (cls_of[in] != 0 && u_sb.crossed[key] != 0) reached = 0;
+        if (!still_expected(key, first_pkt[j]) || !u_sb.pk_admitted[first_pkt[j]]) reached = 0;
+        if (stream_cls[j] == 0 && u_sb.crossed[key] > 0) partial++;
+        if (stream_cls[j] != 0 && u_sb.crossed[key] != 0) reached = 0;
       end
       if (partial != 2) reached = 0;
     end
@@ -2054,34 +2070,35 @@ module tb_top;
     expect_flush_done(port);
 
     // More of the group right after the flush, each ahead of a live packet
-    foreach (sources[j]) begin
+    for (int j = 0; j < STREAMS; j++) begin
       for (int k = 0; k < 3; k++) begin
-        send(sources[j], CELL_BYTES, 256 + group, cls_of[sources[j]], -1, 0);
-        send(sources[j], 2 * CELL_BYTES, 256 + 6, cls_of[sources[j]], -1, 0);
+        send(stream_in[j], CELL_BYTES, 256 + group, stream_cls[j], -1, 0);
+        send(stream_in[j], 2 * CELL_BYTES, 256 + 6, stream_cls[j], -1, 0);
       end
     end
     drain(100000);
 
-    // Every packet of the group that was accepted is retired
+    // Every packet of the group that was accepted is retired, five per
+    // stream sent before the disable
     late = 0;
-    foreach (sources[j]) begin
-      int in;
-      in = sources[j];
+    for (int in = 0; in < RADIX; in++) begin
+      if (streams_at[in] == 0) continue;
       $display("tb: input %0d: MC_RETIRED expected %0d, FLUSH_CELLS expected %0d", in,
                u_sb.mc_retired[in], u_sb.flush_cells[in]);
-      if (u_sb.mc_retired[in] < 5)
+      if (u_sb.mc_retired[in] < 5 * streams_at[in])
         fail($sformatf(
-             "input %0d: %0d packets retired in the model, 5 sent before the disable",
+             "input %0d: %0d packets retired in the model, %0d sent before the disable",
              in,
-             u_sb.mc_retired[in]
+             u_sb.mc_retired[in],
+             5 * streams_at[in]
              ));
-      late += u_sb.mc_retired[in] - 5;
+      late += u_sb.mc_retired[in] - 5 * streams_at[in];
     end
     $display("tb: %0d packets of the group accepted after the flush", late);
     if (late == 0) fail("no packet of the group was accepted after the flush");
     set_port_enables('1);
     both_ways(port, RADIX);
-    foreach (sources[j]) send(sources[j], 2 * CELL_BYTES, 256 + group, cls_of[sources[j]], -1, 8);
+    for (int j = 0; j < STREAMS; j++) send(stream_in[j], 2 * CELL_BYTES, 256 + group, stream_cls[j], -1, 8);
     drain(200000);
     finish_test();
   endtask
@@ -2134,16 +2151,32 @@ module tb_top;
   // An output whose credit is used up by jumbos from other inputs behind its
   // stalled sink. The last jumbo holds the output unreserved, so no first
   // cell or admission of any class fits there until the sink is released.
-  task automatic block_output(input int out, input int first_in);
+  // The jumbos come from the inputs from first_in on. When these take in
+  // every input, as at RADIX 4, the jumbo of the input under test goes
+  // first and crosses whole before the others are sent, so that nothing of
+  // that input is left to move when the sink is released.
+  task automatic block_output(input int out, input int first_in, input int in);
     int jumbos;
     int waited;
     jumbos = EGR_CELLS / MAX_PKT_CELLS + 1;
-    if (first_in + jumbos > RADIX) begin
-      fail($sformatf("%0d inputs from %0d are needed to block an output", jumbos, first_in));
+    if (jumbos > RADIX) begin
+      fail($sformatf("%0d inputs are needed to block an output", jumbos));
       return;
     end
     sink_ready[out] = 0;
-    for (int k = 0; k < jumbos; k++) send(first_in + k, MAX_PKT_BYTES, out, 0, -1, 0);
+    if (first_in + jumbos > RADIX) first_in = RADIX - jumbos;
+    if (in >= first_in && in < first_in + jumbos) begin
+      send(in, MAX_PKT_BYTES, out, 0, -1, 0);
+      waited = 0;
+      while (u_sb.crossed[u_sb.key_of(in, out, 0, 0)] < MAX_PKT_CELLS && waited < 40000) begin
+        @(posedge clk);
+        waited++;
+      end
+      if (waited >= 40000) fail($sformatf("the jumbo of input %0d did not cross", in));
+    end
+    for (int k = 0; k < jumbos; k++) begin
+      if (first_in + k != in) send(first_in + k, MAX_PKT_BYTES, out, 0, -1, 0);
+    end
     waited = 0;
     while (!(u_dut.seq_col_hold_valid[out] === 1'b1
         && u_dut.seq_col_room0[out*CRED_W+:CRED_W] < MAX_PKT_CELLS) && waited < 40000) begin
@@ -2178,6 +2211,8 @@ module tb_top;
     bit double_error;
     bit every_entry;
     int log_mem;
+    bit egr_err_must;
+    bit egr_err_may;
     logic [31:0] data;
     logic [31:0] irq_expected;
     max_cycles = 600000;
@@ -2193,11 +2228,15 @@ module tb_top;
       fail("free cell bus is not log2(ING_CELLS) wide");
     reg_write(REG_IRQ_ENABLE, 32'h3f);
     write_group(7, (1 << out) | (1 << other));
-    block_output(out, RADIX - (EGR_CELLS / MAX_PKT_CELLS + 1));
+    block_output(out, RADIX - (EGR_CELLS / MAX_PKT_CELLS + 1), in);
 
-    // Other inputs send to the blocked output and to the input under test
-    for (int p = 0; p < RADIX - (EGR_CELLS / MAX_PKT_CELLS + 1); p++) begin
+    // Other inputs send to the blocked output and to the input under test.
+    // These are the inputs below the blocking jumbos, or every input but
+    // two when the jumbos take all of them.
+    for (int p = 0; p < RADIX; p++) begin
       if (p == in || p == out) continue;
+      if (RADIX > EGR_CELLS / MAX_PKT_CELLS + 1 && p >= RADIX - (EGR_CELLS / MAX_PKT_CELLS + 1))
+        continue;
       send(p, 2 * CELL_BYTES, out, 0, -1, 2);
       send(p, 2 * CELL_BYTES, in, 1 % NUM_CLASSES, -1, 2);
       send(p, 3 * CELL_BYTES, 256 + 7, cls_mc, -1, 2);
@@ -2298,9 +2337,13 @@ module tb_top;
     end
     reg_read(double_error ? REG_ECC_CORR_LOG : REG_ECC_UNCORR_LOG, data);
     if (data[31] !== 1'b0) fail($sformatf("the other ECC log reads 0x%08h", data));
+    // EGR_ERR comes with a packet dropped at an output for a broken header
+    // or for a cell sent in the drain
     irq_expected = double_error ? 32'h4 : 32'h1;
-    if (u_sb.hdr_err_drops[out] != 0) irq_expected |= 32'h20;
+    u_sb.egr_err_irq(egr_err_must, egr_err_may);
+    if (egr_err_must) irq_expected |= 32'h20;
     reg_read(REG_IRQ_RAW, data);
+    if (egr_err_may && !egr_err_must) data[5] = 1'b0;
     if (data !== irq_expected)
       fail($sformatf("IRQ_RAW reads 0x%08h, expected 0x%08h", data, irq_expected));
     if (irq !== 1'b1) fail("irq low after a memory error");

@@ -91,7 +91,7 @@ task automatic move_copies(input int n, input logic [RADIX-1:0] members);
     int key;
     key = u_sb.key_of(src, o, cls, 1);
     if (u_sb.pk_fanout[n][o] && !members[o]) begin
-      foreach (u_sb.expect_q[key][k]) begin
+      for (int k = 0; k < u_sb.expect_q[key].size(); k++) begin
         if (u_sb.expect_q[key][k] == n) begin
           u_sb.expect_q[key].delete(k);
           break;
@@ -228,7 +228,7 @@ endtask
 // Expected copies still waiting, for diagnosis
 task automatic show_waiting();
   for (int k = 0; k < RADIX * RADIX * NUM_CLASSES * 2; k++) begin
-    foreach (u_sb.expect_q[k][j]) begin
+    for (int j = 0; j < u_sb.expect_q[k].size(); j++) begin
       int n;
       n = u_sb.expect_q[k][j];
       $display("tb: waiting: packet %0d from %0d to %0d class %0d mc %0d, state %0d, %0d copies",
@@ -993,7 +993,7 @@ task automatic test_ecc_hdr_bits();
   if (!$value$plusargs("bit_a=%d", mem_inject_bit_a)) mem_inject_bit_a = 13;
   if (!$value$plusargs("bit_b=%d", mem_inject_bit_b)) mem_inject_bit_b = 9;
   reg_write(REG_IRQ_ENABLE, 32'h3f);
-  block_output(out, RADIX - (EGR_CELLS / MAX_PKT_CELLS + 1));
+  block_output(out, RADIX - (EGR_CELLS / MAX_PKT_CELLS + 1), in);
 
   // The packet waits behind the blocked output
   alloc_port = in;
@@ -1056,6 +1056,134 @@ task automatic test_ecc_hdr_bits();
   finish_test();
 endtask
 
+// Multicast packets retired at their admission. The port's memory is filled
+// behind its stalled sink and the filler's last packet holds it, so no packet
+// of a group whose only member is the port can be admitted. The other inputs
+// queue packets of that group on both lanes, each followed by a packet of a
+// live group, and then the port is disabled. Every packet of the group must
+// be retired when its admission finds no enabled member, and each live
+// packet must be admitted on the lane a retirement has just left.
+int adm_retired[RADIX];
+
+always @(posedge clk) begin
+  if (!rst_n) begin
+    for (int p = 0; p < RADIX; p++) adm_retired[p] <= 0;
+  end else if (u_dut.seq_adm_valid === 1'b1 && u_dut.seq_adm_retire === 1'b1) begin
+    adm_retired[u_dut.seq_adm_in] <= adm_retired[u_dut.seq_adm_in] + 1;
+  end
+end
+
+task automatic test_mc_retire_adm();
+  int port;
+  int filler;
+  int live;
+  int group;
+  int waited;
+  int classes[$];
+  int sources[$];
+  int expected[RADIX];
+  int rx_before[RADIX];
+  int adm_before[RADIX];
+  int retired_before[RADIX];
+  int model_before[RADIX];
+  max_cycles = 600000;
+  port = 2;
+  filler = 0;
+  live = RADIX - 1;
+  group = 200;
+  classes.push_back(0);
+  if (NUM_CLASSES > 1) classes.push_back(2 % NUM_CLASSES);
+  for (int p = 0; p < RADIX; p++) begin
+    expected[p] = 0;
+    if (p != port && p != filler) sources.push_back(p);
+  end
+  write_group(group, 1 << port);
+  write_group(6, 1 << live);
+
+  // The port's credit is used up and its hold taken by the filler
+  fill_egress(filler, port);
+  waited = 0;
+  while (!(u_dut.seq_col_hold_valid[port] === 1'b1
+      && u_dut.seq_col_room0[port*CRED_W+:CRED_W] == 0) && waited < 40000) begin
+    @(posedge clk);
+    waited++;
+  end
+  if (waited >= 40000) fail($sformatf("output %0d has no hold and credit left", port));
+
+  // Packets of the group, each followed by a live one, on both lanes
+  foreach (sources[j]) begin
+    int in;
+    in = sources[j];
+    rx_before[in] = u_sb.rx_pkts[in];
+    adm_before[in] = adm_inputs[in];
+    retired_before[in] = adm_retired[in];
+    model_before[in] = u_sb.mc_retired[in];
+    for (int k = 0; k < 4; k++) begin
+      foreach (classes[c]) begin
+        send(in, (1 + (k + j) % 3) * CELL_BYTES, 256 + group, classes[c], -1, 2);
+        send(in, 2 * CELL_BYTES, 256 + 6, classes[c], -1, 2);
+        expected[in]++;
+      end
+    end
+  end
+  while (!sources_idle()) @(posedge clk);
+  repeat (8 * CELL_BEATS) @(posedge clk);
+
+  // Everything accepted and nothing admitted yet
+  foreach (sources[j]) begin
+    int in;
+    in = sources[j];
+    if (u_sb.rx_pkts[in] - rx_before[in] != 2 * expected[in])
+      fail($sformatf(
+           "input %0d accepted %0d of %0d packets",
+           in,
+           u_sb.rx_pkts[in] - rx_before[in],
+           2 * expected[in]
+           ));
+    if (adm_inputs[in] != adm_before[in])
+      fail($sformatf("input %0d had a packet admitted before the disable, the case is not reached",
+                     in));
+  end
+
+  $display("tb: cycle %0d: disabling port %0d", cycle, port);
+  disable_ports(1 << port);
+  expect_flush_done(port);
+  sink_ready[port] = 100;
+  drain(100000);
+
+  // Retired at admission by the design and in the model, and nothing else
+  foreach (sources[j]) begin
+    int in;
+    in = sources[j];
+    $display("tb: input %0d: %0d packets retired at admission, %0d expected", in,
+             adm_retired[in] - retired_before[in], expected[in]);
+    if (adm_retired[in] - retired_before[in] != expected[in])
+      fail($sformatf(
+           "input %0d: %0d retirements at admission, %0d packets of group %0d were queued",
+           in,
+           adm_retired[in] - retired_before[in],
+           expected[in],
+           group
+           ));
+    if (u_sb.mc_retired[in] - model_before[in] != expected[in])
+      fail($sformatf(
+           "input %0d: the model retired %0d packets, %0d expected",
+           in,
+           u_sb.mc_retired[in] - model_before[in],
+           expected[in]
+           ));
+  end
+
+  // The group serves its member again once the ingress has rebuilt its
+  // group vector
+  set_port_enables('1);
+  both_ways(port, RADIX);
+  repeat (256 * CELL_BEATS + 300) @(posedge clk);
+  foreach (sources[j]) send(sources[j], 2 * CELL_BYTES, 256 + group, classes[j%classes.size()], -1, 4);
+  drain(200000);
+  finish_test();
+endtask
+
 task automatic run_case();
   case (test_name)
     "mc_load": test_mc_load();
@@ -1068,6 +1196,7 @@ task automatic run_case();
     "hold_round": test_hold_round();
     "reset_edge": test_reset_edge();
     "ecc_hdr_bits": test_ecc_hdr_bits();
+    "mc_retire_adm": test_mc_retire_adm();
     default: begin
       fail($sformatf("no test named %s", test_name));
       finish_test(0);
