@@ -8,20 +8,7 @@ dv/tests/known_fail.txt, run in CI and are reported as known failures.
 Failing tests
 -------------
 
-* ``top_ecc_link_double_r4_s310``: the case is not reached. At RADIX 4 the
-  memory test blocks output 2 with jumbos from inputs 0 to 3, the input
-  under test among them, so a packet of input 1 leaves before the flip
-  (cycle 878) and the jumbo meant to be arriving at the reinitialization has
-  already arrived. The memory tests need RADIX 8 (Error injection in the
-  verification plan). The seed sweep listed this run as passing, and it
-  fails in the same way on the integration branch without the changes of
-  this release.
-* ``top_disable_mc_only_r4_s301`` to ``_s310``: the case is not reached (group
-  3 of the seed sweep below). The test takes inputs 1 to 4 as sources and
-  port ``RADIX - 3`` as the only member of its group. At RADIX 4 that port is
-  input 1, and input 4 does not exist, so at every seed the packets are not
-  admitted and part way across at cycle 100724 and the retirement counts
-  differ from the sources' at cycle 101056.
+No test of the suites fails at present.
 
 Seed sweep
 ~~~~~~~~~~
@@ -49,10 +36,12 @@ added to a copy of the matcher and the scoreboard:
    reinitialization loses with some but not all cells across, at a disabled
    output, is counted in ``EGR_DISCARD`` by the egress. The scoreboard now
    allows it.
-3. **top_disable_mc_only at RADIX 4 (testbench).** The case is not reached,
-   as described under Failing tests. The test needs a port that is neither
-   one of its sources nor a member of its second group, and four sources
-   that exist.
+3. **top_disable_mc_only at RADIX 4 (testbench).** The case was not
+   reached. The test took inputs 1 to 4 as its sources and port
+   ``RADIX - 3`` as the only member of its group, which at RADIX 4 is input
+   1, and input 4 does not exist. It now takes its port and its four
+   streams from RADIX (verification plan, Tests). At RADIX 4 the port is 3
+   and input 1 carries two of the streams, one on each lane.
 4. **Credit returned by the reservation walk (matcher).** The sequencer
    returns the reservations of admitted multicast packets row by row during
    its walk, and the matcher returned them at the strobe, so a hold
@@ -63,16 +52,20 @@ added to a copy of the matcher and the scoreboard:
    The matcher now follows the walk (Reservation walk in the architecture
    description).
 
-In the last run of every line of dv/tests/suite_top_seeds.txt, all runs of
-groups 1, 2 and 4 passed. These failures remain:
+One run listed as passing in the sweep failed when it was run again:
+``top_ecc_link_double_r4_s310``. At RADIX 4 the memory test blocked output
+2 with jumbos from inputs 0 to 3, the input under test among them, so a
+jumbo of input 1 was still waiting when the packets under test were queued
+behind it. It left before the flip, and the jumbo meant to be arriving at
+the reinitialization had already arrived. The jumbo of the input under test now crosses whole before the
+other jumbos are sent (verification plan, Error injection).
 
-===================================== ===== ====================================================
-Test                                  Group Seen
-===================================== ===== ====================================================
-``top_disable_mc_only_r4_s301`` to    3     packets not admitted and part way across at cycle
-``top_disable_mc_only_r4_s310``             100724, retirement counts of inputs 1 to 4 wrong
-``top_ecc_link_double_r4_s310``       none  a packet of the input leaves before the flip
-===================================== ===== ====================================================
+In the last run of every line of dv/tests/suite_top_seeds.txt, at RADIX 4
+and 8, every run passed. We also ran ``top_disable_mc_only``,
+``top_disable_mc_member`` and ``top_ecc_link_double`` at RADIX 4 with
+seeds 301 to 320, and the double-bit cases of the other five memories and
+``top_ecc_link_single`` at RADIX 4 with seeds 301 to 305, 90 runs that all
+passed. These runs are not in a suite.
 
 Targets missed
 --------------
@@ -233,13 +226,23 @@ Weaknesses
   survived tb_voq and the 17-cycle conservation proof.
 * Every flush pass walks all RADIX rows, a reinitialization pass included,
   so a pass takes ``4 * CELL_BEATS + RADIX + 15`` cycles.
-* At RADIX 4 ``top_disable_mc_member`` disables its witness output
-  (``RADIX - 1`` is port 3, the disabled port), so it passes without showing
-  that the other members keep serving the packet. It reaches its case from
-  RADIX 8.
-* No tb_top test retires a multicast packet at its admission
-  (``seq_adm_retire``). The cover point ``c_mc_retired`` is hit once, by
-  ``seq_smoke_r4``, where the testbench plays the buffers.
+* The coverage figures count one retirement at admission
+  (``c_mc_retired``), in ``seq_smoke_r4``. On the simulator,
+  ``top_disable_mc_stream_r8`` retires 110 packets at admission,
+  ``top_disable_mc_only_r8`` 24 and ``top_mc_retire_adm_r8`` 48, and every
+  tb_top test prints its count at the end. The coverage run has not been
+  repeated since, so we do not know why it saw none at the top.
+* Between ``voq_reinit_req`` and the reinitialization, a whole copy that got
+  a cell presented up to ``CELL_BEATS + 5`` cycles before the request may
+  be delivered or dropped for ``ERR``, because the specification does not
+  say in which beat a cell already leaving takes the error. The scoreboard
+  allows both, and the order and data of the cells sent in that window are
+  not checked (verification plan, Flush and reinitialization). In the
+  memory tests such a copy comes up after a packet-link or length error
+  and has always been delivered. Copies that got a cell in the drain itself
+  (one or two per link, header and record case) were all partial at the
+  reinitialization, so no test yet reaches a whole one, which must be
+  dropped at its output.
 * Verilator's line coverage places no point on a continuous assignment
   without ``?:``, so much of the datapath, the whole of ``sxb_top.v`` and
   the SECDED coders are in no coverage figure.

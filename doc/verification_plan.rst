@@ -144,6 +144,35 @@ Between ``voq_reinit_req`` and the reinitialization the buffer hands out
 only cells never used, so a cell asked for in that time is not proven by
 the bounds, and a drop for buffer space is allowed.
 
+The same window is the drain of the input, and the specification (Errors)
+says what leaves it then: every cell it sends carries ``ERR``, it follows no
+link, and it offers no admission. We check what this guarantees at the
+ports, for unicast and multicast alike. The scoreboard attributes each
+presented cell to a copy, the packet whose turn it is in that flow. A copy
+that gets a cell presented in or after the cycle of ``voq_reinit_req`` must
+never be delivered, and if all its cells have crossed at the
+reinitialization it is expected in ``EGR_ERR_DROP`` of its output. A cell
+presented up to ``CELL_BEATS + 5`` cycles before the request may still be
+leaving the buffer when the error is found (its last beat leaves
+``CELL_BEATS + 3`` cycles after it is presented, and the request follows the
+error by up to two cycles), so a whole copy that got such a cell may be
+delivered or dropped. It is then allowed in the range of ``EGR_ERR_DROP``,
+and when a later packet of its flow leaves first it counts as dropped. An
+admission of the input more than 4 cycles after its request is an error,
+because the sequencer may have sampled the request just before. Copies
+whose cells all crossed before that are delivered in order as usual, and
+the copies that were lost must not leave afterwards.
+
+What cannot be checked inside the window is the order of the cells
+themselves. A queue or lane that follows no link sends its held cell again
+in every cell time still matched, so a cell in the drain may carry the data
+of another cell of the input, and the egress drops it anyway. For example,
+a multicast lane that reads the second cell of a 3-cell packet and finds
+its link broken sends that cell again in the next cell time matched. The
+scoreboard counts it as the third cell, the output completes the packet
+with ``ERR`` and drops it, and neither the model nor the specification says
+which data it held.
+
 The matcher empties the unicast queues of column P at every input at a
 flush and counts the cells it held (``flush_cells``), which must equal the
 scoreboard's count for each input at the end of the test. It takes P out of
@@ -225,20 +254,26 @@ top_disable_jumbo_r8           output disabled while a jumbo to it is a third ac
 top_disable_arriving_r8        a jumbo to the port and one from it are arriving at
                                the disable: ``DROP_DEST`` at the last beat and
                                ``DROP_DISABLED``
-top_disable_mc_member_r8       the port is a member of the active multicast packet's
-                               group and of three queued packets of that group
+top_disable_mc_member_r4,      the port is a member of the active multicast packet's
+top_disable_mc_member_r8       group and of three queued packets of that group. A
+                               witness member that stays enabled (the last port, or
+                               port 1 at RADIX 4) has part of the active packet when
+                               the port is disabled and must receive the rest
 top_disable_mc_only_r8         the port is the only member of a group with packets
-                               at four inputs: two class 0 jumbos part way across,
+                               in four streams: two class 0 jumbos part way across,
                                two class 2 packets admitted on lane 1 with no cell
                                sent, a packet admitted behind each jumbo, and three
-                               more per input waiting, each followed by a packet of
+                               more per stream waiting, each followed by a packet of
                                a live group, with unicast queued for the port. Five
-                               retirements per input, then more packets of the
+                               retirements per stream, then more packets of the
                                group sent after the flush, which the ingress still
                                accepts while it rebuilds its group vector (group
                                250 is reached late) and which are retired at
                                admission. MC_RETIRED and FLUSH_CELLS equal to the
-                               model's
+                               model's. The streams take inputs 1 to 4 and the
+                               port is ``RADIX - 3``. At RADIX 4 the port is 3 and
+                               the streams take inputs 1, 2, 0 and 1, so input 1
+                               has a jumbo on lane 0 and a class 2 packet on lane 1
 top_regs_r8                    register map, reset values, shadow and apply, PSLVERR,
                                strobes, group table, interrupt and drop log
 top_ecc_single_r8,             one or two flipped bits in every word of one input's
@@ -319,6 +354,18 @@ top_disable_mc_stream_r8  single-cell packets to a group of one member on both
                           so admissions meet the apply, mixed with a group of
                           two members (``+delay=N`` moves the disable by N
                           cycles)
+top_mc_retire_adm_r4,     output 2 is filled from input 0 behind its stalled
+top_mc_retire_adm_r8      sink and held by that input's last packet, so no
+                          packet of a group whose only member is output 2 can
+                          be admitted. Every other input queues four such
+                          packets on each lane, each followed by a packet of a
+                          live group, and output 2 is disabled. Each packet of
+                          the group must be retired at its admission
+                          (``seq_adm_retire``, counted per input against the
+                          packets sent and the model's count, and MC_RETIRED
+                          read over APB), and each live packet admitted after
+                          it. Nothing of the group may be admitted before the
+                          disable
 top_ecc_hdr_last_r8,      a 3-cell class 1 packet from input 1 waits for
 top_ecc_hdr_middle_r8     output 2 behind its stalled, full sink, and two bits
                           of one cell's header break: LAST and a CLASS bit of
@@ -575,12 +622,16 @@ found in the same cycle.
 In tb_top the memory tests (``+test=ecc_memory``) damage one entry of a
 packet that is still waiting at the input, so that the entry is surely read
 after the flip and the count, the log and the loss are exact. An output is
-blocked first. ``EGR_CELLS / MAX_PKT_CELLS + 1`` jumbos from other inputs
-are sent to it behind its stalled sink, so the first ones reserve all but a
-few of its cells and the last one holds it unreserved, and no first cell or
-admission of any class fits there. The input under test then queues five
-3-cell unicast packets of one class to that output and three 2-cell
-multicast packets to a group that contains it. The testbench records the
+blocked first. ``EGR_CELLS / MAX_PKT_CELLS + 1`` jumbos from the last
+inputs are sent to it behind its stalled sink, so the first ones reserve all
+but a few of its cells and the last one holds it unreserved, and no first
+cell or admission of any class fits there. At RADIX 4 these jumbos need
+every input, the one under test included. Its jumbo is sent first and
+crosses whole into the output's memory before the others are sent, so no
+packet of the input is left to move when the sink is released. At RADIX 4
+and 8, inputs 0 and 3 send the other traffic. The input under test then
+queues five 3-cell unicast packets of one class to that output and three
+2-cell multicast packets to a group that contains it. The testbench records the
 cells handed to that ingress (``ing_alloc`` with ``voq_free_cell``) to find
 the first cell of each packet, checks that nothing of the input was
 dequeued or admitted, flips the entry and releases the sink. When the first
@@ -958,9 +1009,10 @@ tb_top reaches the memories of an input by the paths given in Error
 injection. Each path is a macro (``SXB_TB_DATA_RAM``, ``SXB_TB_HDR_RAM``,
 ``SXB_TB_LINK_MEM``, ``SXB_TB_PKT_LEN_MEM``, ``SXB_TB_PKT_NEXT_MEM``,
 ``SXB_TB_MC_REC_MEM``, ``SXB_TB_MC_NEXT_MEM``), so a changed build can set
-it on the command line. The memory tests run at RADIX 8 only, because
-blocking the output takes four inputs besides the one under test and the
-output. Weighted class service at a shared output is checked only through
+it on the command line. The memory tests of the suites run at RADIX 8,
+apart from one seed of the cell-link case at RADIX 4
+(``top_ecc_link_double_r4_s310``), where blocking the output takes every
+input. Weighted class service at a shared output is checked only through
 the matcher.
 
 Running
@@ -1233,11 +1285,14 @@ c_maximal_after_4     3      sched_r4_random_seed7 only
 c_tready_low_odd      103    voq_radix4, top_port_disable_r8 only
 ===================== ====== ==================================================
 
-Three points are thin. A retirement at admission happens only in the
-sequencer smoke test: no tb_top test, ``top_disable_mc_only_r8`` included,
-retires a packet through ``seq_adm_retire``. A matching that needs all four
-iterations was seen in three cell times of one test. TREADY refused after an
-odd packet was seen at the top only in ``top_port_disable_r8``.
+Three points are thin. A retirement at admission was seen only in the
+sequencer smoke test in this run. On the simulator,
+``top_disable_mc_only_r8`` retires 24 packets through ``seq_adm_retire``
+and ``top_mc_retire_adm_r8``, which is not in the run, retires 48. The run
+has not been repeated to find why it counted none at the top. A matching
+that needs all four iterations was seen in three cell times of one test.
+TREADY refused after an odd packet was seen at the top only in
+``top_port_disable_r8``.
 
 Not measured
 ~~~~~~~~~~~~

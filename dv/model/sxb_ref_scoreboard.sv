@@ -192,6 +192,7 @@ module sxb_ref_scoreboard #(
   int drain_err_drops;
   int drain_err_maybe;
   int drain_maybe_delivered;
+  int drain_sure_copies;
 
   // Per output: packet being sent
   bit tx_busy[RADIX];
@@ -407,6 +408,7 @@ module sxb_ref_scoreboard #(
     drain_err_drops = 0;
     drain_err_maybe = 0;
     drain_maybe_delivered = 0;
+    drain_sure_copies = 0;
     release_time.delete();
     release_port.delete();
     release_class.delete();
@@ -808,6 +810,7 @@ module sxb_ref_scoreboard #(
   task automatic mark_taint(input int key, input int n, input int level);
     longint id;
     id = copy_id(key, n);
+    if (level == TAINT_SURE && (!taint.exists(id) || taint[id] != TAINT_SURE)) drain_sure_copies++;
     if (!taint.exists(id) || taint[id] < level) taint[id] = level;
   endtask
 
@@ -1598,10 +1601,10 @@ module sxb_ref_scoreboard #(
       $display("scoreboard: %0d flushes, %0d reinitializations, %0d copies given up", flushes,
                reinits, packets_lost);
     end
-    if (drain_err_drops != 0 || drain_err_maybe != 0) begin
+    if (drain_sure_copies != 0 || drain_err_maybe != 0) begin
       $display(
-          "scoreboard: %0d copies dropped for a cell sent in a drain, %0d more allowed to be, %0d of these delivered",
-          drain_err_drops, drain_err_maybe, drain_maybe_delivered);
+          "scoreboard: %0d copies got a cell sent in a drain, %0d of them whole and dropped, %0d more whole ones allowed to be dropped, %0d of these delivered",
+          drain_sure_copies, drain_err_drops, drain_err_maybe, drain_maybe_delivered);
     end
   endtask
 

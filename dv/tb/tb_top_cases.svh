@@ -1108,7 +1108,7 @@ task automatic test_mc_retire_adm();
     @(posedge clk);
     waited++;
   end
-  if (waited >= 40000) fail($sformatf("output %0d has no hold and credit left", port));
+  if (waited >= 40000) fail($sformatf("output %0d is not held with its credit used up", port));
 
   // Packets of the group, each followed by a live one, on both lanes
   foreach (sources[j]) begin
