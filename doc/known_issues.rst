@@ -239,10 +239,10 @@ Weaknesses
   allows both, and the order and data of the cells sent in that window are
   not checked (verification plan, Flush and reinitialization). In the
   memory tests such a copy comes up after a packet-link or length error
-  and has always been delivered. Copies that got a cell in the drain itself
-  (one or two per link, header and record case) were all partial at the
-  reinitialization, so no test yet reaches a whole one, which must be
-  dropped at its output.
+  and has always been delivered. A copy that gets a cell in the drain
+  itself is whole at the reinitialization only in
+  ``top_ecc_link_drain_whole_r4`` and ``_r8``, where it is dropped at its
+  output as required. In the other memory tests those copies are partial.
 * Verilator's line coverage places no point on a continuous assignment
   without ``?:``, so much of the datapath, the whole of ``sxb_top.v`` and
   the SECDED coders are in no coverage figure.

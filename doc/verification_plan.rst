@@ -366,6 +366,15 @@ top_mc_retire_adm_r8      sink and held by that input's last packet, so no
                           read over APB), and each live packet admitted after
                           it. Nothing of the group may be admitted before the
                           disable
+top_ecc_link_drain_whole  the cell-link case of ``top_ecc_link_double_r8``
+_r4, _r8                  with 2-cell unicast packets (``+uc_cells=2``). The
+                          first cell is sent with its broken link and read
+                          again in the next cell time, which the scoreboard
+                          counts as the second cell, so the packet is whole
+                          at the output with a cell sent in the drain. It must
+                          be dropped there (EGR_ERR_DROP and IRQ_EGR_ERR), and
+                          the test fails unless the scoreboard saw such a copy
+                          (``+drain_whole``)
 top_ecc_hdr_last_r8,      a 3-cell class 1 packet from input 1 waits for
 top_ecc_hdr_middle_r8     output 2 behind its stalled, full sink, and two bits
                           of one cell's header break: LAST and a CLASS bit of

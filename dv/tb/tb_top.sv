@@ -2205,6 +2205,7 @@ module tb_top;
     int first_uc[ECC_UNICAST];
     int first_mc[ECC_MULTICAST];
     int cells;
+    int uc_cells;
     int admissions_before;
     int deq_before;
     int rx_before;
@@ -2223,6 +2224,7 @@ module tb_top;
     cls_mc = 2 % NUM_CLASSES;
     double_error = $test$plusargs("double");
     every_entry = $test$plusargs("every_entry");
+    if (!$value$plusargs("uc_cells=%d", uc_cells)) uc_cells = 3;
     if (!$value$plusargs("mem=%d", mem)) mem = MEM_LINK;
     if ($bits(u_dut.voq_free_cell) != RADIX * CELL_W)
       fail("free cell bus is not log2(ING_CELLS) wide");
@@ -2250,8 +2252,8 @@ module tb_top;
     cells = 0;
     for (int k = 0; k < ECC_UNICAST; k++) begin
       first_uc[k] = cells;
-      send(in, 3 * CELL_BYTES, out, cls_uc, -1, 2);
-      cells += 3;
+      send(in, uc_cells * CELL_BYTES, out, cls_uc, -1, 2);
+      cells += uc_cells;
       if (k < ECC_MULTICAST) begin
         first_mc[k] = cells;
         send(in, 2 * CELL_BYTES, 256 + 7, cls_mc, -1, 2);
@@ -2323,6 +2325,11 @@ module tb_top;
       if (src_backlog[in] == 0) fail("the jumbo had arrived before the reinitialization");
     end
     drain(100000);
+
+    // With 2-cell packets and a broken link, the first packet is sent once
+    // more in the drain and so is whole, with ERR, at the output
+    if ($test$plusargs("drain_whole") && u_sb.drain_err_drops == 0)
+      fail("no whole packet got a cell sent in the drain, the case is not reached");
 
     // The log names the memory and the entry, and only the expected
     // interrupt is raised
