@@ -64,8 +64,9 @@ In the last run of every line of dv/tests/suite_top_seeds.txt, at RADIX 4
 and 8, every run passed. We also ran ``top_disable_mc_only``,
 ``top_disable_mc_member`` and ``top_ecc_link_double`` at RADIX 4 with
 seeds 301 to 320, and the double-bit cases of the other five memories and
-``top_ecc_link_single`` at RADIX 4 with seeds 301 to 305, 90 runs that all
-passed. These runs are not in a suite.
+``top_ecc_link_single`` at RADIX 4 with seeds 301 to 305, 90 runs, and
+``top_ecc_link_drain_whole`` at RADIX 4 and 8 with seeds 301 to 305. All
+of them passed. These runs are not in a suite.
 
 Targets missed
 --------------
@@ -132,7 +133,9 @@ dv/mutants/survivors.txt lists the survivors:
 m027 (an admission with an empty fanout taken by the lane) is killed by
 ``top_disable_mc_only_r8``. The fault keeps a lane busy for a cell time
 after each retirement, and the testbench checks that a retirement leaves
-its lane free in the next cycle.
+its lane free in the next cycle. Run through dv/mutants/run.sh with a
+one-row table naming ``top_mc_retire_adm_r8``, the fault is killed by that
+test as well.
 
 Verilator
 ---------
