@@ -2151,7 +2151,7 @@ module tb_top;
   // An output whose credit is used up by jumbos from other inputs behind its
   // stalled sink. The last jumbo holds the output unreserved, so no first
   // cell or admission of any class fits there until the sink is released.
-  // The jumbos come from the inputs from first_in on. When these take in
+  // The jumbos come from the inputs from first_in on. When these take
   // every input, as at RADIX 4, the jumbo of the input under test goes
   // first and crosses whole before the others are sent, so that nothing of
   // that input is left to move when the sink is released.
