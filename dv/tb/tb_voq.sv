@@ -2092,6 +2092,93 @@ module tb_voq #(
   endtask
 
   // ------------------------------------------------------------------
+  // Free-list port collisions
+  // ------------------------------------------------------------------
+
+  // Cycles in which a cell freed by its last read waits for the free list
+  // while an aborted packet returns its chain
+  int clash_seen;
+
+  always @(posedge clk) begin
+    if (rst_n && u_voq.u_links.free_pend_q && u_voq.u_links.abort_return) clash_seen++;
+  end
+
+  // A packet of one cell whose last beat has a bad TKEEP, so the input
+  // aborts it after its cell was allocated
+  task automatic send_aborted();
+    outcome_expected.push_back(DROP_KEEP);
+    for (int b = 0; b < 2; b++) begin
+      s_tvalid = 1'b1;
+      s_tdata = random_beat();
+      s_tlast = (b == 1);
+      s_tdest = 9'((PORT_ID + 2) % RADIX);
+      s_tuser = 3'(0);
+      s_tkeep = (b == 1) ? BEAT_BYTES'(0) : '1;
+      do @(posedge clk); while (!s_tready);
+      @(negedge clk);
+      s_tvalid = 1'b0;
+    end
+  endtask
+
+  // Cells in the buffer against the model's count, with the dequeue stopped
+  task automatic check_held(input string step);
+    int used;
+    used = int'(u_voq.u_links.never_used_q) - int'(u_voq.u_links.fl_count_q);
+    if (used != held_total)
+      fail($sformatf("%s: %0d cells in use, the model holds %0d", step, used, held_total));
+    check_class_cells(step);
+  endtask
+
+  // Aborts at every phase of the cell time while one cell is read per cell
+  // time. At one phase the abort's chain takes the free-list port in the
+  // cycle after a read has freed its cell, and that cell must wait a cycle
+  // and still reach the list.
+  task automatic step_abort_clash();
+    int dest;
+    int cells;
+    int waited;
+    string step;
+    step = "abort beside a freed cell";
+    reset_all();
+    dest = (PORT_ID + 1) % RADIX;
+    cells = min_int(ING_CELLS - 4, 2 * CELL_BEATS + 8);
+    for (int i = 0; i < cells; i++) send_packet(0, dest, i % NUM_CLASSES, CELL_BYTES);
+    wait_cycles(8);
+    check_outcomes(step);
+    clash_seen = 0;
+    deq_enable = 1'b1;
+    for (int offset = 0; offset < CELL_BEATS; offset++) begin
+      // Keep cells queued so that every cell time has a read. The input
+      // takes one cell per cell time, no faster than the reads, so the
+      // dequeue stops while we refill.
+      if (model_unsent(-1) < 4) begin
+        deq_enable = 1'b0;
+        while (model_unsent(-1) < 8 && held_total + 2 <= ING_CELLS)
+          send_packet(0, dest, offset % NUM_CLASSES, CELL_BYTES);
+        deq_enable = 1'b1;
+      end
+      waited = 0;
+      do begin
+        @(posedge clk);
+        waited++;
+      end while (u_voq.free_start !== 1'b1 && waited < 8 * CELL_BEATS);
+      if (u_voq.free_start !== 1'b1) fail($sformatf("%s: no cell read", step));
+      @(negedge clk);
+      wait_cycles(offset);
+      send_aborted();
+    end
+    wait_cycles(8);
+    if (clash_seen == 0) fail($sformatf("%s: no abort met a freed cell", step));
+    $display("tb_voq: %s reached in %0d cycles", step, clash_seen);
+    check_outcomes(step);
+    deq_enable = 1'b0;
+    wait_drain();
+    check_held(step);
+    drain();
+    check_empty(step);
+  endtask
+
+  // ------------------------------------------------------------------
   // Main
   // ------------------------------------------------------------------
 
@@ -2154,6 +2241,7 @@ module tb_voq #(
     step_mc_record_error();
     step_mc_record_late();
     step_mc_two_errors();
+    step_abort_clash();
 
     $display("tb_voq: %0d cells dequeued, %0d errors", cells_sent, errors);
     if (errors == 0) begin
