@@ -119,6 +119,7 @@ module tb_voq #(
   logic seq_reinit;
   logic seq_flush_valid;
   logic [PORT_W-1:0] seq_flush_port;
+  logic [5:0] xpt_row_flush_adj;
   wire voq_reinit_req;
   wire [ECC_CNT_W-1:0] voq_ecc_corr_cnt;
   wire [ECC_MEM_W-1:0] voq_ecc_corr_mem;
@@ -252,7 +253,7 @@ module tb_voq #(
       .seq_reinit(seq_reinit),
       .seq_flush_valid(seq_flush_valid),
       .seq_flush_port(seq_flush_port),
-      .xpt_row_flush_adj(6'd0),
+      .xpt_row_flush_adj(xpt_row_flush_adj),
       .voq_reinit_req(voq_reinit_req),
       .voq_ecc_corr_cnt(voq_ecc_corr_cnt),
       .voq_ecc_corr_mem(voq_ecc_corr_mem),
@@ -676,9 +677,10 @@ module tb_voq #(
   end
 
   // Tile model: pick one cell per cell time and expect its beats. The pick
-  // is made in the last phase of a cell time, so its row accept report comes
-  // before the dequeue command as it does from the tiles.
-  localparam [PHASE_W-1:0] PICK_PHASE = CELL_BEATS - 1;
+  // is made in the last phase of a cell time unless a step moves it, and its
+  // row accept report comes before the dequeue command as it does from the
+  // tiles.
+  logic [PHASE_W-1:0] pick_phase;
   int ready_voqs[$];
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -686,7 +688,7 @@ module tb_voq #(
       xpt_row_acc_valid <= 1'b0;
     end else begin
       xpt_row_acc_valid <= 1'b0;
-      if (seq_phase == PICK_PHASE) begin
+      if (seq_phase == pick_phase) begin
       seq_deq_valid <= 1'b0;
       ready_voqs.delete();
       if (deq_enable && deq_budget != 0) begin
@@ -725,7 +727,7 @@ module tb_voq #(
         xpt_row_acc_class <= 3'(pkts[id].cls);
         xpt_row_acc_len <= '0;
         if (deq_budget > 0) deq_budget--;
-        expect_cell(id, lane_cell[lane], cycle + 6, last_read);
+        expect_cell(id, lane_cell[lane], cycle + CELL_BEATS - pick_phase + 5, last_read);
         deq_cells_issued++;
         lane_left[lane] -= cnt;
         if (lane_left[lane] == 0) begin
@@ -773,7 +775,7 @@ module tb_voq #(
         xpt_row_acc_class <= 3'(v % NUM_CLASSES);
         xpt_row_acc_len <= first ? 9'(tile_left[v] + 1) : '0;
         if (deq_budget > 0) deq_budget--;
-        expect_cell(id, cell_index, cycle + 6, cell_index == pkts[id].cells - 1);
+        expect_cell(id, cell_index, cycle + CELL_BEATS - pick_phase + 5, cell_index == pkts[id].cells - 1);
       end
       end
     end
@@ -973,6 +975,8 @@ module tb_voq #(
     seq_reinit = 1'b0;
     seq_flush_valid = 1'b0;
     seq_flush_port = '0;
+    xpt_row_flush_adj = '0;
+    pick_phase = PHASE_W'(CELL_BEATS - 1);
     wait_cycles(3);
     if (s_tready !== 1'b0) fail("tready high in reset");
     @(negedge clk);
@@ -1952,15 +1956,16 @@ module tb_voq #(
   endtask
 
   // Double-bit error in the record of a multicast packet waiting for
-  // admission: no request, one report as memory 4, and a reinitialization
-  task automatic step_mc_record_error();
+  // admission as the candidate of lane 0 (class 0) or lane 1: no request,
+  // one report as memory 4, and a reinitialization
+  task automatic step_mc_record_error(input int cls);
     int first;
     int expected;
     reset_all();
     csr_grp_live[15:0] = '1;
     adm_enable = 1'b0;
     send_packet(0, (PORT_ID + 1) % RADIX, 0, CELL_BYTES);
-    send_packet(1, 5, 0, min_int(MAX_PKT_CELLS, 2) * CELL_BYTES);
+    send_packet(1, 5, cls, min_int(MAX_PKT_CELLS, 2) * CELL_BYTES);
     send_packet(0, (PORT_ID + 2) % RADIX, 0, CELL_BYTES);
     wait_cycles(8);
     check_outcomes("record error");
@@ -1970,7 +1975,7 @@ module tb_voq #(
     ecc_allowed = 1'b1;
     adm_enable = 1'b1;
     wait_cycles(16);
-    if (lane_pkts[0].size() != 0) fail("record error: packet with a broken record admitted");
+    if (lane_pkts[cls != 0].size() != 0) fail("record error: packet with a broken record admitted");
     check_ecc("record error", 1'b1, 1, ECC_MEM_MC, first);
     if (reinit_requests() != 1)
       fail($sformatf("record error: %0d reinitialization requests", reinit_requests()));
@@ -2179,6 +2184,290 @@ module tb_voq #(
   endtask
 
   // ------------------------------------------------------------------
+  // Corrected errors logged alone, and chains freed by a flush
+  // ------------------------------------------------------------------
+
+  // Single-bit error in one word of a link or header memory with no other
+  // error in its cycle: counted once and logged as that memory, and the
+  // cells leave as sent
+  task automatic step_link_single(input bad_mem_t which);
+    int dest;
+    int bytes;
+    int packets;
+    int bad_cell;
+    string step;
+    step = $sformatf("corrected %s", which.name());
+    reset_all();
+    dest = (PORT_ID + 1) % RADIX;
+    packets = (which == MEM_PKT_NEXT) ? 4 : 1;
+    bytes = (which == MEM_PKT_NEXT || MAX_PKT_CELLS < 2) ? CELL_BYTES : 2 * CELL_BYTES;
+    for (int i = 0; i < packets; i++) send_packet(0, dest, 0, bytes);
+    wait_cycles(8);
+    check_outcomes(step);
+    bad_cell = (which == MEM_PKT_NEXT) ? alloc_log[2] : alloc_log[0];
+    case (which)
+      MEM_LINK: u_voq.u_links.link_mem[bad_cell][1] = ~u_voq.u_links.link_mem[bad_cell][1];
+      MEM_HDR: u_voq.u_read.u_hdr_ram.u_inject.inject(bad_cell, 2, 0, 1'b0);
+      MEM_PKT_LEN: u_voq.u_queue.pkt_len_mem[bad_cell][1] = ~u_voq.u_queue.pkt_len_mem[bad_cell][1];
+      default:
+      u_voq.u_queue.pkt_next_mem[bad_cell][0] = ~u_voq.u_queue.pkt_next_mem[bad_cell][0];
+    endcase
+    ecc_allowed = 1'b1;
+    drain();
+    check_ecc(step, 1'b0, 1,
+              (which == MEM_LINK) ? ECC_MEM_LINK : (which == MEM_HDR) ? ECC_MEM_HDR : ECC_MEM_PKT,
+              bad_cell);
+    if (reinit_requests() != 0) fail($sformatf("%s: reinitialization requested", step));
+    check_empty(step);
+    ecc_seen.delete();
+    ecc_allowed = 1'b0;
+  endtask
+
+  // Single-bit error in the link of the free-list head, found when the cell
+  // is allocated. The list goes on from the corrected link.
+  task automatic step_free_single();
+    int head;
+    string step;
+    step = "corrected free list";
+    reset_all();
+    deq_enable = 1'b1;
+    for (int i = 0; i < 4; i++) send_packet(0, (PORT_ID + 1) % RADIX, 0, CELL_BYTES);
+    drain();
+    check_outcomes(step);
+    head = int'(u_voq.u_links.fl_head_q);
+    u_voq.u_links.link_mem[head][2] = ~u_voq.u_links.link_mem[head][2];
+    ecc_allowed = 1'b1;
+    alloc_log.delete();
+    send_packet(0, (PORT_ID + 1) % RADIX, 0, CELL_BYTES);
+    send_packet(0, (PORT_ID + 2) % RADIX, 0, CELL_BYTES);
+    drain();
+    check_outcomes(step);
+    check_ecc(step, 1'b0, 1, ECC_MEM_LINK, head);
+    if (reinit_requests() != 0) fail($sformatf("%s: reinitialization requested", step));
+    if (alloc_log.size() != 2 || alloc_log[0] != head || alloc_log[1] == head)
+      fail($sformatf("%s: allocations %p, expected %0d then another cell", step, alloc_log, head));
+    check_empty(step);
+    ecc_seen.delete();
+    ecc_allowed = 1'b0;
+  endtask
+
+  // Lane 1 holds a second chain to free while its first waits
+  bit job_second_seen;
+
+  always @(posedge clk) begin
+    if (rst_n && u_voq.u_mc.job_second_q != '0) job_second_seen = 1'b1;
+  end
+
+  // A flush takes the only output of the active packet of each lane and of
+  // the packet admitted behind it in lane 1. The tiles report one less for
+  // the current cell, the fanout and the next packet. Every packet goes back
+  // whole as a retirement, lane 1 ending two in a row while lane 0 takes the
+  // retirement port, and no cell is counted as flushed.
+  task automatic step_mc_flush_dead();
+    int port;
+    string step;
+    step = "multicast flush of every output";
+    reset_all();
+    csr_grp_live[15:0] = '1;
+    adm_fanout = 1;
+    port = (PORT_ID + 1) % RADIX;
+    send_packet(1, 3, 0, min_int(MAX_PKT_CELLS, 2) * CELL_BYTES);
+    send_packet(1, 4, 1, min_int(MAX_PKT_CELLS, 3) * CELL_BYTES);
+    send_packet(1, 5, 1, min_int(MAX_PKT_CELLS, 2) * CELL_BYTES);
+    wait_cycles(16);
+    check_outcomes(step);
+    if (lane_pkts[0].size() != 1 || lane_pkts[1].size() != 2)
+      fail($sformatf("%s: lanes hold %0d and %0d packets, expected 1 and 2", step,
+                     lane_pkts[0].size(), lane_pkts[1].size()));
+    adm_enable = 1'b0;
+    job_second_seen = 1'b0;
+    xpt_row_flush_adj = 6'b111_110;
+    pulse_flush(port);
+    xpt_row_flush_adj = '0;
+    wait_cycles(2 * CELL_BEATS + 32);
+    if (retire_seen != 3) fail($sformatf("%s: %0d retirements, expected 3", step, retire_seen));
+    if (!job_second_seen) fail($sformatf("%s: lane 1 never held two chains", step));
+    if (u_voq.u_mc.act_valid_q != '0) fail($sformatf("%s: a lane is still active", step));
+    if (flush_seen != 0) fail($sformatf("%s: %0d cells counted as flushed", step, flush_seen));
+    model_forget_all();
+    check_empty(step);
+    adm_enable = 1'b1;
+    adm_fanout = -1;
+  endtask
+
+  // Most words with an error found in one cycle, of each kind
+  int corr_most;
+  int uncorr_most;
+
+  always @(posedge clk) begin
+    if (rst_n && int'(u_voq.u_ecc.corr_sum) > corr_most) corr_most = int'(u_voq.u_ecc.corr_sum);
+    if (rst_n && int'(u_voq.u_ecc.uncorr_sum) > uncorr_most)
+      uncorr_most = int'(u_voq.u_ecc.uncorr_sum);
+  end
+
+  // Eight words with an error in one cycle: word 0 of a cell with its
+  // header and link, the free-list head, the length and link of the packet
+  // behind a released slot, and the record and link of a multicast packet
+  // admitted in the cycle before. The count holds at 7
+  // and the data word is logged. The pick moves to phase 2 so that the
+  // slot is released in the cycle the header is checked (phase 4), which
+  // is where an accept of the second iteration puts it.
+  task automatic step_eight_errors(input bit uncorr);
+    int dest;
+    int first_id;
+    int read_cell;
+    int behind_cell;
+    int head;
+    int mc_first;
+    int mc_id;
+    int expected;
+    int waited;
+    int bit_b;
+    admitted_t entry;
+    string step;
+    step = $sformatf("eight %s errors in one cycle", uncorr ? "uncorrectable" : "corrected");
+    bit_b = uncorr ? 1 : 0;
+    reset_all();
+    csr_grp_live[15:0] = '1;
+    adm_enable = 1'b0;
+    dest = (PORT_ID + 1) % RADIX;
+
+    // Cells on the free list, then six packets in one VOQ (two lengths in
+    // the tile and four behind them) and two multicast packets in class 0
+    for (int i = 0; i < 12; i++) send_packet(0, (PORT_ID + 2) % RADIX, 0, CELL_BYTES);
+    drain();
+    deq_enable = 1'b0;
+    alloc_log.delete();
+    first_id = next_id;
+    for (int i = 0; i < 6; i++) send_packet(0, dest, 0, CELL_BYTES);
+    send_packet(1, 5, 0, CELL_BYTES);
+    send_packet(1, 6, 0, CELL_BYTES);
+    wait_cycles(8);
+    check_outcomes(step);
+    read_cell = alloc_log[0];
+    behind_cell = alloc_log[3];
+    mc_first = alloc_log[6];
+    head = int'(u_voq.u_links.fl_head_q);
+    if (int'(u_voq.u_links.fl_count_q) < 2) fail($sformatf("%s: free list too short", step));
+
+    // The first cell read: data word 0, header and link
+    u_voq.u_read.u_data_ram.u_inject.inject(read_cell * CELL_WORDS, 3, 9, uncorr);
+    wait_cycles(1);
+    u_voq.u_read.u_hdr_ram.u_inject.inject(read_cell, 2, 5, uncorr);
+    u_voq.u_links.link_mem[read_cell][0] = ~u_voq.u_links.link_mem[read_cell][0];
+    u_voq.u_links.link_mem[read_cell][bit_b+1] = ~u_voq.u_links.link_mem[read_cell][bit_b+1];
+    if (!uncorr) u_voq.u_links.link_mem[read_cell][1] = ~u_voq.u_links.link_mem[read_cell][1];
+    // The next free cell
+    u_voq.u_links.link_mem[head][0] = ~u_voq.u_links.link_mem[head][0];
+    if (uncorr) u_voq.u_links.link_mem[head][2] = ~u_voq.u_links.link_mem[head][2];
+    // The packet that refills the slot of the second pick
+    u_voq.u_queue.pkt_len_mem[behind_cell][0] = ~u_voq.u_queue.pkt_len_mem[behind_cell][0];
+    u_voq.u_queue.pkt_next_mem[behind_cell][0] = ~u_voq.u_queue.pkt_next_mem[behind_cell][0];
+    if (uncorr) begin
+      u_voq.u_queue.pkt_len_mem[behind_cell][1] = ~u_voq.u_queue.pkt_len_mem[behind_cell][1];
+      u_voq.u_queue.pkt_next_mem[behind_cell][1] = ~u_voq.u_queue.pkt_next_mem[behind_cell][1];
+    end
+    // The admitted packet's link to the one behind it, and for a single
+    // error its record
+    u_voq.u_mc.next_mem[mc_first][0] = ~u_voq.u_mc.next_mem[mc_first][0];
+    if (uncorr) u_voq.u_mc.next_mem[mc_first][1] = ~u_voq.u_mc.next_mem[mc_first][1];
+    else u_voq.u_mc.rec_mem[mc_first][1] = ~u_voq.u_mc.rec_mem[mc_first][1];
+    ecc_allowed = 1'b1;
+    xb_check = !uncorr;
+    corr_most = 0;
+    uncorr_most = 0;
+
+    // The header of the first cell is checked in phase 4 of the cell time
+    // after its pick, the second pick releases its slot in that cycle, and
+    // the admission and the allocation come in phase 3 before it
+    pick_phase = 2;
+    deq_budget = 2;
+    deq_enable = 1'b1;
+    waited = 0;
+    while (!(u_voq.rd_start === 1'b1 && int'(u_voq.dq_cell_q) == read_cell) && waited < 64) begin
+      @(negedge clk);
+      waited++;
+    end
+    if (u_voq.rd_start !== 1'b1) fail($sformatf("%s: first cell never read", step));
+    // An uncorrectable record breaks as the admission arrives, after the
+    // sequencer took the request
+    if (uncorr) begin
+      u_voq.u_mc.rec_mem[mc_first][0] = ~u_voq.u_mc.rec_mem[mc_first][0];
+      u_voq.u_mc.rec_mem[mc_first][1] = ~u_voq.u_mc.rec_mem[mc_first][1];
+    end
+    mc_id = mc_waiting[0].pop_front();
+    seq_adm_valid = 1'b1;
+    seq_adm_in = PORT_W'(PORT_ID);
+    seq_adm_lane = 1'b0;
+    seq_adm_cnt = PORT_CNT_W'(1);
+    seq_adm_retire = 1'b0;
+    seq_adm_len = 9'(pkts[mc_id].cells);
+    entry.id = mc_id;
+    entry.fanout = 1;
+    entry.ready = cycle + 2 * CELL_BEATS;
+    lane_cell[0] = 0;
+    lane_left[0] = 1;
+    lane_pkts[0].push_back(entry);
+    send_packet(0, (PORT_ID + 2) % RADIX, 0, CELL_BYTES);
+    wait_drain();
+    pick_phase = PHASE_W'(CELL_BEATS - 1);
+    if (uncorr) begin
+      deq_enable = 1'b0;
+    end else begin
+      // The broken length is read again, and corrected again, when its
+      // packet is dequeued
+      deq_budget = -1;
+      adm_enable = 1'b1;
+      drain();
+    end
+
+    // The first report holds all eight, and nothing else is reported with it
+    if ((uncorr ? uncorr_most : corr_most) != 8)
+      fail($sformatf("%s: at most %0d found in one cycle", step, uncorr ? uncorr_most : corr_most));
+    if (ecc_seen.size() == 0) begin
+      fail($sformatf("%s: nothing reported", step));
+    end else begin
+      ecc_event_t first;
+      first = ecc_seen[0];
+      if ((uncorr ? first.uncorr_cnt : first.corr_cnt) != 7 ||
+          (uncorr ? first.uncorr_mem : first.corr_mem) != ECC_MEM_DATA ||
+          (uncorr ? first.uncorr_addr : first.corr_addr) != read_cell * CELL_WORDS)
+        fail($sformatf("%s: count %0d memory %0d address %0d, expected 7, %0d, %0d", step,
+                       uncorr ? first.uncorr_cnt : first.corr_cnt,
+                       uncorr ? first.uncorr_mem : first.corr_mem,
+                       uncorr ? first.uncorr_addr : first.corr_addr, ECC_MEM_DATA,
+                       read_cell * CELL_WORDS));
+      if ((uncorr ? first.corr_cnt : first.uncorr_cnt) != 0)
+        fail($sformatf("%s: error of the other kind reported", step));
+      if (!uncorr && (ecc_seen.size() != 2 || ecc_seen[1].corr_cnt != 1 ||
+                      ecc_seen[1].corr_mem != ECC_MEM_PKT || ecc_seen[1].corr_addr != behind_cell ||
+                      ecc_seen[1].uncorr_cnt != 0))
+        fail($sformatf("%s: %0d cycles with errors, expected the eight and a length at %0d", step,
+                       ecc_seen.size(), behind_cell));
+    end
+    if (reinit_requests() != (uncorr ? 1 : 0))
+      fail($sformatf("%s: %0d reinitialization requests", step, reinit_requests()));
+
+    if (uncorr) begin
+      // Every cell not sent is counted once
+      expected = model_unsent(-1) + model_mc_cells();
+      pulse_reinit();
+      model_forget_all();
+      wait_cycles(4);
+      if (flush_seen != expected)
+        fail($sformatf("%s: reinitialization counted %0d cells, expected %0d", step, flush_seen,
+                       expected));
+      check_empty(step);
+      xb_check = 1'b1;
+    end
+    ecc_seen.delete();
+    ecc_allowed = 1'b0;
+    deq_budget = -1;
+    adm_enable = 1'b1;
+    step_traffic_after(step);
+  endtask
+
+  // ------------------------------------------------------------------
   // Main
   // ------------------------------------------------------------------
 
@@ -2238,10 +2527,21 @@ module tb_voq #(
     step_two_errors();
     step_reinit_mc();
     step_reinit_retire();
-    step_mc_record_error();
+    step_mc_record_error(0);
     step_mc_record_late();
     step_mc_two_errors();
     step_abort_clash();
+    step_link_single(MEM_LINK);
+    step_link_single(MEM_HDR);
+    step_link_single(MEM_PKT_LEN);
+    step_link_single(MEM_PKT_NEXT);
+    step_free_single();
+    if (NUM_CLASSES > 1) begin
+      step_mc_record_error(1);
+      step_mc_flush_dead();
+    end
+    step_eight_errors(1'b0);
+    step_eight_errors(1'b1);
 
     $display("tb_voq: %0d cells dequeued, %0d errors", cells_sent, errors);
     if (errors == 0) begin
