@@ -681,6 +681,7 @@ module tb_voq #(
   // row accept report comes before the dequeue command as it does from the
   // tiles.
   logic [PHASE_W-1:0] pick_phase;
+  bit lane_one_out;
   int ready_voqs[$];
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -713,7 +714,7 @@ module tb_voq #(
         do lane = $urandom_range(1);
         while (!(lane_pkts[lane].size() > 0 && lane_pkts[lane][0].ready <= cycle));
         id = lane_pkts[lane][0].id;
-        cnt = $urandom_range(1, lane_left[lane]);
+        cnt = lane_one_out ? 1 : $urandom_range(1, lane_left[lane]);
         last_read = (cnt == lane_left[lane]) && (lane_cell[lane] == pkts[id].cells - 1);
         seq_deq_valid <= 1'b1;
         seq_deq_mc <= 1'b1;
@@ -977,6 +978,7 @@ module tb_voq #(
     seq_flush_port = '0;
     xpt_row_flush_adj = '0;
     pick_phase = PHASE_W'(CELL_BEATS - 1);
+    lane_one_out = 1'b0;
     wait_cycles(3);
     if (s_tready !== 1'b0) fail("tready high in reset");
     @(negedge clk);
@@ -2295,6 +2297,98 @@ module tb_voq #(
     adm_fanout = -1;
   endtask
 
+  // A flush takes the one output still to read the current cell of a
+  // 3-cell packet in lane 1, which has two outputs. The cell is freed alone
+  // and the lane goes on to the next cell through the link it kept, with
+  // one output left for the rest of the packet.
+  task automatic step_mc_flush_cell();
+    int id;
+    int port;
+    int lane;
+    string step;
+    step = "multicast flush of one output";
+    reset_all();
+    csr_grp_live[15:0] = '1;
+    adm_fanout = 2;
+    lane = 1;
+    port = (PORT_ID + 1) % RADIX;
+    send_packet(1, 6, 1, min_int(MAX_PKT_CELLS, 3) * CELL_BYTES);
+    wait_cycles(16);
+    check_outcomes(step);
+    if (lane_pkts[lane].size() != 1) fail($sformatf("%s: packet not admitted", step));
+    id = lane_pkts[lane][0].id;
+    adm_enable = 1'b0;
+
+    // One output reads the first cell, and the other is flushed
+    lane_one_out = 1'b1;
+    deq_budget = 1;
+    deq_enable = 1'b1;
+    wait_drain();
+    deq_enable = 1'b0;
+    if (lane_left[lane] != 1 || lane_cell[lane] != 0)
+      fail($sformatf("%s: lane at cell %0d with %0d reads left", step, lane_cell[lane],
+                     lane_left[lane]));
+    retire_seen = 0;
+    xpt_row_flush_adj = 6'b110_000;
+    pulse_flush(port);
+    xpt_row_flush_adj = '0;
+    wait_cycles(2 * CELL_BEATS + 32);
+    if (retire_seen != 0) fail($sformatf("%s: %0d retirements, expected none", step, retire_seen));
+    if (u_voq.u_mc.act_valid_q[lane] !== 1'b1 || u_voq.u_mc.act_first_q[lane] !== 1'b0)
+      fail($sformatf("%s: lane left its packet", step));
+
+    // The model follows: the cell is done, and one output is left
+    lane_pkts[lane][0].fanout = 1;
+    lane_cell[lane] = 1;
+    lane_left[lane] = 1;
+    if (pkts[id].cells == 1) void'(lane_pkts[lane].pop_front());
+    deq_budget = -1;
+    adm_enable = 1'b1;
+    adm_fanout = -1;
+    drain();
+    check_empty(step);
+  endtask
+
+  // Double-bit error in the packet link of a multicast packet, found at its
+  // admission: reported as memory 4 at the packet's first cell
+  task automatic step_mc_link_error();
+    int first;
+    int expected;
+    string step;
+    step = "multicast packet link error";
+    reset_all();
+    csr_grp_live[15:0] = '1;
+    adm_enable = 1'b0;
+    adm_fanout = 1;
+    send_packet(1, 5, 0, min_int(MAX_PKT_CELLS, 2) * CELL_BYTES);
+    send_packet(1, 6, 0, CELL_BYTES);
+    wait_cycles(8);
+    check_outcomes(step);
+    first = alloc_log[0];
+    u_voq.u_mc.next_mem[first][0] = ~u_voq.u_mc.next_mem[first][0];
+    u_voq.u_mc.next_mem[first][2] = ~u_voq.u_mc.next_mem[first][2];
+    ecc_allowed = 1'b1;
+    adm_enable = 1'b1;
+    wait_cycles(16);
+    check_ecc(step, 1'b1, 1, ECC_MEM_MC, first);
+    if (reinit_requests() != 1)
+      fail($sformatf("%s: %0d reinitialization requests", step, reinit_requests()));
+    stop_admissions();
+    expected = held_total;
+    pulse_reinit();
+    model_forget_all();
+    wait_cycles(4);
+    if (flush_seen != expected)
+      fail($sformatf("%s: reinitialization counted %0d cells, expected %0d", step, flush_seen,
+                     expected));
+    check_empty(step);
+    ecc_seen.delete();
+    ecc_allowed = 1'b0;
+    adm_enable = 1'b1;
+    adm_fanout = -1;
+    step_traffic_after(step);
+  endtask
+
   // Most words with an error found in one cycle, of each kind
   int corr_most;
   int uncorr_most;
@@ -2540,6 +2634,8 @@ module tb_voq #(
       step_mc_record_error(1);
       step_mc_flush_dead();
     end
+    step_mc_link_error();
+    if (NUM_CLASSES > 1) step_mc_flush_cell();
     step_eight_errors(1'b0);
     step_eight_errors(1'b1);
 
