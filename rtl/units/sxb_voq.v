@@ -242,17 +242,29 @@ module sxb_voq #(
   wire release_valid = uc_acc_valid && xpt_row_acc_first;
   wire [VOQ_W-1:0] release_voq = {xpt_row_acc_out, xpt_row_acc_class[CLS_IDX_W-1:0]};
 
-  // A unicast first cell carries in its header the length the tile reserved,
-  // not the packet-length word. That word can break after the tile took its
-  // copy, and the egress returns the header's length when it purges the
-  // packet. One register is enough, because the accept is reported in the
-  // round before its dequeue.
+  // The unicast accept report says whether the cell is a first cell, and a
+  // first cell carries in its header the length the tile reserved, not the
+  // packet-length word. A broken LAST flag in the header of the cell before,
+  // or a length word that broke after the tile took its copy, cannot change
+  // them, and the egress returns the header's length when it purges the
+  // packet. One register of each is enough, because every unicast dequeue is
+  // reported in the round before it and after the dequeue before it. A
+  // flush or a reinitialization needs no clear, because the next dequeue of
+  // any VOQ comes with its own report.
+  reg acc_first_q;
   reg [LEN_W-1:0] acc_len_q;
 
   always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) acc_len_q <= {LEN_W{1'b0}};
-    else if (release_valid) acc_len_q <= xpt_row_acc_len;
+    if (!rst_n) begin
+      acc_first_q <= 1'b0;
+      acc_len_q   <= {LEN_W{1'b0}};
+    end else if (uc_acc_valid) begin
+      acc_first_q <= xpt_row_acc_first;
+      if (xpt_row_acc_first) acc_len_q <= xpt_row_acc_len;
+    end
   end
+
+  assign deq_first = acc_first_q;
 
   wire flush_busy;
   wire [VOQ_W-1:0] evt_voq;
@@ -288,8 +300,6 @@ module sxb_voq #(
       .chain_we(chain_we),
       .chain_addr(chain_addr),
       .chain_next(chain_next),
-      .acc_valid(uc_acc_valid),
-      .acc_first(xpt_row_acc_first),
       .release_valid(release_valid),
       .release_voq(release_voq),
       .deq_take(deq_take),

@@ -30,16 +30,14 @@ module sxb_voq_queue #(
     output wire [$clog2(ING_CELLS)-1:0] chain_addr,
     output wire [$clog2(ING_CELLS)-1:0] chain_next,
 
-    // Unicast accept report, and the length slot a first cell consumed
-    input wire acc_valid,
-    input wire acc_first,
+    // Length slot consumed by an accepted first cell
     input wire release_valid,
     input wire [VOQ_W-1:0] release_voq,
 
-    // Dequeue of the matched VOQ
+    // Dequeue of the matched VOQ, first cells by the accept report
     input wire deq_take,
     input wire [VOQ_W-1:0] deq_voq,
-    output wire deq_first,
+    input wire deq_first,
     output wire [$clog2(ING_CELLS)-1:0] deq_cell,
 
     // Header of the cell read, and the link behind it
@@ -168,7 +166,6 @@ module sxb_voq_queue #(
   // ------------------------------------------------------------------
 
   reg [NUM_VOQ*ING_CNT_W-1:0] cells_q;
-  reg [NUM_VOQ-1:0] in_pkt_q;
   reg [NUM_VOQ-1:0] head_set_q;
   reg [ING_CELL_W-1:0] head_mem[0:NUM_VOQ-1];
   reg [ING_CELL_W-1:0] tail_mem[0:NUM_VOQ-1];
@@ -213,11 +210,9 @@ module sxb_voq_queue #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cells_q <= {NUM_VOQ * ING_CNT_W{1'b0}};
-      in_pkt_q <= {NUM_VOQ{1'b0}};
       head_set_q <= {NUM_VOQ{1'b0}};
     end else if (clear) begin
       cells_q <= {NUM_VOQ * ING_CNT_W{1'b0}};
-      in_pkt_q <= {NUM_VOQ{1'b0}};
       head_set_q <= {NUM_VOQ{1'b0}};
     end else begin
       if (deq_take) begin
@@ -230,15 +225,8 @@ module sxb_voq_queue #(
       if (commit_head) begin
         head_set_q[commit_voq_q] <= 1'b1;
       end
-      // The accept report comes in the round before its dequeue and says
-      // whether the cell is a first cell. A broken LAST flag in the header
-      // of the cell before cannot change it.
-      if (acc_valid) begin
-        in_pkt_q[release_voq] <= !acc_first;
-      end
       if (flush_step) begin
         cells_q[flush_voq*ING_CNT_W+:ING_CNT_W] <= COUNT_NONE;
-        in_pkt_q[flush_voq] <= 1'b0;
         head_set_q[flush_voq] <= 1'b0;
       end
     end
@@ -256,8 +244,7 @@ module sxb_voq_queue #(
     end
   end
 
-  assign deq_first = !in_pkt_q[deq_voq];
-  assign deq_cell  = head_mem[deq_voq];
+  assign deq_cell = head_mem[deq_voq];
 
   // The dequeue side only checks the length word. The header takes the
   // length from the tile's accept report.
