@@ -228,9 +228,11 @@ Weaknesses
   stand-ins and dequeue no multicast cell, so the never-used allocation
   after an uncorrectable error and the multicast lanes are checked only by
   simulation.
-* No test or proof makes a freed cell wait for the free list in the same
-  cycle as an abort's return. A planted fault that drops the freed cell then
-  survived tb_voq and the 17-cycle conservation proof.
+* The input buffer's proofs do not make a freed cell wait for the free list
+  in the same cycle as an abort's return, and a planted fault that drops the
+  freed cell there survived the 17-cycle conservation proof. tb_voq now
+  reaches the case in every test of its suite and fails on that fault
+  (Verification plan, Input buffer). The proofs were not run again with it.
 * Every flush pass walks all RADIX rows, a reinitialization pass included,
   so a pass takes ``4 * CELL_BEATS + RADIX + 15`` cycles.
 * At RADIX 4 ``top_disable_mc_member`` disables its witness output

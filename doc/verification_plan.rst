@@ -570,7 +570,24 @@ double)``, and the five arrays are written directly, for example
 paths: a double-bit error in the cell link, header, packet length and packet
 link of a queued cell and in the link of the free-list head, each followed
 by the reinitialization, and single-bit errors in a data word and its header
-found in the same cycle.
+found in the same cycle. A single-bit error in each of the cell link,
+header, packet length, packet link and free-list head is also made alone,
+so that each is logged as the first of its cycle, and a double-bit error
+in the record of a lane 1 candidate and in a multicast next link.
+
+The last two steps of tb_voq find eight damaged words in one cycle, once
+with single-bit and once with double-bit errors. These are the most that
+can meet: word 0 of the cell being sent with its header and link, the
+free-list head of an allocation, the length and packet link of the packet
+that refills a released slot, and the record and next link of a multicast
+packet admitted one cycle before (its report is one cycle later). They meet
+in phase 4, where the header is checked, when the row accept report comes
+in phase 3 as it does for an accept in the second iteration, so the step
+moves the tile model's pick to phase 2. ``ECC_CORR`` or ``ECC_UNCORR`` must
+then read 7 with the data word logged, and the testbench checks that the
+count before saturation reached 8. The word that was found damaged a second
+time afterwards (the packet length, read again when its packet is sent) must
+be reported again on its own.
 
 In tb_top the memory tests (``+test=ecc_memory``) damage one entry of a
 packet that is still waiting at the input, so that the entry is surely read
@@ -947,9 +964,39 @@ as their own part of the conservation sum (``a_drain_window`` checks that
 window against the buffer's drain flag). Planted faults on copies of the RTL (a flush that splices
 to the wrong tail, a last cell whose link is always taken, a free list that
 does not count allocations, a dequeue that calls every cell a first cell)
-each made tb_voq fail on these assertions. One planted fault was caught by
-neither: a freed cell dropped when an abort returns its chain in the same
-cycle survived tb_voq at seed 10 and voq_conserve_uc at 17 cycles.
+each made tb_voq fail on these assertions.
+
+A freed cell that waits for the free list while an abort returns its chain
+was reached by no test and no proof, and a fault that dropped the cell there
+survived tb_voq at seed 10 and voq_conserve_uc at 17 cycles. The free list
+takes one chain per cycle and the abort goes first, so the cell freed by a
+read in the cycle before must wait one more cycle. tb_voq now has a step
+for it. With one cell read in every cell time, it aborts a one-cell packet
+(a bad TKEEP on its last beat) at each phase of the cell time in turn and
+fails unless one abort met a freed cell. It then stops the dequeue and
+compares the cells in use and the count of every class with its model, and
+drains to an empty buffer. Every test of the tb_voq suite reaches the
+collision once.
+
+We planted the fault again as a deliberate test bug, each time on a copy of
+rtl/ in the build folder with tb_voq and the checker unchanged:
+
+======================================================= =================================
+Planted fault in sxb_voq_links.v                        voq_radix4 and voq_small
+======================================================= =================================
+the freed cell's pending flag also clears on an abort   fail: ``a_conserve_parts``,
+return (``free_taken || abort_return``)                 ``a_shadow_free``, and the
+                                                        testbench's count (5 cells in use
+                                                        against 4, a class left holding
+                                                        a cell)
+the freed cell is pushed without waiting for the abort  fail: ``a_conserve_parts`` and
+(``!abort_return`` left out of ``free_push``)           the testbench's count
+the first fault, with tb_voq as it was before the step  pass (the fault survives)
+======================================================= =================================
+
+The first assertion fires in the new step in every failing run. The product
+holds no switch for either fault. The conservation proofs were not run again
+with the fault.
 
 Not covered yet
 ---------------
@@ -1077,6 +1124,12 @@ counts as hit when any instance hit it in any test. The figures are then:
 A continuous assignment without ``?:`` carries no point, so it is in neither
 figure. The run writes the uncovered lines, largest block first, to
 ``build/coverage/uncovered.txt``.
+
+A subset runs from a list of its own in the same form, for example
+``make coverage COV_TESTS=build/voq_tests.txt COV_DIR=build/coverage_voq``
+with ``voq_radix4`` as its only line. The figures then hold only what those
+tests reach, and the files that no test of the subset builds are printed as
+misses.
 
 ``make coverage`` fails when a build or a test fails, a test leaves no data,
 the merge fails, a line of the data or of the exclusions cannot be read, or
