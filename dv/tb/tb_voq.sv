@@ -2402,10 +2402,10 @@ module tb_voq #(
   // Eight words with an error in one cycle: word 0 of a cell with its
   // header and link, the free-list head, the length and link of the packet
   // behind a released slot, and the record and link of a multicast packet
-  // admitted in the cycle before. The count holds at 7
-  // and the data word is logged. The pick moves to phase 2 so that the
-  // slot is released in the cycle the header is checked (phase 4), which
-  // is where an accept of the second iteration puts it.
+  // admitted in the cycle before. The count holds at 7 and the data word is
+  // logged. The pick moves to phase 2 so that the slot is released in the
+  // cycle the header is checked (phase 4), which is where an accept of the
+  // second iteration puts it.
   task automatic step_eight_errors(input bit uncorr);
     int dest;
     int first_id;
