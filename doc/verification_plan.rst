@@ -576,18 +576,20 @@ so that each is logged as the first of its cycle, and a double-bit error
 in the record of a lane 1 candidate and in a multicast next link.
 
 The last two steps of tb_voq find eight damaged words in one cycle, once
-with single-bit and once with double-bit errors. These are the most that
-can meet: word 0 of the cell being sent with its header and link, the
-free-list head of an allocation, the length and packet link of the packet
-that refills a released slot, and the record and next link of a multicast
-packet admitted one cycle before (its report is one cycle later). They meet
-in phase 4, where the header is checked, when the row accept report comes
-in phase 3 as it does for an accept in the second iteration, so the step
-moves the tile model's pick to phase 2. ``ECC_CORR`` or ``ECC_UNCORR`` must
-then read 7 with the data word logged, and the testbench checks that the
-count before saturation reached 8. The word that was found damaged a second
-time afterwards (the packet length, read again when its packet is sent) must
-be reported again on its own.
+with single-bit and once with double-bit errors: word 0 of the cell being
+sent with its header and link, the free-list head of an allocation, the
+length and packet link of the packet that refills a released slot, and the
+record and next link of a multicast packet admitted one cycle before (its
+report is one cycle later). A ninth source, the packet length checked at a
+dequeue, is read in phase 1, while data words are checked only in even
+phases, so eight is the most. They meet in phase 4, where the header is
+checked, if the row accept report comes in phase 3 as it does for an accept
+in the second iteration. The step therefore moves the tile model's pick to
+phase 2. ``voq_ecc_corr_cnt`` or ``voq_ecc_uncorr_cnt`` must then read 7
+with the data word logged, and the testbench checks that the count reached
+8 before it was held. In the single-bit case the damaged packet length is
+read and corrected again when its packet is sent, and must be reported then
+on its own.
 
 In tb_top the memory tests (``+test=ecc_memory``) damage one entry of a
 packet that is still waiting at the input, so that the entry is surely read
