@@ -93,14 +93,6 @@ Targets missed
   buffer for about one and a half cycles (-832 ps), and ``sxb_voq``,
   ``sxb_seq`` and ``sxb_csr`` miss by 143, 17 and 56 ps between their own
   registers.
-* Branch coverage of one file. ``make coverage`` measures 99.4% of the
-  lines and 98.6% of the branches in total, against the 90% asked, but
-  85.7% of the branches of ``sxb_voq_ecc.v`` (Sullana-XBAR verification
-  plan, Coverage). Its missed arms are a free-list link error logged first
-  and an ECC count saturated by eight errors in one cycle. ``sxb_voq_mc.v``
-  has 90.4% of its branches; its missed arms include a second chain waiting
-  to be freed in a multicast lane and the log address of a bad record in
-  the second admission candidate.
 * Verilator's lint of the default RADIX 64 build needs about 20 GB and ran
   for more than half an hour without finishing, so CI reads that build with
   slang only. ``make lint-full`` adds the Verilator run and has not

@@ -1175,69 +1175,63 @@ tb_top         RADIX 8    34 tests: random traffic, drops and occupancy,
 Results
 ~~~~~~~
 
-The figures below come from the run of ``make coverage`` inside a
-rehearsal of CI from a fresh clone, with eight jobs on an otherwise quiet
-machine (``make formal`` and ``make lint`` ran beside it). It made every
-build and took 330 s, and all 52 tests passed.
+The figures below come from a run of ``make coverage`` with two jobs on
+the shared machine, at a load of about 40 on eight cores. It made every
+build and took 1,985 s, and all 52 tests passed. The earlier run in a
+rehearsal of CI (eight jobs, 330 s) measured 85.7% of the branches of
+sxb_voq_ecc.v and 90.4% of sxb_voq_mc.v, before tb_voq reached the arms
+named under Error injection and the exclusion below.
 
-========================= =============== ===============
-RTL file                  Lines           Branches
-========================= =============== ===============
-sxb_ing.v                 122/122 100.0%  54/54 100.0%
-sxb_voq_read.v            66/66 100.0%    24/24 100.0%
-sxb_voq_queue.v           140/140 100.0%  46/46 100.0%
-sxb_voq_ecc.v             67/70 95.7%     12/14 85.7%
-sxb_voq_links.v           135/135 100.0%  40/40 100.0%
-sxb_voq.v                 48/48 100.0%    18/18 100.0%
-sxb_xbar.v                46/46 100.0%    18/18 100.0%
-sxb_egr.v                 241/241 100.0%  115/116 99.1%
-sxb_csr_grp.v             51/51 100.0%    30/30 100.0%
-sxb_csr_stats.v           22/22 100.0%    10/10 100.0%
-sxb_csr.v                 244/244 100.0%  97/98 99.0%
-sxb_egr_tx.v              142/142 100.0%  54/54 100.0%
-sxb_voq_mc.v              223/234 95.3%   85/94 90.4%
-sxb_ram_sp.v              15/15 100.0%    10/10 100.0%
-sxb_tile.v                198/198 100.0%  82/82 100.0%
-sxb_garb.v                70/70 100.0%    44/44 100.0%
-sxb_aarb.v                16/16 100.0%    10/10 100.0%
-sxb_xpt.v                 169/169 100.0%  70/70 100.0%
-sxb_seq_adm.v             73/73 100.0%    22/22 100.0%
-sxb_seq_col.v             86/86 100.0%    50/50 100.0%
-sxb_seq_pick.v            2/2 100.0%      4/4 100.0%
-sxb_seq.v                 62/62 100.0%    14/14 100.0%
-sxb_seq_flush.v           50/50 100.0%    20/20 100.0%
-total                     2288/2302 99.4% 929/942 98.6%
-========================= =============== ===============
+========================= ================= ===============
+RTL file                  Lines             Branches
+========================= ================= ===============
+sxb_ing.v                 122/122 100.0%    54/54 100.0%
+sxb_voq_read.v            66/66 100.0%      24/24 100.0%
+sxb_voq_queue.v           135/135 100.0%    44/44 100.0%
+sxb_voq_ecc.v             70/70 100.0%      14/14 100.0%
+sxb_voq_links.v           135/135 100.0%    40/40 100.0%
+sxb_voq.v                 52/52 100.0%      20/20 100.0%
+sxb_xbar.v                46/46 100.0%      18/18 100.0%
+sxb_egr.v                 241/241 100.0%    115/116 99.1%
+sxb_csr_grp.v             51/51 100.0%      30/30 100.0%
+sxb_csr_stats.v           22/22 100.0%      10/10 100.0%
+sxb_csr.v                 244/244 100.0%    97/98 99.0%
+sxb_egr_tx.v              142/142 100.0%    54/54 100.0%
+sxb_voq_mc.v              234/234 100.0%    90/90 100.0%
+sxb_ram_sp.v              15/15 100.0%      10/10 100.0%
+sxb_tile.v                198/198 100.0%    82/82 100.0%
+sxb_garb.v                70/70 100.0%      44/44 100.0%
+sxb_aarb.v                16/16 100.0%      10/10 100.0%
+sxb_xpt.v                 169/169 100.0%    70/70 100.0%
+sxb_seq_adm.v             73/73 100.0%      22/22 100.0%
+sxb_seq_col.v             86/86 100.0%      50/50 100.0%
+sxb_seq_pick.v            2/2 100.0%        4/4 100.0%
+sxb_seq.v                 62/62 100.0%      14/14 100.0%
+sxb_seq_flush.v           50/50 100.0%      20/20 100.0%
+total                     2301/2301 100.0%  936/938 99.8%
+========================= ================= ===============
 
-Both totals and every file's line figure meet the target of 90%. The branch
-figure of sxb_voq_ecc.v misses it. The uncovered code is:
+Both totals and every file's figures meet the target of 90%. The uncovered
+code is:
 
 =============================== ==========================================
 Place                           What is not reached
 =============================== ==========================================
-sxb_voq_mc.v, lines 510 to 541  the second slot of a lane's queue of
-                                chains to free: a chain pushed while
-                                another waits to be returned
-sxb_voq_mc.v, lines 305 and 306 the log address of an uncorrectable record
-                                in the second admission candidate
-sxb_voq_mc.v, line 610          a flush that takes an output from an
-                                admitted packet waiting behind the lane's
-                                active one
-sxb_voq_ecc.v, lines 82 and 83  an ECC count saturated by eight or more
-                                errors found in one cycle
-sxb_voq_ecc.v, lines 100 to 102 a corrected error in a free-list link
-                                logged as the first of its cycle
-sxb_csr.v, lines 517 to 525     clearing the VALID bit of the corrected and
-                                uncorrectable error logs by a write
-sxb_egr.v, line 529             the purge scan waiting with a context found
+sxb_csr.v, line 277             the ``else`` of an APB access that is
+                                neither starting, waiting for a statistics
+                                read nor done
+sxb_egr.v, line 530             the purge scan waiting with a context found
 =============================== ==========================================
+
+A run of voq_radix4 alone measures 100% of the lines and branches of every
+file of the input buffer, with the exclusion below.
 
 Exclusions
 ~~~~~~~~~~
 
 dv/coverage/exclusions.txt holds every exclusion with its reason. Each names
 a file and optionally a range of lines with the text expected on the first,
-so an exclusion cannot move onto other code. There are seven:
+so an exclusion cannot move onto other code. There are eight:
 
 ================================== ==========================================
 Excluded                           Reason
@@ -1250,9 +1244,16 @@ sxb_secded_fn.vh                   constant functions that size the SECDED
                                    masks at elaboration
 sxb_param_check.v                  parameter check at elaboration
 sxb_seq_adm.v, lines 107 to 112    constant function that sets a localparam
+sxb_voq_mc.v, lines 562 and 563    the one-cell arms of the second slot of a
+                                   lane's queue of chains to free, which only
+                                   a packet that lost its last output reaches
 ================================== ==========================================
 
-No line or branch of simulated logic is excluded.
+The last one is the only simulated logic excluded. A flush frees a single
+cell of a lane only in the cycle after it applies its counts, as the lane's
+first chain of that flush. A chain takes the second slot only while another
+waits for the free list, which takes a few cycles, and flushes are a whole
+pass apart.
 
 Cover points hit
 ~~~~~~~~~~~~~~~~
