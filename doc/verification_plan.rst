@@ -988,9 +988,9 @@ Planted fault in sxb_voq_links.v                        voq_radix4 and voq_small
 ======================================================= =================================
 the freed cell's pending flag also clears on an abort   fail: ``a_conserve_parts``,
 return (``free_taken || abort_return``)                 ``a_shadow_free``, and the
-                                                        testbench's count (5 cells in use
-                                                        against 4, a class left holding
-                                                        a cell)
+                                                        testbench's count (in voq_small 5
+                                                        cells in use against 4, and a
+                                                        class left holding a cell)
 the freed cell is pushed without waiting for the abort  fail: ``a_conserve_parts`` and
 (``!abort_return`` left out of ``free_push``)           the testbench's count
 the first fault, with tb_voq as it was before the step  pass (the fault survives)
