@@ -22,6 +22,10 @@ module sxb_voq_chk #(
     input wire [$clog2(ING_CELLS+1)-1:0] never_used,
     input wire [NUM_CLASSES*$clog2(ING_CELLS+1)-1:0] class_cells,
     input wire deq_take,
+    input wire deq_slot,
+    input wire acc_valid,
+    input wire acc_mc,
+    input wire [VOQ_W-1:0] acc_voq,
     input wire deq_first,
     input wire [VOQ_W-1:0] deq_voq,
     input wire [2*NUM_VOQ-1:0] slots,
@@ -181,6 +185,30 @@ module sxb_voq_chk #(
     assert property (int'(class_cells[c*ING_CNT_W+:ING_CNT_W]) <= ING_CELLS)
     else $error("class %0d holds %0d cells", c, class_cells[c*ING_CNT_W+:ING_CNT_W]);
   end
+
+  // The accept report of a unicast dequeue is the last one before it and
+  // names its VOQ, so the buffer keeps the report's first flag and length
+  // in one register
+  bit acc_seen;
+  bit acc_uc_seen;
+  logic [VOQ_W-1:0] acc_voq_seen;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      acc_seen <= 1'b0;
+      acc_uc_seen <= 1'b0;
+      acc_voq_seen <= '0;
+    end else if (acc_valid) begin
+      acc_seen <= 1'b1;
+      acc_uc_seen <= !acc_mc;
+      acc_voq_seen <= acc_voq;
+    end else if (deq_slot) begin
+      acc_seen <= 1'b0;
+    end
+  end
+
+  a_deq_reported :
+  assert property (deq_take |-> acc_seen && acc_uc_seen && acc_voq_seen == deq_voq)
+  else $error("unicast dequeue from VOQ %0d without its own accept report", deq_voq);
 
   // Dequeue of a matched VOQ
   a_deq_queued :
@@ -608,6 +636,10 @@ bind sxb_voq sxb_voq_chk #(
     .never_used(u_links.never_used_q),
     .class_cells(voq_class_cells),
     .deq_take(deq_take),
+    .deq_slot(deq_slot),
+    .acc_valid(xpt_row_acc_valid),
+    .acc_mc(xpt_row_acc_mc),
+    .acc_voq(release_voq),
     .deq_first(deq_first),
     .deq_voq(deq_voq),
     .slots(u_queue.slots_q),

@@ -242,15 +242,11 @@ module sxb_voq #(
   wire release_valid = uc_acc_valid && xpt_row_acc_first;
   wire [VOQ_W-1:0] release_voq = {xpt_row_acc_out, xpt_row_acc_class[CLS_IDX_W-1:0]};
 
-  // The unicast accept report says whether the cell is a first cell, and a
-  // first cell carries in its header the length the tile reserved, not the
-  // packet-length word. A broken LAST flag in the header of the cell before,
-  // or a length word that broke after the tile took its copy, cannot change
-  // them, and the egress returns the header's length when it purges the
-  // packet. One register of each is enough, because every unicast dequeue is
-  // reported in the round before it and after the dequeue before it. A
-  // flush or a reinitialization needs no clear, because the next dequeue of
-  // any VOQ comes with its own report.
+  // The first flag and the reserved length of a unicast cell come from its
+  // accept report, not from the header or packet-length words, which can
+  // break after the tile took its copy. Every unicast dequeue is reported
+  // in the round before it and after the dequeue before it, so one register
+  // of each is enough and a flush or reinitialization needs no clear.
   reg acc_first_q;
   reg [LEN_W-1:0] acc_len_q;
 
