@@ -957,6 +957,16 @@ multicast cells through the lanes. A cell read for its last output, and a
 chain given up by a lane, leave its multicast count when the buffer frees
 them.
 
+The buffer keeps the first flag and the reserved length of the next unicast
+dequeue in one register each, taken from the row accept report.
+``a_deq_reported`` checks what this rests on: the last accept report before
+a unicast dequeue, with no dequeue between them, is unicast and names the
+dequeued VOQ. No flush or reinitialization has to clear the register,
+because a VOQ is dequeued again only after a new report. After the flag
+moved from one bit per VOQ to this register, the tb_voq suite, the port
+disable, flush and memory error tests of tb_top at RADIX 8 and the proofs
+voq_order (which holds ``a_deq_first``) and voq_invariants passed again.
+
 The checker was run in the whole tb_voq suite (and voq_radix4 on
 Verilator), in top_ecc_*, top_port_disable_load_r8 and top_random_r8, and in
 the port disable and multicast tests at RADIX 8. Its assertions hold in all
