@@ -963,9 +963,10 @@ dequeue in one register each, taken from the row accept report.
 a unicast dequeue, with no dequeue between them, is unicast and names the
 dequeued VOQ. No flush or reinitialization has to clear the register,
 because a VOQ is dequeued again only after a new report. After the flag
-moved from one bit per VOQ to this register, the tb_voq suite, the port
-disable, flush and memory error tests of tb_top at RADIX 8 and the proofs
+moved from one bit per VOQ to this register, the tb_voq suite, the 57
+tb_top tests at RADIX 4, 8 and 16 (with ``a_deq_reported``) and the proofs
 voq_order (which holds ``a_deq_first``) and voq_invariants passed again.
+The tests at RADIX 64 and the other proofs were not run again.
 
 The checker was run in the whole tb_voq suite (and voq_radix4 on
 Verilator), in top_ecc_*, top_port_disable_load_r8 and top_random_r8, and in
