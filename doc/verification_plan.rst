@@ -626,7 +626,26 @@ double)``, and the five arrays are written directly, for example
 paths: a double-bit error in the cell link, header, packet length and packet
 link of a queued cell and in the link of the free-list head, each followed
 by the reinitialization, and single-bit errors in a data word and its header
-found in the same cycle.
+found in the same cycle. A single-bit error in each of the cell link,
+header, packet length, packet link and free-list head is also made alone,
+so that each is logged as the first of its cycle, and a double-bit error
+in the record of a lane 1 candidate and in a multicast next link.
+
+The last two steps of tb_voq find eight damaged words in one cycle, once
+with single-bit and once with double-bit errors: word 0 of the cell being
+sent with its header and link, the free-list head of an allocation, the
+length and packet link of the packet that refills a released slot, and the
+record and next link of a multicast packet admitted one cycle before (its
+report is one cycle later). A ninth source, the packet length checked at a
+dequeue, is read in phase 1, while data words are checked only in even
+phases, so eight is the most. They meet in phase 4, where the header is
+checked, if the row accept report comes in phase 3 as it does for an accept
+in the second iteration. The step therefore moves the tile model's pick to
+phase 2. ``voq_ecc_corr_cnt`` or ``voq_ecc_uncorr_cnt`` must then read 7
+with the data word logged, and the testbench checks that the count reached
+8 before it was held. In the single-bit case the damaged packet length is
+read and corrected again when its packet is sent, and must be reported then
+on its own.
 
 In tb_top the memory tests (``+test=ecc_memory``) damage one entry of a
 packet that is still waiting at the input, so that the entry is surely read
@@ -1087,6 +1106,17 @@ multicast cells through the lanes. A cell read for its last output, and a
 chain given up by a lane, leave its multicast count when the buffer frees
 them.
 
+The buffer keeps the first flag and the reserved length of the next unicast
+dequeue in one register each, taken from the row accept report.
+``a_deq_reported`` checks what this rests on: the last accept report before
+a unicast dequeue, with no dequeue between them, is unicast and names the
+dequeued VOQ. No flush or reinitialization has to clear the register,
+because a VOQ is dequeued again only after a new report. After the flag
+moved from one bit per VOQ to this register, the tb_voq suite, the 57
+tb_top tests at RADIX 4, 8 and 16 (with ``a_deq_reported``) and the proofs
+voq_order (which holds ``a_deq_first``) and voq_invariants passed again.
+The tests at RADIX 64 and the other proofs were not run again.
+
 The checker was run in the whole tb_voq suite (and voq_radix4 on
 Verilator), in top_ecc_*, top_port_disable_load_r8 and top_random_r8, and in
 the port disable and multicast tests at RADIX 8. Its assertions hold in all
@@ -1096,9 +1126,39 @@ as their own part of the conservation sum (``a_drain_window`` checks that
 window against the buffer's drain flag). Planted faults on copies of the RTL (a flush that splices
 to the wrong tail, a last cell whose link is always taken, a free list that
 does not count allocations, a dequeue that calls every cell a first cell)
-each made tb_voq fail on these assertions. One planted fault was caught by
-neither: a freed cell dropped when an abort returns its chain in the same
-cycle survived tb_voq at seed 10 and voq_conserve_uc at 17 cycles.
+each made tb_voq fail on these assertions.
+
+A freed cell that waits for the free list while an abort returns its chain
+was reached by no test and no proof, and a fault that dropped the cell there
+survived tb_voq at seed 10 and voq_conserve_uc at 17 cycles. The free list
+takes one chain per cycle and the abort goes first, so the cell freed by a
+read in the cycle before must wait one more cycle. tb_voq now has a step
+for it. With one cell read in every cell time, it aborts a one-cell packet
+(a bad TKEEP on its last beat) at each phase of the cell time in turn and
+fails unless one abort met a freed cell. It then stops the dequeue and
+compares the cells in use and the count of every class with its model, and
+drains to an empty buffer. Every test of the tb_voq suite reaches the
+collision once.
+
+We planted the fault again as a deliberate test bug, each time on a copy of
+rtl/ in the build folder with tb_voq and the checker unchanged:
+
+======================================================= =================================
+Planted fault in sxb_voq_links.v                        voq_radix4 and voq_small
+======================================================= =================================
+the freed cell's pending flag also clears on an abort   fail: ``a_conserve_parts``,
+return (``free_taken || abort_return``)                 ``a_shadow_free``, and the
+                                                        testbench's count (in voq_small 5
+                                                        cells in use against 4, and a
+                                                        class left holding a cell)
+the freed cell is pushed without waiting for the abort  fail: ``a_conserve_parts`` and
+(``!abort_return`` left out of ``free_push``)           the testbench's count
+the first fault, with tb_voq as it was before the step  pass (the fault survives)
+======================================================= =================================
+
+The first assertion fires in the new step in every failing run. The product
+holds no switch for either fault. The conservation proofs were not run again
+with the fault.
 
 Not covered yet
 ---------------
@@ -1237,6 +1297,12 @@ A continuous assignment without ``?:`` carries no point, so it is in neither
 figure. The run writes the uncovered lines, largest block first, to
 ``build/coverage/uncovered.txt``.
 
+A subset runs from a list of its own in the same form, for example
+``make coverage COV_TESTS=build/voq_tests.txt COV_DIR=build/coverage_voq``
+with ``voq_radix4`` as its only line. The figures then hold only what those
+tests reach, and the files that no test of the subset builds are printed as
+misses.
+
 ``make coverage`` fails when a build or a test fails, a test leaves no data,
 the merge fails, a line of the data or of the exclusions cannot be read, or
 an exclusion no longer holds its text or matches no point. The data of a
@@ -1279,74 +1345,66 @@ tb_top         RADIX 8    34 tests: random traffic, drops and occupancy,
 Results
 ~~~~~~~
 
-The figures below come from the run of ``make coverage`` inside a
-rehearsal of CI from a fresh clone, with eight jobs on an otherwise quiet
-machine (``make formal`` and ``make lint`` ran beside it). It made every
-build and took 330 s, and all 52 tests passed.
+The figures below come from a run of ``make coverage`` with two jobs on
+the shared machine, at a load of about 40 on eight cores. It made every
+build and took 1,985 s, and all 52 tests passed. The earlier run in a
+rehearsal of CI (eight jobs, 330 s) measured 85.7% of the branches of
+sxb_voq_ecc.v and 90.4% of sxb_voq_mc.v, before tb_voq reached the arms
+named under Error injection and the exclusion below.
 
-========================= =============== ===============
-RTL file                  Lines           Branches
-========================= =============== ===============
-sxb_ing.v                 122/122 100.0%  54/54 100.0%
-sxb_voq_read.v            66/66 100.0%    24/24 100.0%
-sxb_voq_queue.v           140/140 100.0%  46/46 100.0%
-sxb_voq_ecc.v             67/70 95.7%     12/14 85.7%
-sxb_voq_links.v           135/135 100.0%  40/40 100.0%
-sxb_voq.v                 48/48 100.0%    18/18 100.0%
-sxb_xbar.v                46/46 100.0%    18/18 100.0%
-sxb_egr.v                 241/241 100.0%  115/116 99.1%
-sxb_csr_grp.v             51/51 100.0%    30/30 100.0%
-sxb_csr_stats.v           22/22 100.0%    10/10 100.0%
-sxb_csr.v                 244/244 100.0%  97/98 99.0%
-sxb_egr_tx.v              142/142 100.0%  54/54 100.0%
-sxb_voq_mc.v              223/234 95.3%   85/94 90.4%
-sxb_ram_sp.v              15/15 100.0%    10/10 100.0%
-sxb_tile.v                198/198 100.0%  82/82 100.0%
-sxb_garb.v                70/70 100.0%    44/44 100.0%
-sxb_aarb.v                16/16 100.0%    10/10 100.0%
-sxb_xpt.v                 169/169 100.0%  70/70 100.0%
-sxb_seq_adm.v             73/73 100.0%    22/22 100.0%
-sxb_seq_col.v             86/86 100.0%    50/50 100.0%
-sxb_seq_pick.v            2/2 100.0%      4/4 100.0%
-sxb_seq.v                 62/62 100.0%    14/14 100.0%
-sxb_seq_flush.v           50/50 100.0%    20/20 100.0%
-total                     2288/2302 99.4% 929/942 98.6%
-========================= =============== ===============
+========================= ================= ===============
+RTL file                  Lines             Branches
+========================= ================= ===============
+sxb_ing.v                 122/122 100.0%    54/54 100.0%
+sxb_voq_read.v            66/66 100.0%      24/24 100.0%
+sxb_voq_queue.v           135/135 100.0%    44/44 100.0%
+sxb_voq_ecc.v             70/70 100.0%      14/14 100.0%
+sxb_voq_links.v           135/135 100.0%    40/40 100.0%
+sxb_voq.v                 52/52 100.0%      20/20 100.0%
+sxb_xbar.v                46/46 100.0%      18/18 100.0%
+sxb_egr.v                 241/241 100.0%    115/116 99.1%
+sxb_csr_grp.v             51/51 100.0%      30/30 100.0%
+sxb_csr_stats.v           22/22 100.0%      10/10 100.0%
+sxb_csr.v                 244/244 100.0%    97/98 99.0%
+sxb_egr_tx.v              142/142 100.0%    54/54 100.0%
+sxb_voq_mc.v              234/234 100.0%    90/90 100.0%
+sxb_ram_sp.v              15/15 100.0%      10/10 100.0%
+sxb_tile.v                198/198 100.0%    82/82 100.0%
+sxb_garb.v                70/70 100.0%      44/44 100.0%
+sxb_aarb.v                16/16 100.0%      10/10 100.0%
+sxb_xpt.v                 169/169 100.0%    70/70 100.0%
+sxb_seq_adm.v             73/73 100.0%      22/22 100.0%
+sxb_seq_col.v             86/86 100.0%      50/50 100.0%
+sxb_seq_pick.v            2/2 100.0%        4/4 100.0%
+sxb_seq.v                 62/62 100.0%      14/14 100.0%
+sxb_seq_flush.v           50/50 100.0%      20/20 100.0%
+total                     2301/2301 100.0%  936/938 99.8%
+========================= ================= ===============
 
-Both totals and every file's line figure meet the target of 90%. The branch
-figure of sxb_voq_ecc.v misses it. The uncovered code is:
+Both totals and every file's figures meet the target of 90%. The uncovered
+code is:
 
 =============================== ==========================================
 Place                           What is not reached
 =============================== ==========================================
-sxb_voq_mc.v, lines 510 to 541  the second slot of a lane's queue of
-                                chains to free: a chain pushed while
-                                another waits to be returned
-sxb_voq_mc.v, lines 305 and 306 the log address of an uncorrectable record
-                                in the second admission candidate
-sxb_voq_mc.v, line 610          a flush that takes an output from an
-                                admitted packet waiting behind the lane's
-                                active one
-sxb_voq_ecc.v, lines 82 and 83  an ECC count saturated by eight or more
-                                errors found in one cycle
-sxb_voq_ecc.v, lines 100 to 102 a corrected error in a free-list link
-                                logged as the first of its cycle
-sxb_csr.v, lines 517 to 525     clearing the VALID bit of the corrected and
-                                uncorrectable error logs by a write
-sxb_egr.v, line 529             the purge scan waiting with a context found
+sxb_csr.v, line 277             the ``else`` of an APB access that is
+                                neither starting, waiting for a statistics
+                                read nor done
+sxb_egr.v, line 530             the purge scan waiting with a context found
 =============================== ==========================================
 
-These figures predate the egress checks on arriving cells. After them,
-``make coverage`` with ``egr_r4`` alone gave 255/255 lines and 120/120
-branches of ``sxb_egr.v``, the purge scan waiting included. The full run has
-not been repeated.
+The full run was made before the egress checks on arriving cells. After
+them, ``make coverage`` with ``egr_r4`` alone gave 255/255 lines and 120/120
+branches of ``sxb_egr.v``, the purge scan waiting included. A run of
+``voq_radix4`` alone measures 100% of the lines and branches of every file
+of the input buffer, with the exclusion below.
 
 Exclusions
 ~~~~~~~~~~
 
 dv/coverage/exclusions.txt holds every exclusion with its reason. Each names
 a file and optionally a range of lines with the text expected on the first,
-so an exclusion cannot move onto other code. There are seven:
+so an exclusion cannot move onto other code. There are eight:
 
 ================================== ==========================================
 Excluded                           Reason
@@ -1359,9 +1417,16 @@ sxb_secded_fn.vh                   constant functions that size the SECDED
                                    masks at elaboration
 sxb_param_check.v                  parameter check at elaboration
 sxb_seq_adm.v, lines 107 to 112    constant function that sets a localparam
+sxb_voq_mc.v, lines 562 and 563    the one-cell arms of the second slot of a
+                                   lane's queue of chains to free, which only
+                                   a packet that lost its last output reaches
 ================================== ==========================================
 
-No line or branch of simulated logic is excluded.
+The last one is the only simulated logic excluded. A flush frees a single
+cell of a lane only in the cycle after it applies its counts, as the lane's
+first chain of that flush. A chain takes the second slot only while another
+waits for the free list, which takes a few cycles, and flushes are a whole
+pass apart.
 
 Cover points hit
 ~~~~~~~~~~~~~~~~
