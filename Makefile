@@ -12,6 +12,10 @@ JOBS ?= $(shell nproc)
 MEM_JOBS := $(shell awk '/MemAvailable/ { n = int($$2 / 4194304); print (n < 1) ? 1 : n }' /proc/meminfo)
 LINT_JOBS ?= $(shell j=$(JOBS); m=$(MEM_JOBS); echo $$(( j < m ? j : m )))
 STEP_TIMEOUT ?= 3600
+# Memory in GB that the tests of make test may hold at once, by the +mem_gb
+# of their suite lines (1 GB where none is given). Empty takes what the
+# machine has available at the start, less 1 GB.
+MEM_GB ?=
 T ?= *
 SEED ?=
 SIM ?=
@@ -221,6 +225,7 @@ $(foreach u,$(SECDED_UNITS),$(foreach w,$(SECDED_WIDTHS),$(eval $(call elab_rule
 test:
 	@python3 dv/run_tests.py --suites $(SUITES) --known $(KNOWN_FAIL) \
 	  --select '$(T)' $(if $(SEED),--seed $(SEED)) --jobs $(JOBS) --outdir $(BUILD)/test \
+	  $(if $(MEM_GB),--mem-gb $(MEM_GB)) \
 	  --sim-name $(SIM_NAME) \
 	  --build-cmd='$(SIM_BUILD_$(SIM_NAME))' \
 	  --run-cmd='$(SIM_RUN_$(SIM_NAME))' \

@@ -980,6 +980,16 @@ is made. A build that fails or runs out of time fails every test that needs
 it, and its log is in the build folder under ``build/test/verilator/``. The
 simulator has no build step, so its tests run as before.
 
+The runner starts the tests in the order of their time limits, longest
+first, and keeps the tests that run at once within a memory budget. A suite
+line gives a test's peak memory in GB with ``+mem_gb`` (1 GB when it gives
+none), and a test waits while its memory does not fit beside the tests
+already running. The budget is ``MEM_GB``, or what the machine has available
+when the runner starts, less 1 GB. A test larger than the budget runs alone.
+The RADIX 64 and 128 runs carry their figure, so a smaller CI machine, or
+one shared with other work, runs fewer of them at once rather than running
+out of memory.
+
 With the build step, ``make test SIM=verilator T='voq_*,egr_*'`` made 24
 builds and passed its 25 tests in 11 minutes with ``JOBS=2`` on the shared
 machine, and ``top_random_r8`` passed after a build of 1,458 s. The same

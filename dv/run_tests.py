@@ -20,6 +20,7 @@ DEFAULT_SEED = 1
 DEFAULT_TIMEOUT_S = 600
 DEFAULT_BUILD_TIMEOUT_S = 3600
 DEFAULT_MAX_BUILDS = 2
+DEFAULT_MEM_GB = 1.0
 VERDICT = re.compile(r"^\s*TEST (PASSED|FAILED)\s*$")
 
 
@@ -33,6 +34,7 @@ class Test:
         self.source = source
         self.seed = DEFAULT_SEED
         self.timeout_s = DEFAULT_TIMEOUT_S
+        self.mem_gb = DEFAULT_MEM_GB
         self.problem = None
 
 
@@ -60,11 +62,18 @@ def parse_suites(patterns):
                     if word.startswith("-P") and "=" in word:
                         key, value = word[2:].split("=", 1)
                         test.params.append((key, value))
-                    elif word.startswith("+timeout_s="):
-                        test.timeout_s = int(word.split("=", 1)[1])
-                    elif word.startswith("+seed="):
-                        test.seed = int(word.split("=", 1)[1])
-                        test.plusargs.append(word)
+                    elif word.startswith(("+timeout_s=", "+mem_gb=", "+seed=")):
+                        key, value = word[1:].split("=", 1)
+                        try:
+                            if key == "timeout_s":
+                                test.timeout_s = int(value)
+                            elif key == "mem_gb":
+                                test.mem_gb = float(value)
+                            else:
+                                test.seed = int(value)
+                                test.plusargs.append(word)
+                        except ValueError:
+                            test.problem = f"{where}: cannot read '{word}'"
                     elif word.startswith("+"):
                         test.plusargs.append(word)
                     else:
@@ -227,10 +236,15 @@ def run_test(test, build, args):
     return True, "", elapsed
 
 
-def longest_first(tests):
-    # A test's time limit stands for its length, and the long runs start first
-    # so that they do not end the suite alone
-    return sorted(tests, key=lambda test: -test.timeout_s)
+def available_gb():
+    try:
+        with open("/proc/meminfo") as handle:
+            for line in handle:
+                if line.startswith("MemAvailable:"):
+                    return int(line.split()[1]) / 1048576
+    except OSError:
+        pass
+    return 0.0
 
 
 def log_tail(path, lines):
@@ -260,8 +274,11 @@ def main():
     parser.add_argument("--max-builds", type=int, default=DEFAULT_MAX_BUILDS)
     parser.add_argument("--run-cmd", required=True)
     parser.add_argument("--param-format", default="-G{name}={value}")
+    parser.add_argument("--mem-gb", type=float, default=0.0)
     args = parser.parse_args()
     args.jobs = max(1, args.jobs)
+    if args.mem_gb <= 0:
+        args.mem_gb = max(DEFAULT_MEM_GB, available_gb() - 1.0)
 
     files, tests = parse_suites(args.suites)
     known = read_known(args.known)
@@ -298,6 +315,8 @@ def main():
                 workdir = os.path.join(args.outdir, args.sim_name, f"{test.top}_{key}")
                 builds[key] = Build(key, test, workdir)
             builds[key].tests.append(test)
+    print(f"{len(runnable)} tests to run, at most {args.jobs} at once "
+          f"in {args.mem_gb:.1f} GB", flush=True)
     max_builds = max(1, min(args.max_builds, len(builds) or 1))
     args.build_jobs = max(1, (os.cpu_count() or 1) // max_builds)
 
@@ -314,16 +333,45 @@ def main():
             failed.append(test.name)
             print(f"FAIL {test.name}: {reason}, see {log}", flush=True)
 
+    # Tests wait in one list, longest first, and start while a job is free and
+    # their memory fits in what the running tests leave of the budget
+    waiting = []
+    running_mem = 0.0
+
+    def fits(test):
+        return test.mem_gb <= args.mem_gb - running_mem or running_mem == 0
+
     with concurrent.futures.ThreadPoolExecutor(max_workers=max_builds) as build_pool, \
             concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as test_pool:
         pending = {}
+
+        def start_tests():
+            nonlocal running_mem
+            running = sum(1 for kind, _ in pending.values() if kind == "test")
+            for entry in list(waiting):
+                if running >= args.jobs:
+                    break
+                test, build = entry
+                if not fits(test):
+                    continue
+                waiting.remove(entry)
+                running_mem += test.mem_gb
+                running += 1
+                pending[test_pool.submit(run_test, test, build, args)] = ("test", test)
+
+        # A test's time limit stands for its length, and the long runs start
+        # first so that they do not end the suite alone
+        def queue_tests(tests, build):
+            waiting.extend((test, build) for test in tests)
+            waiting.sort(key=lambda entry: -entry[0].timeout_s)
+
         try:
             # Builds with the most tests first, so that their tests start early
             for build in sorted(builds.values(), key=lambda b: -len(b.tests)):
                 pending[build_pool.submit(run_build, build, args)] = ("build", build)
             if not args.build_cmd:
-                for test in longest_first(runnable):
-                    pending[test_pool.submit(run_test, test, None, args)] = ("test", test)
+                queue_tests(runnable, None)
+            start_tests()
             while pending:
                 done, _ = concurrent.futures.wait(
                     pending, return_when=concurrent.futures.FIRST_COMPLETED)
@@ -347,14 +395,15 @@ def main():
                         else:
                             print(f"BUILD {item.describe()} made in {elapsed:.1f} s "
                                   f"for {len(item.tests)} tests", flush=True)
-                            for test in longest_first(item.tests):
-                                pending[test_pool.submit(run_test, test, item, args)] = ("test", test)
+                            queue_tests(item.tests, item)
                     else:
+                        running_mem -= item.mem_gb
                         try:
                             ok, reason, elapsed = future.result()
                         except Exception as error:
                             ok, reason, elapsed = False, f"runner error {error!r}", 0.0
                         record(item, ok, reason, elapsed)
+                start_tests()
         except KeyboardInterrupt:
             # Queued builds and tests must not start while the pools wind down
             stop_all()
