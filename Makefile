@@ -89,8 +89,12 @@ FORMAT_FILES = $(sort $(wildcard rtl/*/*.v rtl/*/*/*.v dv/checkers/*.sv dv/check
 # Tests
 SIM_NAME := $(if $(SIM),$(SIM),$(SIM_DEFAULT))
 SIM_CONFIG_verilator :=
+# C++ optimization of the Verilator builds, for example VERILATOR_CXX_OPT=-O0.
+# Empty keeps Verilator's own (-Os).
+VERILATOR_CXX_OPT ?=
+VERILATOR_CXX_FLAGS = $(if $(VERILATOR_CXX_OPT),$(foreach v,OPT_FAST OPT_SLOW OPT_GLOBAL,-MAKEFLAGS $(v)=$(VERILATOR_CXX_OPT)))
 SIM_BUILD_verilator = verilator --binary --timing --assert -Wno-fatal -j {build_jobs} \
-  $(SIM_CONFIG_verilator) -f {filelist} --top-module {top} {params} -Mdir {workdir}/obj
+  $(SIM_CONFIG_verilator) $(VERILATOR_CXX_FLAGS) -f {filelist} --top-module {top} {params} -Mdir {workdir}/obj
 SIM_RUN_verilator := {workdir}/obj/V{top} +verilator+seed+{seed} {plusargs}
 SIM_PARAM_verilator := -G{name}={value}
 SUITES := dv/tests/suite_*.txt

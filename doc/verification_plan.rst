@@ -995,6 +995,14 @@ builds and passed its 25 tests in 11 minutes with ``JOBS=2`` on the shared
 machine, and ``top_random_r8`` passed after a build of 1,458 s. The same
 tests pass on the simulator.
 
+A build of tb_top spends most of its time in the C++ compiler, which
+Verilator runs at ``-Os``. ``VERILATOR_CXX_OPT=-O0`` on the make command line
+compiles without optimization, as the coverage builds do. On the loaded
+shared machine the build of ``top_dw256`` took 3,293 s at ``-Os``, the RADIX 16
+build did not finish within its 3,600 s, and the builds with 4 beats per
+cell took 1,003 s and 1,021 s at ``-O0``. The tests run slower from such a
+build (``top_cb4_it1`` took 27 s and ``top_cb4_it2`` 38 s).
+
 Every testbench builds on Verilator at RADIX 4 to 16, which is where line
 and branch coverage is measured (see Coverage). The random start of
 ``top_rand_init_r8`` needs a simulator option, so its file list
