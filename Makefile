@@ -13,7 +13,7 @@ MEM_JOBS := $(shell awk '/MemAvailable/ { n = int($$2 / 4194304); print (n < 1) 
 LINT_JOBS ?= $(shell j=$(JOBS); m=$(MEM_JOBS); echo $$(( j < m ? j : m )))
 STEP_TIMEOUT ?= 3600
 # Memory in GB that the tests of make test may hold at once, by the +mem_gb
-# of their suite lines (1 GB where none is given). Empty takes what the
+# of their suite lines (0.5 GB where none is given). Empty takes what the
 # machine has available at the start, less 1 GB.
 MEM_GB ?=
 T ?= *
