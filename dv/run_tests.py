@@ -334,29 +334,26 @@ def main():
             print(f"FAIL {test.name}: {reason}, see {log}", flush=True)
 
     # Tests wait in one list, longest first, and start while a job is free and
-    # their memory fits in what the running tests leave of the budget
+    # their memory fits in what the running tests leave of the budget. A test
+    # larger than the budget starts when nothing else runs.
     waiting = []
-    running_mem = 0.0
-
-    def fits(test):
-        return test.mem_gb <= args.mem_gb - running_mem or running_mem == 0
 
     with concurrent.futures.ThreadPoolExecutor(max_workers=max_builds) as build_pool, \
             concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as test_pool:
         pending = {}
 
         def start_tests():
-            nonlocal running_mem
-            running = sum(1 for kind, _ in pending.values() if kind == "test")
+            running = [item for kind, item in pending.values() if kind == "test"]
+            memory = sum(test.mem_gb for test in running)
             for entry in list(waiting):
-                if running >= args.jobs:
+                if len(running) >= args.jobs:
                     break
                 test, build = entry
-                if not fits(test):
+                if running and memory + test.mem_gb > args.mem_gb:
                     continue
                 waiting.remove(entry)
-                running_mem += test.mem_gb
-                running += 1
+                running.append(test)
+                memory += test.mem_gb
                 pending[test_pool.submit(run_test, test, build, args)] = ("test", test)
 
         # A test's time limit stands for its length, and the long runs start
@@ -397,7 +394,6 @@ def main():
                                   f"for {len(item.tests)} tests", flush=True)
                             queue_tests(item.tests, item)
                     else:
-                        running_mem -= item.mem_gb
                         try:
                             ok, reason, elapsed = future.result()
                         except Exception as error:
