@@ -159,16 +159,35 @@ tests of the coverage run on Verilator.
 * A Verilator build of tb_top for ``make test`` spends most of its time in
   the C++ compiler at ``-Os`` on one coroutine of about 150,000 lines, the
   testbench's test sequence. The build of ``top_random_r8`` took 1,458 s on
-  the shared machine. The coverage builds compile at ``-O0``, and the same
-  testbench built in 352 s there.
-* ``top_random_r4`` and ``top_fairness_r4`` still carry a limit of 1,800 s,
-  set when a test's time-out included its Verilator build. The runner now
-  builds in a step of its own, so the limit could go back to 600 s, but it
-  has not been changed.
-* Eight tests of tb_top (the three at RADIX 16, ``top_dw256`` and the four
-  with 4 or 16 beats per cell) have not been run on Verilator. Of the tests
-  added with the flush and reinitialization, those at RADIX 8 ran in the
-  coverage run.
+  the shared machine, and on the same machine under heavy load the build of
+  ``top_dw256`` took 3,293 s and the RADIX 16 build ran out of its 3,600 s.
+  ``VERILATOR_CXX_OPT=-O0`` builds without optimization, as the coverage
+  builds do: 773 s at RADIX 16 and 796 to 1,021 s for the builds with 4 or
+  16 beats per cell, under the same load.
+* The eight tests of tb_top that had not run on Verilator (the three at
+  RADIX 16, ``top_dw256`` and the four with 4 or 16 beats per cell) have now
+  run, ``top_dw256`` from an ``-Os`` build and the others from ``-O0``
+  builds. All pass but ``top_throughput_r16``, which ran out of its 900 s
+  on the ``-O0`` build and has not finished on Verilator. Of the tests added with the flush and
+  reinitialization, those at RADIX 8 ran in the coverage run and those at
+  RADIX 16 have not run on Verilator.
+
+Test time
+---------
+
+* A RADIX 64 run of tb_top can restart twice on the simulator a few cycles
+  after its start, on an internal fault of the simulator, and compile its
+  build a second time. That adds about 50 s of CPU time before the first
+  real cycle. Four of our five runs of it restarted, and the same command
+  line restarted in one run and not in another. After a restart the
+  compile cache keeps no reusable entry.
+* The bound checkers take about half of the CPU time of tb_top: the
+  fairness test at RADIX 32 took 84 s with them and 40 s without, and 66 s
+  without the tile and grant arbiter checkers alone. A cycle at RADIX 64
+  costs about 20 times one at RADIX 32, for four times the tiles.
+* ``sched_r128_random_long`` (842 s in the last CI rehearsal) was not timed
+  or changed. A simulation of it was left out, because the machine had too
+  little free memory for a run of that size.
 
 Weaknesses
 ----------

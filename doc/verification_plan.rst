@@ -982,8 +982,8 @@ simulator has no build step, so its tests run as before.
 
 The runner starts the tests in the order of their time limits, longest
 first, and keeps the tests that run at once within a memory budget. A suite
-line gives a test's peak memory in GB with ``+mem_gb`` (1 GB when it gives
-none), and a test waits while its memory does not fit beside the tests
+line gives a test's peak memory in GB with ``+mem_gb`` (0.5 GB when it
+gives none), and a test waits while its memory does not fit beside the tests
 already running. The budget is ``MEM_GB``, or what the machine has available
 when the runner starts, less 1 GB. A test larger than the budget runs alone.
 The RADIX 64 and 128 runs carry their figure, so a smaller CI machine, or
@@ -1053,19 +1053,101 @@ tb_top         top_random_r4, top_fairness_r4, top_small,            pass
                top_rand_init_r8_vl included
 tb_top         top_rand_init_r8                                      does not
                                                                      build
-tb_top         top_random_r16, top_fairness_r16, top_throughput_r16, not run
-               top_dw256, top_cb4_it1, top_cb4_it2, top_cb16_it1,
-               top_cb16_it8
+tb_top         top_random_r16, top_fairness_r16, top_dw256,          pass
+               top_cb4_it1, top_cb4_it2, top_cb16_it1, top_cb16_it8
+tb_top         top_throughput_r16                                    out of time
 ============== ===================================================== ===========
 
 The sweep ran before the register block's checker gained its two
 assertions on events that meet a clear. The simulator runs include them.
+The tests of the last two rows ran later, on the RTL and testbench of this
+release, from ``-O0`` builds but ``top_dw256`` (``-Os``):
+
+================== ========= ======== ======
+Test               Build     Build s  Run s
+================== ========= ======== ======
+top_dw256          ``-Os``   3,293    6
+top_cb4_it1        ``-O0``   1,003    27
+top_cb4_it2        ``-O0``   1,021    38
+top_cb16_it1       ``-O0``   806      21
+top_cb16_it8       ``-O0``   796      15
+top_random_r16     ``-O0``   773      53
+top_fairness_r16   ``-O0``   773      23
+top_throughput_r16 ``-O0``   773      > 900
+================== ========= ======== ======
+
+``top_throughput_r16`` simulates 22,000 cell times of traffic and ran out
+of its 900 s limit on the ``-O0`` build. Run again from the same build
+without the limit, it had not finished after 1,000 s of CPU time when we
+stopped it. It needs an ``-Os`` build, which did not finish on the loaded
+machine.
 
 
 ``make test-long`` runs the suites in dv/tests/long_*.txt, which CI does not
 run. ``top_mc_load_r64`` is there: the mixed multicast load of the default
 build with 12 packets per input took 768 s and 1,105 s in two runs on a
 shared machine, more than a ten-minute CI allows beside the other tests.
+
+Time of the large runs
+~~~~~~~~~~~~~~~~~~~~~~
+
+On the simulator the RADIX 64 and 128 runs take most of the suite's wall
+time. We timed ``top_fairness_r64``, and the same test at RADIX 16 and 32,
+from the CPU time of each run and, at RADIX 64, a sample of its CPU time,
+memory and log every 5 s. The shared machine was heavily loaded, so only runs
+made side by side compare closely. ``sched_r128_random_long`` was not timed.
+
+A RADIX 64 run of tb_top spends about 67 s of CPU time compiling before its
+first cycle. In four of our five runs of the whole testbench the simulator
+then reported an internal fault a few cycles in and started the run anew
+twice (the notes ``starting anew`` in the log, the second ``at level 5``),
+compiling the build again, so the real run began after about 120 s. The
+same command line restarted in one run and not in another, and we saw no
+restart at RADIX 16 or 32, nor in four runs at RADIX 64 with the checkers,
+the tile and grant arbiter checkers or the matcher's per-cycle work left
+out. A run that restarted leaves no reusable entry in the compile cache. In
+CI the three RADIX 64 tests of tb_top start together and compile one build
+each in any case. A run without the restart peaked at 4.3 GB of memory, one
+with it at 2.3 GB.
+
+Most of the time is simulation of the design and its bound checkers. At
+RADIX 32 the fairness test takes about 8 ms per cycle, at RADIX 64 about
+170 ms. At RADIX 32 it took 84 s of CPU time in all, 40 s without the
+checkers and 66 s without the tile and grant arbiter checkers, in runs made
+one after another from an empty cache. Leaving out the matcher's per-cycle
+work saved no measurable time, and the scoreboard and the test sequence do
+work in proportion to RADIX per cycle. Two options of the simulator did not
+help: ``--threads 4`` made the RADIX 32 run slower (354 s against 300 s side
+by side) and turning its run-time checks off changed nothing.
+
+What we cut is the end of ``top_fairness_r64``. After the window check the
+test drains every cell still queued through the one output, one per cell
+time, and then reads the statistics. With three cells queued per input the
+drain alone was 192 cells, 1,536 cycles. At RADIX 64 an input is served once
+every 64 cell times, far longer than it takes to queue its next cell, so one
+queued cell keeps every input backlogged. The test now queues one cell per
+input and warms up over 64 cells instead of 128. The window check still
+covers 128 cells, and the run passed with no bad window. The two runs of
+the table did not restart and ran one after the other at a load average of
+about 40. Two earlier runs that did restart, at different loads, took
+1,092 s of CPU time before the change and 631 s after it.
+
+====================================== ================ ================
+Run                                    Before           After
+====================================== ================ ================
+``top_fairness_r64``, cycles           4,351            2,815
+``top_fairness_r64``, CPU time, wall   797 s, 825 s     584 s, 468 s
+Same change at RADIX 32, side by side  21.2 s CPU time  14.9 s CPU time
+                                       (2,559 cycles)   (1,791 cycles)
+====================================== ================ ================
+
+The suites give the peak memory of each large run with ``+mem_gb``: 4.5 GB
+for a RADIX 64 run of tb_top (4.3 GB measured), 3 GB for the array at
+RADIX 64 (2.7 GB seen in a run) and 7 GB for the array at RADIX 128, which
+was not measured. Other tests count as 0.5 GB. With these
+figures the four largest tests take 20.5 GB together, which leaves room
+beside them on a machine of 24 GB and makes them wait for each other on a
+smaller one.
 
 Coverage
 --------
