@@ -178,16 +178,18 @@ Test time
 * A RADIX 64 run of tb_top can restart twice on the simulator a few cycles
   after its start, on an internal fault of the simulator, and compile its
   build a second time. That adds about 50 s of CPU time before the first
-  real cycle. Four of our five runs of it restarted, and the same command
+  real cycle. Four of our six runs of it restarted, and the same command
   line restarted in one run and not in another. After a restart the
   compile cache keeps no reusable entry.
 * The bound checkers take about half of the CPU time of tb_top: the
   fairness test at RADIX 32 took 84 s with them and 40 s without, and 66 s
   without the tile and grant arbiter checkers alone. A cycle at RADIX 64
   costs about 20 times one at RADIX 32, for four times the tiles.
-* ``sched_r128_random_long`` (842 s in the last CI rehearsal) was not timed
-  or changed. A simulation of it was left out, because the machine had too
-  little free memory for a run of that size.
+* ``sched_r128_random_long`` (842 s in the last CI rehearsal) spends most
+  of its time compiling the array of 16,384 tiles: we stopped its compile
+  after 653 s of CPU time, before the first cycle, at 11.3 GB. It was not
+  changed. The runner's memory budget now holds back other large runs
+  while it is running, which lengthens CI on a machine of 24 GB.
 
 Weaknesses
 ----------

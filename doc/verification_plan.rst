@@ -1095,10 +1095,14 @@ On the simulator the RADIX 64 and 128 runs take most of the suite's wall
 time. We timed ``top_fairness_r64``, and the same test at RADIX 16 and 32,
 from the CPU time of each run and, at RADIX 64, a sample of its CPU time,
 memory and log every 5 s. The shared machine was heavily loaded, so only runs
-made side by side compare closely. ``sched_r128_random_long`` was not timed.
+made side by side compare closely. ``sched_r128_random_long`` was timed only
+through its compile, which we stopped after 653 s of CPU time, before the
+first cycle, when it held 11.3 GB and the shared machine was running short
+of memory. Most of the 842 s it took in the last CI rehearsal is therefore
+compiling.
 
 A RADIX 64 run of tb_top spends about 67 s of CPU time compiling before its
-first cycle. In four of our five runs of the whole testbench the simulator
+first cycle. In four of our six runs of the whole testbench the simulator
 then reported an internal fault a few cycles in and started the run anew
 twice (the notes ``starting anew`` in the log, the second ``at level 5``),
 compiling the build again, so the real run began after about 120 s. The
@@ -1143,11 +1147,13 @@ Same change at RADIX 32, side by side  21.2 s CPU time  14.9 s CPU time
 
 The suites give the peak memory of each large run with ``+mem_gb``: 4.5 GB
 for a RADIX 64 run of tb_top (4.3 GB measured), 3 GB for the array at
-RADIX 64 (2.7 GB seen in a run) and 7 GB for the array at RADIX 128, which
-was not measured. Other tests count as 0.5 GB. With these
-figures the four largest tests take 20.5 GB together, which leaves room
-beside them on a machine of 24 GB and makes them wait for each other on a
-smaller one.
+RADIX 64 (2.7 GB seen in a run) and 12 GB for the array at RADIX 128, which
+held 11.3 GB when its compile was stopped. Other tests count as 0.5 GB. All
+the large runs together would need 28.5 GB, more than a machine of 24 GB
+has. With a budget of 22 GB the array at RADIX 128 starts with the two
+RADIX 64 tests of 2,700 s, and the other large runs and part of the small
+ones wait until one of them ends, which lengthens CI but keeps it out of
+swap.
 
 Coverage
 --------
