@@ -167,8 +167,9 @@ tests of the coverage run on Verilator.
 * The eight tests of tb_top that had not run on Verilator (the three at
   RADIX 16, ``top_dw256`` and the four with 4 or 16 beats per cell) have now
   run, ``top_dw256`` from an ``-Os`` build and the others from ``-O0``
-  builds. All pass but ``top_throughput_r16``, which ran out of its 900 s
-  on the ``-O0`` build and has not finished on Verilator. Of the tests added with the flush and
+  builds. All pass. ``top_throughput_r16`` ran out of its 900 s in
+  ``make test`` on the ``-O0`` build and passed when run from that build
+  without the limit, in 1,230 s of CPU time. Of the tests added with the flush and
   reinitialization, those at RADIX 8 ran in the coverage run and those at
   RADIX 16 have not run on Verilator.
 

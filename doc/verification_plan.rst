@@ -1055,7 +1055,8 @@ tb_top         top_rand_init_r8                                      does not
                                                                      build
 tb_top         top_random_r16, top_fairness_r16, top_dw256,          pass
                top_cb4_it1, top_cb4_it2, top_cb16_it1, top_cb16_it8
-tb_top         top_throughput_r16                                    out of time
+tb_top         top_throughput_r16                                    pass, past
+                                                                     its limit
 ============== ===================================================== ===========
 
 The sweep ran before the register block's checker gained its two
@@ -1073,14 +1074,17 @@ top_cb16_it1       ``-O0``   806      21
 top_cb16_it8       ``-O0``   796      15
 top_random_r16     ``-O0``   773      53
 top_fairness_r16   ``-O0``   773      23
-top_throughput_r16 ``-O0``   773      > 900
+top_throughput_r16 ``-O0``   773      1,707
 ================== ========= ======== ======
 
-``top_throughput_r16`` simulates 22,000 cell times of traffic and ran out
-of its 900 s limit on the ``-O0`` build. Run again from the same build
-without the limit, it had not finished after 1,000 s of CPU time when we
-stopped it. It needs an ``-Os`` build, which did not finish on the loaded
-machine.
+``top_throughput_r16`` simulates 22,000 cell times of traffic (177,569
+cycles) and ran out of its 900 s limit in ``make test`` on the ``-O0``
+build. Run again from the same build without the limit, it passed in
+1,230 s of CPU time (1,707 s on the clock). The worst output delivered
+0.9995 of its offered cells, and the matching was maximal after four
+iterations in 99.98% of the measured cell times (0.52%, 54.40% and 97.36%
+after one to three). The figures differ a little from the simulator's,
+because the two draw different random traffic from the same seed.
 
 
 ``make test-long`` runs the suites in dv/tests/long_*.txt, which CI does not
