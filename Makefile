@@ -12,6 +12,10 @@ JOBS ?= $(shell nproc)
 MEM_JOBS := $(shell awk '/MemAvailable/ { n = int($$2 / 4194304); print (n < 1) ? 1 : n }' /proc/meminfo)
 LINT_JOBS ?= $(shell j=$(JOBS); m=$(MEM_JOBS); echo $$(( j < m ? j : m )))
 STEP_TIMEOUT ?= 3600
+# Memory in GB that the tests of make test may hold at once, by the +mem_gb
+# of their suite lines (0.5 GB where none is given). Empty takes what the
+# machine has available at the start, less 1 GB.
+MEM_GB ?=
 T ?= *
 SEED ?=
 SIM ?=
@@ -85,8 +89,12 @@ FORMAT_FILES = $(sort $(wildcard rtl/*/*.v rtl/*/*/*.v dv/checkers/*.sv dv/check
 # Tests
 SIM_NAME := $(if $(SIM),$(SIM),$(SIM_DEFAULT))
 SIM_CONFIG_verilator :=
+# C++ optimization of the Verilator builds, for example VERILATOR_CXX_OPT=-O0.
+# Empty keeps Verilator's own (-Os).
+VERILATOR_CXX_OPT ?=
+VERILATOR_CXX_FLAGS = $(if $(VERILATOR_CXX_OPT),$(foreach v,OPT_FAST OPT_SLOW OPT_GLOBAL,-MAKEFLAGS $(v)=$(VERILATOR_CXX_OPT)))
 SIM_BUILD_verilator = verilator --binary --timing --assert -Wno-fatal -j {build_jobs} \
-  $(SIM_CONFIG_verilator) -f {filelist} --top-module {top} {params} -Mdir {workdir}/obj
+  $(SIM_CONFIG_verilator) $(VERILATOR_CXX_FLAGS) -f {filelist} --top-module {top} {params} -Mdir {workdir}/obj
 SIM_RUN_verilator := {workdir}/obj/V{top} +verilator+seed+{seed} {plusargs}
 SIM_PARAM_verilator := -G{name}={value}
 SUITES := dv/tests/suite_*.txt
@@ -221,6 +229,7 @@ $(foreach u,$(SECDED_UNITS),$(foreach w,$(SECDED_WIDTHS),$(eval $(call elab_rule
 test:
 	@python3 dv/run_tests.py --suites $(SUITES) --known $(KNOWN_FAIL) \
 	  --select '$(T)' $(if $(SEED),--seed $(SEED)) --jobs $(JOBS) --outdir $(BUILD)/test \
+	  $(if $(MEM_GB),--mem-gb $(MEM_GB)) \
 	  --sim-name $(SIM_NAME) \
 	  --build-cmd='$(SIM_BUILD_$(SIM_NAME))' \
 	  --run-cmd='$(SIM_RUN_$(SIM_NAME))' \

@@ -1192,17 +1192,28 @@ simulator has no build step. It keeps its compiled work in
 ``build/test/sim_cache``, so tests of one testbench and parameter set
 compile once between them.
 
-Tests start in the order of their limits, longest first, so that the
-RADIX 64 and 128 runs do not finish the suite alone. Those runs hold 3.5 to
-9.5 GB each (``sched_r128_random_long`` the most), and their suite lines
-give that peak with ``+mem_gb``. The runner lets tests start only while the
-sum of their figures (1 GB where none is given) stays within the memory
-available when it starts, less 2 GB, so they never all run at once.
+The runner starts the tests in the order of their time limits, longest
+first, and keeps the tests that run at once within a memory budget. A suite
+line gives a test's peak memory in GB with ``+mem_gb`` (0.5 GB when it
+gives none), and a test waits while its memory does not fit beside the tests
+already running. The budget is ``MEM_GB``, or what the machine has available
+when the runner starts, less 1 GB. A test larger than the budget runs alone.
+The RADIX 64 and 128 runs carry their figure, so a smaller CI machine, or
+one shared with other work, runs fewer of them at once rather than running
+out of memory.
 
 With the build step, ``make test SIM=verilator T='voq_*,egr_*'`` made 24
 builds and passed its 25 tests in 11 minutes with ``JOBS=2`` on the shared
 machine, and ``top_random_r8`` passed after a build of 1,458 s. The same
 tests pass on the simulator.
+
+A build of tb_top spends most of its time in the C++ compiler, which
+Verilator runs at ``-Os``. ``VERILATOR_CXX_OPT=-O0`` on the make command line
+compiles without optimization, as the coverage builds do. On the loaded
+shared machine the build of ``top_dw256`` took 3,293 s at ``-Os``, the RADIX 16
+build did not finish within its 3,600 s, and the builds with 4 beats per
+cell took 1,003 s and 1,021 s at ``-O0``. The tests run slower from such a
+build (``top_cb4_it1`` took 27 s and ``top_cb4_it2`` 38 s).
 
 Every testbench builds on Verilator at RADIX 4 to 16, which is where line
 and branch coverage is measured (see Coverage). The random start of
@@ -1254,19 +1265,111 @@ tb_top         top_random_r4, top_fairness_r4, top_small,            pass
                top_rand_init_r8_vl included
 tb_top         top_rand_init_r8                                      does not
                                                                      build
-tb_top         top_random_r16, top_fairness_r16, top_throughput_r16, not run
-               top_dw256, top_cb4_it1, top_cb4_it2, top_cb16_it1,
-               top_cb16_it8
+tb_top         top_random_r16, top_fairness_r16, top_dw256,          pass
+               top_cb4_it1, top_cb4_it2, top_cb16_it1, top_cb16_it8
+tb_top         top_throughput_r16                                    pass, past
+                                                                     its limit
 ============== ===================================================== ===========
 
 The sweep ran before the register block's checker gained its two
 assertions on events that meet a clear. The simulator runs include them.
+The tests of the last two rows ran later, on the RTL and testbench of this
+release, from ``-O0`` builds but ``top_dw256`` (``-Os``):
+
+================== ========= ======== ======
+Test               Build     Build s  Run s
+================== ========= ======== ======
+top_dw256          ``-Os``   3,293    6
+top_cb4_it1        ``-O0``   1,003    27
+top_cb4_it2        ``-O0``   1,021    38
+top_cb16_it1       ``-O0``   806      21
+top_cb16_it8       ``-O0``   796      15
+top_random_r16     ``-O0``   773      53
+top_fairness_r16   ``-O0``   773      23
+top_throughput_r16 ``-O0``   773      1,707
+================== ========= ======== ======
+
+``top_throughput_r16`` simulates 22,000 cell times of traffic (177,569
+cycles) and ran out of its 900 s limit in ``make test`` on the ``-O0``
+build. Run again from the same build without the limit, it passed in
+1,230 s of CPU time (1,707 s on the clock). The worst output delivered
+0.9995 of its offered cells, and the matching was maximal after four
+iterations in 99.98% of the measured cell times (0.52%, 54.40% and 97.36%
+after one to three). The figures differ a little from the simulator's,
+because the two draw different random traffic from the same seed.
 
 
 ``make test-long`` runs the suites in dv/tests/long_*.txt, which CI does not
 run. ``top_mc_load_r64`` is there: the mixed multicast load of the default
 build with 12 packets per input took 768 s and 1,105 s in two runs on a
 shared machine, more than a ten-minute CI allows beside the other tests.
+
+Time of the large runs
+~~~~~~~~~~~~~~~~~~~~~~
+
+On the simulator the RADIX 64 and 128 runs take most of the suite's wall
+time. We timed ``top_fairness_r64``, and the same test at RADIX 16 and 32,
+from the CPU time of each run and, at RADIX 64, a sample of its CPU time,
+memory and log every 5 s. The shared machine was heavily loaded, so only runs
+made side by side compare closely. ``sched_r128_random_long`` was timed only
+through its compile, which we stopped after 653 s of CPU time, before the
+first cycle, when it held 11.3 GB and the shared machine was running short
+of memory. Most of the 842 s it took in the last CI rehearsal is therefore
+compiling.
+
+A RADIX 64 run of tb_top spends about 67 s of CPU time compiling before its
+first cycle. In four of our six runs of the whole testbench the simulator
+then reported an internal fault a few cycles in and started the run anew
+twice (the notes ``starting anew`` in the log, the second ``at level 5``),
+compiling the build again, so the real run began after about 120 s. The
+same command line restarted in one run and not in another, and we saw no
+restart at RADIX 16 or 32, nor in four runs at RADIX 64 with the checkers,
+the tile and grant arbiter checkers or the matcher's per-cycle work left
+out. A run that restarted leaves no reusable entry in the compile cache. In
+CI the three RADIX 64 tests of tb_top start together and compile one build
+each in any case. A run without the restart peaked at 4.3 GB of memory, one
+with it at 2.3 GB.
+
+Most of the time is simulation of the design and its bound checkers. At
+RADIX 32 the fairness test takes about 8 ms per cycle, at RADIX 64 about
+170 ms. At RADIX 32 it took 84 s of CPU time in all, 40 s without the
+checkers and 66 s without the tile and grant arbiter checkers, in runs made
+one after another from an empty cache. Leaving out the matcher's per-cycle
+work saved no measurable time, and the scoreboard and the test sequence do
+work in proportion to RADIX per cycle. Two options of the simulator did not
+help: ``--threads 4`` made the RADIX 32 run slower (354 s against 300 s side
+by side) and turning its run-time checks off changed nothing.
+
+What we cut is the end of ``top_fairness_r64``. After the window check the
+test drains every cell still queued through the one output, one per cell
+time, and then reads the statistics. With three cells queued per input the
+drain alone was 192 cells, 1,536 cycles. At RADIX 64 an input is served once
+every 64 cell times, far longer than it takes to queue its next cell, so one
+queued cell keeps every input backlogged. The test now queues one cell per
+input and warms up over 64 cells instead of 128. The window check still
+covers 128 cells, and the run passed with no bad window. The two runs of
+the table did not restart and ran one after the other at a load average of
+about 40. Two earlier runs that did restart, at different loads, took
+1,092 s of CPU time before the change and 631 s after it.
+
+====================================== ================ ================
+Run                                    Before           After
+====================================== ================ ================
+``top_fairness_r64``, cycles           4,351            2,815
+``top_fairness_r64``, CPU time, wall   797 s, 825 s     584 s, 468 s
+Same change at RADIX 32, side by side  21.2 s CPU time  14.9 s CPU time
+                                       (2,559 cycles)   (1,791 cycles)
+====================================== ================ ================
+
+The suites give the peak memory of each large run with ``+mem_gb``: 4.5 GB
+for a RADIX 64 run of tb_top (4.3 GB measured), 3 GB for the array at
+RADIX 64 (2.7 GB seen in a run) and 12 GB for the array at RADIX 128, which
+held 11.3 GB when its compile was stopped. Other tests count as 0.5 GB. All
+the large runs together would need 28.5 GB, more than a machine of 24 GB
+has. With a budget of 22 GB the array at RADIX 128 starts with the two
+RADIX 64 tests of 2,700 s, and the other large runs and part of the small
+ones wait until one of them ends, which lengthens CI but keeps it out of
+swap.
 
 Coverage
 --------

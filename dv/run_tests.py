@@ -20,7 +20,7 @@ DEFAULT_SEED = 1
 DEFAULT_TIMEOUT_S = 600
 DEFAULT_BUILD_TIMEOUT_S = 3600
 DEFAULT_MAX_BUILDS = 2
-DEFAULT_MEM_GB = 1
+DEFAULT_MEM_GB = 0.5
 VERDICT = re.compile(r"^\s*TEST (PASSED|FAILED)\s*$")
 
 
@@ -62,13 +62,18 @@ def parse_suites(patterns):
                     if word.startswith("-P") and "=" in word:
                         key, value = word[2:].split("=", 1)
                         test.params.append((key, value))
-                    elif word.startswith("+timeout_s="):
-                        test.timeout_s = int(word.split("=", 1)[1])
-                    elif word.startswith("+mem_gb="):
-                        test.mem_gb = float(word.split("=", 1)[1])
-                    elif word.startswith("+seed="):
-                        test.seed = int(word.split("=", 1)[1])
-                        test.plusargs.append(word)
+                    elif word.startswith(("+timeout_s=", "+mem_gb=", "+seed=")):
+                        key, value = word[1:].split("=", 1)
+                        try:
+                            if key == "timeout_s":
+                                test.timeout_s = int(value)
+                            elif key == "mem_gb":
+                                test.mem_gb = float(value)
+                            else:
+                                test.seed = int(value)
+                                test.plusargs.append(word)
+                        except ValueError:
+                            test.problem = f"{where}: cannot read '{word}'"
                     elif word.startswith("+"):
                         test.plusargs.append(word)
                     else:
@@ -119,37 +124,6 @@ def run_command(command, log, deadline):
     finally:
         with RUNNING_GUARD:
             RUNNING.discard(process)
-
-
-# Gigabytes that the running tests may hold together. A suite line gives a
-# large run's peak with +mem_gb, so that the RADIX 64 and 128 runs do not all
-# start at once and push the machine into swap.
-class MemoryBudget:
-    def __init__(self, total):
-        self.total = total
-        self.free = total
-        self.cond = threading.Condition()
-
-    def take(self, amount):
-        amount = min(amount, self.total)
-        with self.cond:
-            while self.free < amount and not STOPPING.is_set():
-                self.cond.wait(timeout=1.0)
-            self.free -= amount
-        return amount
-
-    def give(self, amount):
-        with self.cond:
-            self.free += amount
-            self.cond.notify_all()
-
-
-def available_gb():
-    with open("/proc/meminfo") as handle:
-        for line in handle:
-            if line.startswith("MemAvailable:"):
-                return int(line.split()[1]) / 1048576.0
-    raise RuntimeError("no MemAvailable line in /proc/meminfo")
 
 
 def stop_all():
@@ -223,14 +197,6 @@ def run_build(build, args):
 
 
 def run_test(test, build, args):
-    held = args.memory.take(test.mem_gb)
-    try:
-        return run_test_alone(test, build, args)
-    finally:
-        args.memory.give(held)
-
-
-def run_test_alone(test, build, args):
     workdir = build.workdir if build else os.path.join(args.outdir, args.sim_name, test.top)
     os.makedirs(workdir, exist_ok=True)
     log_path = os.path.join(args.outdir, f"{test.name}.log")
@@ -270,10 +236,15 @@ def run_test_alone(test, build, args):
     return True, "", elapsed
 
 
-def longest_first(tests):
-    # A test's time limit stands for its length, and the long runs start first
-    # so that they do not end the suite alone
-    return sorted(tests, key=lambda test: -test.timeout_s)
+def available_gb():
+    try:
+        with open("/proc/meminfo") as handle:
+            for line in handle:
+                if line.startswith("MemAvailable:"):
+                    return int(line.split()[1]) / 1048576
+    except OSError:
+        pass
+    return 0.0
 
 
 def log_tail(path, lines):
@@ -303,12 +274,11 @@ def main():
     parser.add_argument("--max-builds", type=int, default=DEFAULT_MAX_BUILDS)
     parser.add_argument("--run-cmd", required=True)
     parser.add_argument("--param-format", default="-G{name}={value}")
-    parser.add_argument("--mem-gb", type=float, default=0.0,
-                        help="memory the tests may hold together (default: available less 2 GB)")
+    parser.add_argument("--mem-gb", type=float, default=0.0)
     args = parser.parse_args()
     args.jobs = max(1, args.jobs)
-    args.memory = MemoryBudget(args.mem_gb if args.mem_gb > 0 else max(2.0, available_gb() - 2.0))
-    print(f"memory for tests: {args.memory.total:.1f} GB", flush=True)
+    if args.mem_gb <= 0:
+        args.mem_gb = max(DEFAULT_MEM_GB, available_gb() - 1.0)
 
     files, tests = parse_suites(args.suites)
     known = read_known(args.known)
@@ -345,6 +315,8 @@ def main():
                 workdir = os.path.join(args.outdir, args.sim_name, f"{test.top}_{key}")
                 builds[key] = Build(key, test, workdir)
             builds[key].tests.append(test)
+    print(f"{len(runnable)} tests to run, at most {args.jobs} at once "
+          f"in {args.mem_gb:.1f} GB", flush=True)
     max_builds = max(1, min(args.max_builds, len(builds) or 1))
     args.build_jobs = max(1, (os.cpu_count() or 1) // max_builds)
 
@@ -361,16 +333,42 @@ def main():
             failed.append(test.name)
             print(f"FAIL {test.name}: {reason}, see {log}", flush=True)
 
+    # Tests wait in one list, longest first, and start while a job is free and
+    # their memory fits in what the running tests leave of the budget. A test
+    # larger than the budget starts when nothing else runs.
+    waiting = []
+
     with concurrent.futures.ThreadPoolExecutor(max_workers=max_builds) as build_pool, \
             concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as test_pool:
         pending = {}
+
+        def start_tests():
+            running = [item for kind, item in pending.values() if kind == "test"]
+            memory = sum(test.mem_gb for test in running)
+            for entry in list(waiting):
+                if len(running) >= args.jobs:
+                    break
+                test, build = entry
+                if running and memory + test.mem_gb > args.mem_gb:
+                    continue
+                waiting.remove(entry)
+                running.append(test)
+                memory += test.mem_gb
+                pending[test_pool.submit(run_test, test, build, args)] = ("test", test)
+
+        # A test's time limit stands for its length, and the long runs start
+        # first so that they do not end the suite alone
+        def queue_tests(tests, build):
+            waiting.extend((test, build) for test in tests)
+            waiting.sort(key=lambda entry: -entry[0].timeout_s)
+
         try:
             # Builds with the most tests first, so that their tests start early
             for build in sorted(builds.values(), key=lambda b: -len(b.tests)):
                 pending[build_pool.submit(run_build, build, args)] = ("build", build)
             if not args.build_cmd:
-                for test in longest_first(runnable):
-                    pending[test_pool.submit(run_test, test, None, args)] = ("test", test)
+                queue_tests(runnable, None)
+            start_tests()
             while pending:
                 done, _ = concurrent.futures.wait(
                     pending, return_when=concurrent.futures.FIRST_COMPLETED)
@@ -394,14 +392,14 @@ def main():
                         else:
                             print(f"BUILD {item.describe()} made in {elapsed:.1f} s "
                                   f"for {len(item.tests)} tests", flush=True)
-                            for test in longest_first(item.tests):
-                                pending[test_pool.submit(run_test, test, item, args)] = ("test", test)
+                            queue_tests(item.tests, item)
                     else:
                         try:
                             ok, reason, elapsed = future.result()
                         except Exception as error:
                             ok, reason, elapsed = False, f"runner error {error!r}", 0.0
                         record(item, ok, reason, elapsed)
+                start_tests()
         except KeyboardInterrupt:
             # Queued builds and tests must not start while the pools wind down
             stop_all()
