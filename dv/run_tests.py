@@ -237,14 +237,11 @@ def run_test(test, build, args):
 
 
 def available_gb():
-    try:
-        with open("/proc/meminfo") as handle:
-            for line in handle:
-                if line.startswith("MemAvailable:"):
-                    return int(line.split()[1]) / 1048576
-    except OSError:
-        pass
-    return 0.0
+    with open("/proc/meminfo") as handle:
+        for line in handle:
+            if line.startswith("MemAvailable:"):
+                return int(line.split()[1]) / 1048576
+    raise RuntimeError("/proc/meminfo has no MemAvailable line; give MEM_GB")
 
 
 def log_tail(path, lines):
