@@ -65,7 +65,12 @@ module sxb_egr_chk #(
     input wire egr_cred_valid,
     input wire [$clog2(EGR_CELLS+1)-1:0] egr_cred_cnt,
     input wire egr_err_drop,
-    input wire [2:0] disc_pend_q
+    input wire [2:0] disc_pend_q,
+
+    // Flush work
+    input wire seq_purge_valid,
+    input wire pg_idle,
+    input wire egr_flush_busy
 );
 
   localparam CELL_W = $clog2(EGR_CELLS);
@@ -345,6 +350,76 @@ module sxb_egr_chk #(
   assert property (!(fl_push || fl_splice || fl_drop) |=> !egr_cred_valid)
   else $error("credit returned with no cell freed");
 
+  // Flush work of a disable. The sequencer sets FLUSH_DONE only once the busy
+  // flag is low, so a low flag after a disable must mean that every partial
+  // packet is gone and nothing is left to purge, and it must come within the
+  // specification's bound: 6 * CELL_BEATS + 2 * (RADIX + k) + 4 * N + 15
+  // cycles from the apply to FLUSH_DONE, which leaves 6 * CELL_BEATS +
+  // 2 * (RADIX + k) + 4 * N + 12 from the first disabled cycle to the low flag.
+  // We count k as the purge strobes and N as the purged packets we see.
+  logic port_en_seen;
+  bit   dis_open;
+  int   dis_age;
+  int   dis_purges;
+  int   dis_packets;
+
+  function automatic bit any_open();
+    foreach (ctx_open[ctx]) if (ctx_open[ctx]) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      port_en_seen <= 1'b1;
+      dis_open <= 1'b0;
+      dis_age <= 0;
+      dis_purges <= 0;
+      dis_packets <= 0;
+    end else begin
+      port_en_seen <= csr_port_en;
+      if (port_en_seen && !csr_port_en) begin
+        dis_open <= 1'b1;
+        dis_age <= 1;
+        dis_purges <= int'(seq_purge_valid);
+        dis_packets <= int'(sp_take_pg);
+      end else if (dis_open) begin
+        dis_age <= dis_age + 1;
+        dis_purges <= dis_purges + int'(seq_purge_valid);
+        dis_packets <= dis_packets + int'(sp_take_pg);
+        if (!egr_flush_busy) dis_open <= 1'b0;
+      end
+    end
+  end
+
+  a_busy_at_disable :
+  assert property (port_en_seen && !csr_port_en |=> egr_flush_busy)
+  else $error("flush work not reported in the cycle after a disable");
+
+  a_busy_at_purge :
+  assert property (seq_purge_valid |=> egr_flush_busy)
+  else $error("flush work not reported in the cycle after a purge strobe");
+
+  a_idle_after_disable :
+  assert property (dis_open && !egr_flush_busy && !csr_port_en |-> pg_idle && !any_open())
+  else $error("flush work reported done with a partial packet or a purge left");
+
+  a_flush_bound :
+  assert property (dis_open && !egr_flush_busy && !csr_port_en |->
+      dis_age <= 6 * CELL_BEATS + 2 * (RADIX + dis_purges) + 4 * dis_packets + 12)
+  else
+    $error(
+        "flush work ended %0d cycles after the disable, over the bound with %0d purges and %0d packets",
+        $sampled(
+            dis_age
+        ),
+        $sampled(
+            dis_purges
+        ),
+        $sampled(
+            dis_packets
+        )
+    );
+
 endmodule
 
 bind sxb_egr sxb_egr_chk #(
@@ -402,5 +477,8 @@ bind sxb_egr sxb_egr_chk #(
     .egr_cred_valid(egr_cred_valid),
     .egr_cred_cnt(egr_cred_cnt),
     .egr_err_drop(egr_err_drop),
-    .disc_pend_q(disc_pend_q)
+    .disc_pend_q(disc_pend_q),
+    .seq_purge_valid(seq_purge_valid),
+    .pg_idle((pg_state == PG_IDLE) && !pg_any),
+    .egr_flush_busy(egr_flush_busy)
 );

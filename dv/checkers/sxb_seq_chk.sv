@@ -41,6 +41,7 @@ module sxb_seq_chk #(
     input wire seq_purge_valid,
     input wire [$clog2(RADIX)-1:0] seq_purge_src,
     input wire [RADIX-1:0] seq_flush_done,
+    input wire [RADIX-1:0] egr_flush_busy,
     input wire seq_walk_valid,
     input wire [RADIX-1:0] xpt_row_acc_valid,
     input wire [RADIX-1:0] xpt_row_acc_mc,
@@ -281,9 +282,12 @@ module sxb_seq_chk #(
   // Flush passes
   //
   // A pass ends with its strobes at most PASS_CYCLES after the cycle it was
-  // picked in, and a disabled port's flush done follows one cycle later, so
-  // the done of a port comes within 2 + k * PASS_CYCLES of its apply, where k
-  // counts the passes that end after the apply up to its own.
+  // picked in. A disabled port's flush done follows once its egress is idle,
+  // which takes at least the four cycles of the purge strobe's own source, so
+  // the done of a port comes within 6 + k * PASS_CYCLES of its apply, where k
+  // counts the passes that end after the apply up to its own, or right after
+  // its egress finishes. sxb_egr_chk bounds that and checks what an idle
+  // egress means.
   localparam int DRAIN_CYCLES = 2 * CELL_BEATS + DEQ_LAT + XBAR_LAT + 5;
   localparam int PASS_CYCLES = 2 * CELL_BEATS + DRAIN_CYCLES + RADIX + 2;
   // Last beat of a cell to its egress context update
@@ -312,12 +316,16 @@ module sxb_seq_chk #(
   bit disable_open[RADIX];
   int last_row_match[RADIX];
   int last_col_match[RADIX];
+  logic [RADIX-1:0] busy_q;
+  logic [RADIX-1:0] busy_before_q;
   wire act_now = seq_purge_valid;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cycle_q <= 0;
       act_count_q <= 0;
+      busy_q <= '0;
+      busy_before_q <= '0;
       for (int p = 0; p < RADIX; p++) begin
         disable_open[p]   <= 1'b0;
         last_row_match[p] <= -1000;
@@ -325,6 +333,8 @@ module sxb_seq_chk #(
       end
     end else begin
       cycle_q <= cycle_q + 1;
+      busy_q <= egr_flush_busy;
+      busy_before_q <= busy_q;
       if (act_now) act_count_q <= act_count_q + 1;
       for (int p = 0; p < RADIX; p++) begin
         if (port_en_q[p] && !csr_port_en[p]) begin
@@ -349,8 +359,11 @@ module sxb_seq_chk #(
           a_flush_done_open :
           assert (disable_open[p])
           else $error("flush done of port %0d without a disable", p);
+          a_flush_done_egress :
+          assert (!busy_q[p])
+          else $error("flush done of port %0d while its egress was busy", p);
           a_flush_done_bound :
-          assert (cycle_q <= apply_cycle[p] + 2 + passes * PASS_CYCLES)
+          assert (cycle_q <= apply_cycle[p] + 6 + passes * PASS_CYCLES || busy_before_q[p])
           else
             $error(
                 "flush done of port %0d at %0d cycles after its apply, over the bound of %0d passes",

@@ -65,6 +65,7 @@ module tb_egr;
   wire egr_tx_pkt;
   wire egr_err_drop;
   wire egr_discard;
+  wire egr_flush_busy;
 
   sxb_egr #(
       .PORT_ID(3),
@@ -98,7 +99,8 @@ module tb_egr;
       .egr_cred_cnt(egr_cred_cnt),
       .egr_tx_pkt(egr_tx_pkt),
       .egr_err_drop(egr_err_drop),
-      .egr_discard(egr_discard)
+      .egr_discard(egr_discard),
+      .egr_flush_busy(egr_flush_busy)
   );
 
   always #5 clk = ~clk;

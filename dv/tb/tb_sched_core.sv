@@ -116,6 +116,7 @@ module tb_sched_core #(
       .voq_adm_group(voq_adm_group),
       .voq_adm_len(voq_adm_len),
       .voq_reinit_req(voq_reinit_req),
+      .egr_flush_busy({RADIX{1'b0}}),
       .egr_cred_valid(egr_cred_valid),
       .egr_cred_cnt(egr_cred_cnt),
       .seq_row_en(seq_row_en),

@@ -34,6 +34,7 @@ module tb_seq_smoke;
   logic [2*RADIX*8-1:0] voq_adm_group;
   logic [2*RADIX*9-1:0] voq_adm_len;
   logic [RADIX-1:0] voq_reinit_req;
+  logic [RADIX-1:0] egr_flush_busy;
   logic [RADIX-1:0] egr_cred_valid;
   logic [RADIX*CRED_W-1:0] egr_cred_cnt;
   logic [RADIX-1:0] xpt_col_acc_valid;
@@ -120,6 +121,7 @@ module tb_seq_smoke;
       .voq_adm_group(voq_adm_group),
       .voq_adm_len(voq_adm_len),
       .voq_reinit_req(voq_reinit_req),
+      .egr_flush_busy(egr_flush_busy),
       .egr_cred_valid(egr_cred_valid),
       .egr_cred_cnt(egr_cred_cnt),
       .seq_row_en(seq_row_en),
@@ -733,11 +735,17 @@ module tb_seq_smoke;
     check(seq_col_hold_rsv[port], "disable: hold reserved");
 
     csr_port_en[port] = 1'b0;
+    egr_flush_busy[port] = 1'b1;
     next_cycle();
     check(!seq_row_en[port] && !seq_col_en[port], "disabled port leaves the round");
     wait_strobe(PASS_LIMIT);
     check(strobe_port == port && flush_seen == 1, "disable strobes name the port");
-    next_cycle();
+
+    // The done waits for the egress of the port
+    repeat (2 * RADIX) next_cycle();
+    check(done_seen == 0, "flush done while the egress is still busy");
+    egr_flush_busy[port] = 1'b0;
+    repeat (2) next_cycle();
     credit[port] += len;
     check(done_seen == 1 && seq_flush_done == '0, "flush done once");
     check(!seq_col_hold_valid[port], "hold at the disabled output released");
@@ -857,11 +865,15 @@ module tb_seq_smoke;
     clear_lanes();
     goto_phase(SNAP_PHASE);
     csr_port_en[first] = 1'b0;
+    egr_flush_busy[first] = 1'b1;
     repeat (CELL_BEATS) next_cycle();
     csr_port_en[second] = 1'b0;
+
+    // The egress of the first port is still busy when the second is done
     while (done_mask != 3 && waited < 3 * PASS_LIMIT) begin
       if (seq_flush_done[first]) done_mask |= 1;
       if (seq_flush_done[second]) done_mask |= 2;
+      if (done_mask == 2) egr_flush_busy[first] = 1'b0;
       next_cycle();
       waited++;
     end
@@ -914,6 +926,7 @@ module tb_seq_smoke;
     voq_adm_group = '0;
     voq_adm_len = '0;
     voq_reinit_req = '0;
+    egr_flush_busy = '0;
     egr_cred_cnt = '0;
     xpt_col_acc_in = '0;
     xpt_col_acc_class = '0;

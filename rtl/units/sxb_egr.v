@@ -50,7 +50,8 @@ module sxb_egr #(
     output wire [$clog2(EGR_CELLS + 1)-1:0] egr_cred_cnt,
     output wire egr_tx_pkt,
     output wire egr_err_drop,
-    output wire egr_discard
+    output wire egr_discard,
+    output wire egr_flush_busy
 );
 
   `include "sxb_consts.vh"
@@ -551,6 +552,24 @@ module sxb_egr #(
 
   assign pg_clear = (pg_state == PG_READ);
   assign pg_clear_ctx = pg_ctx;
+
+  // Flush work still to do. The sequencer holds FLUSH_DONE of a disabled port
+  // until this falls, because a purge that has not yet reached a source would
+  // drop a packet that the source sends after the port is enabled again. A
+  // purge strobe counts from its own cycle, so the sequencer never samples
+  // the flag between the strobe and the pending bit it sets.
+  reg egr_flush_busy_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      egr_flush_busy_q <= 1'b0;
+    end else begin
+      egr_flush_busy_q <= dis_start || dis_wait_on || seq_purge_valid || pg_any ||
+          (pg_state != PG_IDLE);
+    end
+  end
+
+  assign egr_flush_busy = egr_flush_busy_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -31,6 +31,7 @@ module sxb_seq #(
     input wire [2 * RADIX * (8)-1:0] voq_adm_group,
     input wire [2 * RADIX * (9)-1:0] voq_adm_len,
     input wire [RADIX-1:0] voq_reinit_req,
+    input wire [RADIX-1:0] egr_flush_busy,
 
     // Credit returns
     input wire [RADIX-1:0] egr_cred_valid,
@@ -172,6 +173,7 @@ module sxb_seq #(
       .csr_port_en(csr_port_en),
       .seq_port_en_q(port_en_q),
       .voq_reinit_req(voq_reinit_req),
+      .egr_flush_busy(egr_flush_busy),
       .flush_row_mask(flush_row_mask),
       .flush_act(flush_act),
       .flush_act_disable(flush_act_disable),

@@ -3,7 +3,9 @@
 // at a time. The served input is masked from the next snapshot, and once the
 // cell times in flight have drained we walk the tile rows to return the
 // multicast reservations that no output will use, then raise the reinit,
-// purge and flush strobes in the cycle after a snapshot.
+// purge and flush strobes in the cycle after a snapshot. The done of a
+// disable then waits for the port's egress to finish its own purge, while the
+// next pass goes ahead.
 module sxb_seq_flush #(
     parameter RADIX = 64,
     parameter DATA_W = 128,
@@ -19,6 +21,7 @@ module sxb_seq_flush #(
     input wire [RADIX-1:0] csr_port_en,
     input wire [RADIX-1:0] seq_port_en_q,
     input wire [RADIX-1:0] voq_reinit_req,
+    input wire [RADIX-1:0] egr_flush_busy,
 
     // Served port
     output wire [RADIX-1:0] flush_row_mask,
@@ -180,12 +183,21 @@ module sxb_seq_flush #(
   assign seq_flush_valid = act && disable_q;
   assign seq_flush_port = port_q;
 
-  // Flush done one cycle after the strobes
-  reg [RADIX-1:0] done_q;
+  // Flush done once the egress is idle. The egress raises its busy flag in
+  // the cycle after the purge strobe, which is the first cycle we look.
+  reg  [RADIX-1:0] done_wait_q;
+  reg  [RADIX-1:0] done_q;
+
+  wire [RADIX-1:0] done_now = done_wait_q & ~egr_flush_busy;
 
   always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) done_q <= {RADIX{1'b0}};
-    else done_q <= act_onehot & {RADIX{disable_q}};
+    if (!rst_n) begin
+      done_wait_q <= {RADIX{1'b0}};
+      done_q <= {RADIX{1'b0}};
+    end else begin
+      done_wait_q <= (done_wait_q & ~done_now) | (act_onehot & {RADIX{disable_q}});
+      done_q <= done_now;
+    end
   end
 
   assign seq_flush_done = done_q;

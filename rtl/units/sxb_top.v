@@ -216,6 +216,7 @@ sxb_param_check #(
   wire [RADIX-1:0] egr_tx_pkt;
   wire [RADIX-1:0] egr_err_drop;
   wire [RADIX-1:0] egr_discard;
+  wire [RADIX-1:0] egr_flush_busy;
 
   genvar port;
   generate
@@ -387,7 +388,8 @@ sxb_param_check #(
           .egr_cred_cnt(egr_cred_cnt[port*CRED_W+:CRED_W]),
           .egr_tx_pkt(egr_tx_pkt[port]),
           .egr_err_drop(egr_err_drop[port]),
-          .egr_discard(egr_discard[port])
+          .egr_discard(egr_discard[port]),
+          .egr_flush_busy(egr_flush_busy[port])
       );
     end
   endgenerate
@@ -481,6 +483,7 @@ sxb_param_check #(
       .voq_adm_group(voq_adm_group),
       .voq_adm_len(voq_adm_len),
       .voq_reinit_req(voq_reinit_req),
+      .egr_flush_busy(egr_flush_busy),
       .egr_cred_valid(egr_cred_valid),
       .egr_cred_cnt(egr_cred_cnt),
       .seq_row_en(seq_row_en),
