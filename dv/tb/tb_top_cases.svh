@@ -1056,6 +1056,101 @@ task automatic test_ecc_hdr_bits();
   finish_test();
 endtask
 
+// Unicast packets at an output with some but not all of their cells across,
+// one per source and class at most
+function automatic int partial_packets(input int out);
+  int count;
+  count = 0;
+  for (int p = 0; p < RADIX; p++) begin
+    for (int c = 0; c < NUM_CLASSES; c++) count += (u_sb.crossed[u_sb.key_of(p, out, c, 0)] != 0);
+  end
+  return count;
+endfunction
+
+// A port enabled again as soon as its FLUSH_DONE is seen, on irq or by
+// polling the register, with packets for it waiting at every other input.
+// Its egress held partial packets of many sources at the disable, so a purge
+// that had not finished would take the new packets.
+task automatic test_flush_reenable();
+  int port;
+  int rounds;
+  int word;
+  bit poll;
+  max_cycles = 3000000;
+  poll = $test$plusargs("poll");
+  if (!$value$plusargs("rounds=%d", rounds)) rounds = 4;
+  port = RADIX / 2;
+  word = port / 32;
+  reg_write(REG_IRQ_ENABLE, 1 << IRQ_FLUSH_DONE);
+  for (int p = 0; p < RADIX; p++) sink_ready[p] = 100;
+
+  for (int round = 0; round < rounds; round++) begin
+    logic [31:0] data;
+    logic [127:0] en_words;
+    longint seen_at;
+    int sent;
+    int base;
+    int waited;
+
+    // Load the port from every other input
+    for (int k = 0; k < 3; k++) begin
+      for (int p = 0; p < RADIX; p++) begin
+        if (p != port) send(p, urand_range(4 * CELL_BYTES, 10 * CELL_BYTES), port, (p + k) % NUM_CLASSES);
+      end
+    end
+    waited = 0;
+    while (partial_packets(port) < 2 * RADIX && waited < 12 * RADIX * CELL_BEATS) begin
+      @(posedge clk);
+      waited++;
+    end
+    $display("tb: cycle %0d: round %0d, %0d partial packets at output %0d", cycle, round,
+             partial_packets(port), port);
+
+    // Disable, and enable again in the cycle FLUSH_DONE is seen
+    en_words = '0;
+    en_words[port] = 1'b1;
+    disable_ports(en_words[RADIX-1:0]);
+    if (poll) begin
+      do reg_read(REG_FLUSH_DONE0 + 4 * word, data); while (!data[port%32] && cycle < max_cycles);
+    end else begin
+      while (irq !== 1'b1) @(posedge clk);
+    end
+    seen_at = cycle;
+    en_words = '0;
+    en_words[RADIX-1:0] = active_en;
+    en_words[port] = 1'b1;
+    reg_write(REG_PORT_EN0 + 4 * word, en_words[32*word+:32]);
+    reg_write(REG_CTRL, 32'h1);
+    while (u_dut.csr_port_en[port] !== 1'b1) @(posedge clk);
+    $display("tb: cycle %0d: FLUSH_DONE seen at %0d, port %0d enabled again", cycle, seen_at, port);
+
+    // Packets for the port wait at every other input from the enable on
+    base = u_sb.tx_pkts[port];
+    sent = 0;
+    for (int p = 0; p < RADIX; p++) begin
+      if (p == port) continue;
+      send(p, urand_range(4 * CELL_BYTES, 10 * CELL_BYTES), port, p % NUM_CLASSES);
+      send(p, urand_range(64, 3 * CELL_BYTES), port, 0);
+      sent += 2;
+    end
+    active_en[port] = 1'b1;
+    reg_write(REG_FLUSH_DONE0 + 4 * word, 1 << (port % 32));
+    clear_flush_irq();
+
+    // Every one of them leaves whole, exactly once
+    drain(200000);
+    if (u_sb.tx_pkts[port] - base != sent)
+      fail($sformatf(
+           "round %0d: output %0d sent %0d packets after the enable, %0d were sent to it",
+           round,
+           port,
+           u_sb.tx_pkts[port] - base,
+           sent
+           ));
+  end
+  finish_test();
+endtask
+
 task automatic run_case();
   case (test_name)
     "mc_load": test_mc_load();
@@ -1068,6 +1163,7 @@ task automatic run_case();
     "hold_round": test_hold_round();
     "reset_edge": test_reset_edge();
     "ecc_hdr_bits": test_ecc_hdr_bits();
+    "flush_reenable": test_flush_reenable();
     default: begin
       fail($sformatf("no test named %s", test_name));
       finish_test(0);
