@@ -304,10 +304,20 @@ ACT       1                ``seq_reinit``, ``seq_purge_*``, ``seq_flush_*``,
                            hold release, in the cycle after the snapshot
 ========= ================ ================================================
 
-``seq_flush_done`` follows ACT by one cycle for a disable. The drain assumes
-the worst shape, ``ITERATIONS`` 1, where the last cell of the round before
-the masked snapshot leaves the crossbar ``2 CELL_BEATS + DEQ_LAT + XBAR_LAT -
-2`` cycles after that snapshot and needs three more cycles at the egress.
+For a disable, ``sxb_seq_flush`` then waits for the port's egress before it
+raises ``seq_flush_done``, and the next pass starts at once. The egress
+reports its own purge on ``egr_flush_busy`` (see Port disable under the
+output side), and the done comes in the cycle after the flag is seen low.
+The flag is a register that rises in the cycle after the disable and in the
+cycle after every purge strobe, and we first look at it in the cycle after
+ACT, so it cannot be read low between ACT and the pending purge that ACT
+leaves at the egress. The purge of the port's own source takes the egress
+at least three cycles, so the done comes at least five cycles after ACT.
+
+The drain assumes the worst shape, ``ITERATIONS`` 1, where the last cell of
+the round before the masked snapshot leaves the crossbar
+``2 CELL_BEATS + DEQ_LAT + XBAR_LAT - 2`` cycles after that snapshot and
+needs three more cycles at the egress.
 The checker recomputes this for every legal ``CELL_BEATS`` and
 ``ITERATIONS``.
 
@@ -706,6 +716,8 @@ the output starts no packet, and the stream rules still hold:
   walked without reads. Their cells are freed and credited as they are
   walked.
 * After the drain the egress purges the partial packets of every source.
+  It marks every source for purging at once and takes them in order of
+  their number, two cycles each and four more for each context it splices.
 
 The drop is decided from ``csr_port_en`` in the same cycle, so a head word
 that would have been shown for the first time in the cycle the disable takes
@@ -725,6 +737,18 @@ and D by the purge. The purge of partial packets runs after every disable.
 Each packet lost in these ways counts once in ``EGR_DISCARD``. The sender,
 its buffer and the purge can each report a discard in the same cycle, so the
 egress keeps a small count and reports one per cycle.
+
+``egr_flush_busy`` is high from the cycle after the disable until the
+drain, the walk of every source and every purge strobe that arrived
+meanwhile are over, and the sequencer holds ``FLUSH_DONE`` until then. It
+does not wait for the sender. Stored packets already counted for discard
+stay marked when the port is enabled again, so the sender can still be
+walking them behind a stalled sink. Without the hold, a port enabled as
+soon as ``FLUSH_DONE`` was set could take a new packet from a source that
+the walk had not reached yet, and the walk would purge it. For example, at
+RADIX 16 with 16 partial packets held at the disable, the walk runs until
+about 150 cycles after the apply, while the pass alone would set
+``FLUSH_DONE`` within 66.
 
 Memories
 --------

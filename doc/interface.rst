@@ -623,6 +623,11 @@ pass. In one cycle:
   beat is already on ``m_axis_tvalid``, which it finishes, and counts them
   in ``EGR_DISCARD``.
 
+The port's own output also purges the partial packets of every source, once
+the cells in flight to it have drained, and counts them in ``EGR_DISCARD``.
+It takes the sources one after another, two cycles for each and four more
+for each partial packet it holds.
+
 A packet is on the egress stream from the cycle ``tvalid`` rises with its
 first beat, taken or not. The stream rules hold at a disable too: ``tvalid``
 never falls before its beat is taken, so a packet presented to a stalled
@@ -630,20 +635,32 @@ sink is finished once the sink takes it, and no packet starts on a disabled
 output after the disable takes effect. Packets discarded at a disable stay
 discarded when the port is enabled again.
 
-Then ``FLUSH_DONE`` of the port and ``IRQ_FLUSH_DONE`` are set. Setting
-``PORT_EN`` again and applying brings the port back from the next round.
-Software must wait for ``FLUSH_DONE`` before it enables the port again.
+``FLUSH_DONE`` of the port and ``IRQ_FLUSH_DONE`` are set when both the
+pass and this purge are over. Setting ``PORT_EN`` again and applying brings
+the port back from the next round. Software must wait for ``FLUSH_DONE``
+before it enables the port again. A packet sent to the port after that is
+never purged by its disable, even when the port is enabled in the cycle
+``FLUSH_DONE`` is set.
 
 The block runs one pass at a time, for a disable or a reinitialization,
 taking waiting ports in round-robin order of their number. A pass takes at
 most ``PASS = 4 * CELL_BEATS + RADIX + 15`` cycles (111 at the defaults)
 from the cycle it starts, and the next waiting pass starts in the cycle
-after it ends. ``FLUSH_DONE`` of a port is therefore set at most
-``3 + k * PASS`` cycles after the apply that disabled it, where ``k`` counts
-the passes that end after that apply, its own included. With two ports
-disabled one round apart on an otherwise quiet block at the defaults, the
-first is done within 114 cycles of its apply and the second within 225
-cycles of its own.
+after it ends. The output's purge runs beside the passes and never delays
+them. Let ``k`` count the passes that end after the apply that disabled the
+port and before its ``FLUSH_DONE``, its own included, and ``N`` the partial
+packets its output holds when its purge starts. Each of them holds at least
+one cell, so ``N`` is at most ``EGR_CELLS``. With
+``EGR = 6 * CELL_BEATS + 2 * (RADIX + k) + 4 * N + 15``, ``FLUSH_DONE`` of
+the port is set at most the larger of ``7 + k * PASS`` and ``EGR`` cycles
+after the apply.
+
+At the defaults, a port disabled on an otherwise quiet block with no partial
+packet at its output is done within 193 cycles of its apply, and the output
+is the longer part. With a second port disabled one round later, the
+second is done within 229 cycles of its own apply (``k`` is 2), and there
+the passes are the longer part. At RADIX 16 a single port is done within
+97 cycles.
 
 A disabled output counts in ``EGR_DISCARD`` every packet it loses from the
 disable to its own flush, including a partial packet purged earlier because

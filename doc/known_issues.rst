@@ -180,14 +180,22 @@ Weaknesses
   Cells that fit no packet, in the interface specification) returns that
   LEN. The input takes LEN from its own reservation state, so only a fault
   outside the egress can cause it, and no test sends it.
-* After a disable, the egress purges every source one after another, at
-  least two cycles per source, from ``6 * CELL_BEATS + 8`` cycles after the
-  disable. At RADIX 64 that is at least 184 cycles, and ``FLUSH_DONE`` can
-  be set within 114. If software enables the port as soon as ``FLUSH_DONE``
-  is set and a packet from a source not yet walked reaches it, the purge
-  drops that packet (counted in ``EGR_DISCARD``), and its later cells are
-  discarded and counted in ``EGR_ERR_DROP``. The free list stays whole. We
-  found this by reading the RTL, and no test runs it.
+* ``FLUSH_DONE`` waits for the disabled output's purge of every source,
+  which takes two cycles per source and four per partial packet, so it comes
+  later than the pass alone at every RADIX (Port disable and enable in the
+  interface specification). At RADIX 64 with no partial packet it takes up
+  to 193 cycles from the apply, against 114 before the hold. A walk that
+  skipped the sources with no open packet would bring it back near the pass
+  time, and has not been built.
+* At a pass, every enabled output purges the port as a source too, and
+  ``FLUSH_DONE`` waits only for the port's own output. A packet that the
+  port's input sends after it is enabled again, or that a reinitialized input
+  sends after its pass, could meet that purge at another output if the purge
+  were still running. The purge of one source takes two cycles plus four per
+  partial packet of that source, or more while cells arrive at that output,
+  and the first cell of a new packet needs at least a round and the
+  dequeue. We have not bounded the two against each other, and no test
+  aims at it.
 * ``sxb_voq`` keeps the per-VOQ queue state in flops, not behind
   ``sxb_ram_sp``. At RADIX 128 with 8 classes that is about 30,000 flops per
   input.

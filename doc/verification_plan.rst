@@ -201,6 +201,15 @@ top_port_disable_stalled_r16   the flush is done, and no new multicast while the
                                sink stalls before the disable
 top_port_disable_two_r8,       the same with a second port disabled one round later
 top_port_disable_two_r16
+top_flush_reenable_r8,         the port's output holds 16 to 25 partial packets of
+top_flush_reenable_r16         the other inputs at the disable, and the port is
+                               enabled through the APB in the cycle the interrupt
+                               is seen, with packets for it waiting at every other
+                               input from the enable on. Four rounds, each checking
+                               that the output sends exactly the packets sent to it
+                               after the enable, whole
+top_flush_reenable_poll_r8,    the same, enabled as soon as a read of
+top_flush_reenable_poll_r16    ``FLUSH_DONE`` returns the bit
 top_dw64, top_dw256            DATA_W 64 and 256
 top_cb4_it1,                   CELL_BEATS 4 with one and two iterations
 top_cb4_it2
@@ -465,6 +474,8 @@ port disabled under traffic, queued cells        top_port_disable_load_r8, r16,
 flushed and counted, no hang                     top_port_disable_stalled_r8,
                                                  r16, top_port_disable_two_r8,
                                                  r16, top_disable_arriving_r8
+port enabled again as soon as FLUSH_DONE is set  top_flush_reenable_r8, r16,
+                                                 top_flush_reenable_poll_r8, r16
 multicast head cell split over several cell      top_multicast_r8,
 times while unicast VOQs compete                 top_disable_mc_member_r8
 buffer exhaustion exactly at a threshold         top_drops_r8
@@ -729,6 +740,52 @@ against its own open flags. ``a_continuation_open``, ``a_first_idle``,
 ``a_first_len`` and ``a_class_range`` state the normal flow, and only the
 three stray scenarios above turn them off. They held in every egress and
 top-level test run after the change.
+
+The checker also follows the flush work of a disable through
+``egr_flush_busy``, the flag on which the sequencer holds ``FLUSH_DONE``.
+The flag must rise in the cycle after a disable and after every purge strobe
+(``a_busy_at_disable``, ``a_busy_at_purge``). Once it is low again with the
+port still disabled, no context may be open by the checker's own flags and
+the purge engine must have no source left (``a_idle_after_disable``), and it
+must have fallen within the bound of the interface specification (Port
+disable and enable), with ``k`` taken as the purge strobes and ``N`` as the
+purged packets the checker saw (``a_flush_bound``). ``sxb_seq_chk`` asserts
+that ``seq_flush_done`` of a port never follows a cycle in which its egress
+was busy (``a_flush_done_egress``), and that it comes within
+``6 + k * PASS`` cycles of the apply unless the egress held it
+(``a_flush_done_bound``). Together they give the rule that no purge or
+discard of the disable is left when ``FLUSH_DONE`` is set, and its bound.
+``tb_seq_smoke`` plays the egress flag: it holds the flag of a disabled port
+high for ``2 * RADIX`` cycles past the strobes and checks that the done
+waits, and that a second port disabled one round later is done while the
+first still waits.
+
+The ``top_flush_reenable_*`` tests were run on the RTL before the hold, with
+the checkers of that RTL, and all four failed:
+
+================================ ==============================================
+Test                             Seen before the hold
+================================ ==============================================
+``top_flush_reenable_r8``        FLUSH_DONE seen 3 cycles after the strobes,
+                                 a first cell over a partial packet and
+                                 continuations with no packet at output 4, one
+                                 of 14 packets missing in rounds 2 and 3,
+                                 EGR_ERR_DROP 9 where the model counts 0
+``top_flush_reenable_poll_r8``   output 4 sent 15 packets after the enable in
+                                 round 3 where 14 were sent to it, the extra
+                                 one a copy that the scoreboard had given up
+                                 at the disable
+``top_flush_reenable_r16``       first cells over partial packets and
+                                 continuations with no packet at output 8, 29
+                                 and 28 of 30 packets in rounds 0 and 3,
+                                 EGR_ERR_DROP 11 where the model counts 0
+``top_flush_reenable_poll_r16``  28 of 30 packets in round 0, a packet of
+                                 input 12 out of order, EGR_ERR_DROP 4
+================================ ==============================================
+
+With the hold all four pass, and ``FLUSH_DONE`` is seen 88 to 136 cycles
+after the strobes of the pass, while the output purges 16 to 25 partial
+packets.
 
 Faults planted one at a time in copies of ``sxb_egr.v`` were each caught by
 ``egr_default`` (the class fault also with NUM_CLASSES 1):
