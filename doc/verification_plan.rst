@@ -785,7 +785,10 @@ Test                             Seen before the hold
 
 With the hold all four pass, and ``FLUSH_DONE`` is seen 88 to 136 cycles
 after the strobes of the pass, while the output purges 16 to 25 partial
-packets.
+packets. Two faults planted in copies of the RTL were each caught in the
+first round of ``top_flush_reenable_r8``: a done that ignores the egress flag
+by ``a_flush_done_egress``, and a flag that leaves out the sources still
+marked for purging by ``a_idle_after_disable``.
 
 Faults planted one at a time in copies of ``sxb_egr.v`` were each caught by
 ``egr_default`` (the class fault also with NUM_CLASSES 1):
