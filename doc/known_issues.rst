@@ -169,6 +169,8 @@ tests of the coverage run on Verilator.
   with 4 or 16 beats per cell) have not been run on Verilator. Of the tests
   added with the flush and reinitialization, those at RADIX 8 ran in the
   coverage run.
+* The ``top_flush_reenable_*`` tests and the sequencer smoke tests with the
+  egress flag have run on the simulator only.
 
 Weaknesses
 ----------
