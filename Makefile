@@ -305,7 +305,7 @@ formal-$(call formal_name,$(1)):
 	depth=$$$$(awk '$$$$1 == "depth" { print $$$$2 }' $(1)); \
 	case "$$$$mode" in \
 	  bmc) kind="bounded, depth $$$${depth:-20}";; \
-	  prove) kind="unbounded";; \
+	  prove) kind="unbounded, k $$$${depth:-20}";; \
 	  cover) kind="cover, depth $$$${depth:-20}";; \
 	  *) kind="mode $$$$mode";; \
 	esac; \

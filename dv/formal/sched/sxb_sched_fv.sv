@@ -26,7 +26,8 @@ module sxb_sched_fv #(
     input wire [RADIX-1:0] voq_evt_len,
     input wire [RADIX*$clog2(RADIX)-1:0] voq_evt_out,
     input wire [RADIX*3-1:0] voq_evt_class,
-    input wire [RADIX*9-1:0] voq_evt_cells
+    input wire [RADIX*9-1:0] voq_evt_cells,
+    input wire [RADIX-1:0] voq_reinit_req
 );
 
   `include "sxb_consts.vh"
@@ -48,6 +49,14 @@ module sxb_sched_fv #(
   wire [2*RADIX-1:0] adm_req = '0;
 `else
   wire [2*RADIX-1:0] adm_req = voq_adm_req;
+`endif
+
+  // Port disable and reinitialization are free only where the harness
+  // follows the flushes
+`ifdef SXB_FV_FLUSH
+  wire [RADIX-1:0] reinit_req = voq_reinit_req;
+`else
+  wire [RADIX-1:0] reinit_req = '0;
 `endif
 
   // Reset in the first step only. The initial value exists for the proof alone.
@@ -135,7 +144,7 @@ module sxb_sched_fv #(
       .voq_adm_class(voq_adm_class),
       .voq_adm_group(voq_adm_group),
       .voq_adm_len(voq_adm_len),
-      .voq_reinit_req({RADIX{1'b0}}),
+      .voq_reinit_req(reinit_req),
       .egr_cred_valid(egr_cred_valid),
       .egr_cred_cnt(egr_cred_cnt),
       .seq_row_en(seq_row_en),
@@ -210,6 +219,8 @@ module sxb_sched_fv #(
   wire [TILES*NC-1:0] tile_mptr;
   wire [TILES-1:0] tile_aptr0;
   wire [TILES-1:0] tile_aptrn;
+  wire [TILES*2-1:0] tile_fan;
+  wire [TILES*2-1:0] tile_res;
   wire [RADIX*CRED_W-1:0] col_room0;
   wire [RADIX*CRED_W-1:0] col_roomn;
 
@@ -241,6 +252,8 @@ module sxb_sched_fv #(
             u_core.u_xpt.g_row_tiles[gi].g_tile[go].u_tile.u_garb.garb_mptr_q;
         assign tile_aptr0[T] = u_core.u_xpt.g_row_tiles[gi].g_tile[go].u_tile.u_aarb.aarb_ptr0_q;
         assign tile_aptrn[T] = u_core.u_xpt.g_row_tiles[gi].g_tile[go].u_tile.u_aarb.aarb_ptrn_q;
+        assign tile_fan[T*2+:2] = u_core.u_xpt.g_row_tiles[gi].g_tile[go].u_tile.tile_fan_q;
+        assign tile_res[T*2+:2] = u_core.u_xpt.g_row_tiles[gi].g_tile[go].u_tile.tile_res_q;
       end
     end
   endgenerate
@@ -260,21 +273,40 @@ module sxb_sched_fv #(
     for (int k = 0; k < RADIX; k++) count_of = count_of + bits[k];
   endfunction
 
-  // Enables and weights are set before traffic and never change
+  // Weights are set before traffic and never change. Enables change only in
+  // the cycle after an apply, as the register block moves them, or never
+  // where the flushes are left out.
   reg [RADIX-1:0] port_en_q;
   reg [ NC*8-1:0] weight_q;
+  reg apply_q;
 
   always @(posedge clk) begin
     port_en_q <= csr_port_en;
     weight_q  <= csr_weight;
+    apply_q   <= seq_cfg_apply;
   end
 
   always_comb begin
     if (!init_q) begin
+`ifdef SXB_FV_FLUSH
+      if (!apply_q) assume (csr_port_en == port_en_q);
+`else
       assume (csr_port_en == port_en_q);
+`endif
       assume (csr_weight == weight_q);
     end
   end
+
+  // Clears of the flush and reinitialization strobes, per tile
+  wire [TILES-1:0] tile_clear;
+
+  generate
+    for (gi = 0; gi < RADIX; gi = gi + 1) begin : g_clear_row
+      for (go = 0; go < RADIX; go = go + 1) begin : g_clear_col
+        assign tile_clear[gi*RADIX+go] = (seq_flush_valid && seq_flush_port == go) || seq_reinit[gi];
+      end
+    end
+  endgenerate
 
   // Buffer model
   //
@@ -311,6 +343,7 @@ module sxb_sched_fv #(
           (voq_evt_class[I*3+:3] == C);
       wire taken = xpt_row_acc_valid[I] && !xpt_row_acc_mc[I] &&
           (xpt_row_acc_out[I*PORT_W+:PORT_W] == O) && (xpt_row_acc_class[I*3+:3] == C);
+      wire clear = tile_clear[I*RADIX+O];
 
       // A length goes to a free slot, with the commit when nothing waits
       // before it, else from the waiting sum
@@ -322,6 +355,11 @@ module sxb_sched_fv #(
 
       always @(posedge clk) begin
         if (init_q) begin
+          queued_q <= '0;
+          wait_cells_q <= '0;
+          wait_pkts_q <= '0;
+          slots_q <= '0;
+        end else if (clear) begin
           queued_q <= '0;
           wait_cells_q <= '0;
           wait_pkts_q <= '0;
@@ -341,7 +379,9 @@ module sxb_sched_fv #(
     end
   endgenerate
 
-  // Row events follow the buffer's rules
+  // Row events follow the buffer's rules. With flushes the ports of an event
+  // are left free, because the tiles and the model both drop a disabled
+  // port's queues at its flush.
   always_comb begin
     for (int i = 0; i < RADIX; i++) begin
       logic [PORT_W-1:0] out;
@@ -351,7 +391,10 @@ module sxb_sched_fv #(
       out = voq_evt_out[i*PORT_W+:PORT_W];
       cls = voq_evt_class[i*3+:3];
       cells = voq_evt_cells[i*9+:9];
-      ok = (voq_evt_enq[i] || voq_evt_len[i]) && (cls < NC) && port_en_q[i] && port_en_q[out] &&
+      ok = (voq_evt_enq[i] || voq_evt_len[i]) && (cls < NC) &&
+`ifndef SXB_FV_FLUSH
+          port_en_q[i] && port_en_q[out] &&
+`endif
           (cells != 0) && (cells <= MAX_PKT_CELLS) &&
           (!voq_evt_enq[i] || (input_cells[i*ING_CNT_W+:ING_CNT_W] + cells <= ING_CELLS)) &&
           (&voq_evt_ok[i*RADIX*NC+:RADIX*NC]);
@@ -359,14 +402,28 @@ module sxb_sched_fv #(
     end
   end
 
-  // Egress model: an output returns credit only for cells it has received
+  // Egress model: an output returns credit only for cells it has received.
+  // A purge returns the whole reservation of a partial packet, so with
+  // flushes the return is bounded by the credit the sequencer has handed out.
   reg [RADIX*CRED_W-1:0] received_q;
+  wire [RADIX*CRED_W-1:0] credit;
+
+  generate
+    for (go = 0; go < RADIX; go = go + 1) begin : g_credit
+      assign credit[go*CRED_W+:CRED_W] = u_core.u_seq.g_col[go].u_col.credit_q;
+    end
+  endgenerate
 
   always_comb begin
     for (int o = 0; o < RADIX; o++) begin
       if (!init_q && egr_cred_valid[o]) begin
         assume (egr_cred_cnt[o*CRED_W+:CRED_W] != 0);
+`ifdef SXB_FV_FLUSH
+        assume ({1'b0, egr_cred_cnt[o*CRED_W+:CRED_W]} + {1'b0, credit[o*CRED_W+:CRED_W]} <=
+                EGR_CELLS);
+`else
         assume (egr_cred_cnt[o*CRED_W+:CRED_W] <= received_q[o*CRED_W+:CRED_W]);
+`endif
       end
     end
   end
@@ -385,6 +442,7 @@ module sxb_sched_fv #(
   reg  [  LANES-1:0] adm_served_q;
   reg  [LANES*3-1:0] adm_class_q;
   reg  [LANES*9-1:0] adm_len_q;
+  reg  [  RADIX-1:0] reinit_q;
   wire [  LANES-1:0] adm_served;
 
   generate
@@ -398,18 +456,21 @@ module sxb_sched_fv #(
     adm_served_q <= adm_served;
     adm_class_q <= voq_adm_class;
     adm_len_q <= voq_adm_len;
+    reinit_q <= seq_reinit;
   end
 
   always_comb begin
     for (int l = 0; l < LANES; l++) begin
       if (!init_q) begin
-        if (adm_req_q[l] && !adm_served_q[l]) begin
+        if (adm_req_q[l] && !adm_served_q[l] && !reinit_q[l/2]) begin
           assume (adm_req[l]);
           assume (voq_adm_class[l*3+:3] == adm_class_q[l*3+:3]);
           assume (voq_adm_len[l*9+:9] == adm_len_q[l*9+:9]);
         end
         if (adm_req[l]) begin
+`ifndef SXB_FV_FLUSH
           assume (port_en_q[l/2]);
+`endif
           assume (voq_adm_len[l*9+:9] != 0 && voq_adm_len[l*9+:9] <= MAX_PKT_CELLS);
           if (l % 2 == 0)
             assume (voq_adm_class[l*3+:3] == 0);
@@ -428,6 +489,9 @@ module sxb_sched_fv #(
         integer k;
         k = l * RADIX + o;
         if (init_q) owed_q[k*OWED_W+:OWED_W] <= '0;
+        else if (tile_clear[(l/2)*RADIX+o])
+          owed_q[k*OWED_W+:OWED_W] <= (adm_served[l] && !seq_adm_retire && seq_adm_fanout[o]) ?
+              seq_adm_len[OWED_W-1:0] : '0;
         else
           owed_q[k*OWED_W+:OWED_W] <= owed_q[k*OWED_W+:OWED_W] +
               ((adm_served[l] && !seq_adm_retire && seq_adm_fanout[o]) ?
@@ -462,7 +526,37 @@ module sxb_sched_fv #(
     end
   end
 
+  // The pointer proof leaves this check to the others, so its induction needs
+  // no invariant of the request state
+`ifndef SXB_FV_POINTER
   always_comb if (rst_n) assert (model_ok);
+`endif
+
+  // The flush strobes come only in the cycle after a snapshot, a helper
+  // invariant of the induction
+  localparam [2:0] FLUSH_ACT = 3'd5;
+  localparam [PHASE_W-1:0] PHASE_AFTER_SNAP = (SNAP_PHASE + 1) % CELL_BEATS;
+
+  always_comb begin
+    if (rst_n && u_core.u_seq.u_flush.state_q == FLUSH_ACT) assert (seq_phase == PHASE_AFTER_SNAP);
+  end
+
+`ifdef SXB_FV_UNICAST
+  // Multicast stays idle with the requests tied off. The induction needs
+  // this, because a lane or residue bit left over from an unreachable state
+  // would otherwise take part in the grants.
+  reg mc_idle;
+
+  always_comb begin
+    mc_idle = u_core.u_xpt.xpt_lane_valid_q == '0 && u_core.u_xpt.xpt_lane_next_valid_q == '0 &&
+        u_core.u_seq.u_adm.flight_valid_q == '0 && !u_core.u_seq.u_adm.owner_valid_q &&
+        !u_core.u_seq.u_adm.bcast_valid_q;
+    for (int t = 0; t < TILES; t++) if (tile_fan[t*2+:2] != '0 || tile_res[t*2+:2] != '0) mc_idle = 1'b0;
+    for (int o = 0; o < RADIX; o++) if (seq_col_hold_valid[o] && seq_col_hold_mc[o]) mc_idle = 1'b0;
+  end
+
+  always_comb if (rst_n) assert (mc_idle);
+`endif
 
   // Round accepts: iteration 1 is reported in phase 2, the last one in phase 0
   localparam [PHASE_W-1:0] PHASE_REPORT1 = 2;
