@@ -1,12 +1,12 @@
 [options]
-mode bmc
-depth 13
+mode prove
+depth 4
 
 [engines]
-abc bmc3
+smtbmc yices
 
 [script]
-read_slang -D SXB_FV_POINTER -f rtl/sxb_sched.f dv/tb/tb_sched_core.sv dv/formal/sched/sxb_sched_fv.sv --top sxb_sched_fv -G NUM_CLASSES=1
+read_slang -D SXB_FV_POINTER -D SXB_FV_FLUSH -f rtl/sxb_sched.f dv/tb/tb_sched_core.sv dv/formal/sched/sxb_sched_fv.sv --top sxb_sched_fv -G NUM_CLASSES=1
 prep -top sxb_sched_fv
 flatten
 opt -full
