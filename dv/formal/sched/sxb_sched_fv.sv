@@ -529,7 +529,9 @@ module sxb_sched_fv #(
   // The pointer proof leaves this check to the others, so its induction needs
   // no invariant of the request state
 `ifndef SXB_FV_POINTER
+`ifndef SXB_FV_PERMUTATION
   always_comb if (rst_n) assert (model_ok);
+`endif
 `endif
 
   // The flush strobes come only in the cycle after a snapshot, a helper
@@ -632,7 +634,9 @@ module sxb_sched_fv #(
   end
 
   always_comb begin
+`ifndef SXB_FV_PERMUTATION
     if (rst_n) assert (requested_ok);
+`endif
     if (rst_n && seq_phase == 1) assert (match_ok);
   end
 `endif
