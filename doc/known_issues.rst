@@ -106,17 +106,30 @@ Targets missed
   slang only. ``make lint-full`` adds the Verilator run and has not
   completed here. Verilator does not lint ``sxb_xpt`` at RADIX 128 (slang
   does), and the array's RADIX 128 test runs on the simulator only.
-* The formal proofs of the scheduler are bounded at 13 to 16 cycles, two or
-  three rounds after reset (verification plan, Formal). No output runs
-  short of credit within that depth, so holds and the class 0 reserve are
-  not reached, and the progress bound of 22 rounds at RADIX 4 is checked
-  only through the round rules it rests on. No proof is unbounded: an abc
-  pdr run was far from closing, and k-induction was not tried. The proofs
-  leave out port disable, flushes and reinitialization, and all but the
-  unicast pointer proof run with one class.
-* ``make formal`` took 9.3 minutes in the CI rehearsal, where its eleven
-  proofs ran side by side with coverage and lint on eight cores, using 50 to
-  237 s of CPU time each. Its own aim was about ten minutes.
+* The scheduler's permutation proof and both pointer proofs are unbounded,
+  by k-induction, and run with port disable, flushes and reinitialization
+  (verification plan, Formal). The proof that every accept is of a queued
+  cell, with the check of the tiles against the buffer model, is bounded at
+  15 cycles, and the progress proof at 16 cycles with fixed enables and no
+  reinitialization. A flush strobe comes at least 31 cycles after its
+  request, so neither bounded proof reaches one, and no output runs short
+  of credit within their depths, so they reach no hold or class 0 reserve.
+  The progress bound of 22 rounds at RADIX 4 is checked only through the
+  round rules it rests on. The matching and progress proofs run with one
+  class.
+* The induction proofs rest on two helper invariants of the harness (flush
+  strobes only after a snapshot, and multicast idle where its requests are
+  tied off). They are proved with the properties but are not among the
+  simulation checkers.
+* ``make formal`` runs twelve proofs side by side, five of the scheduler
+  and seven of the input buffer. They take about 2,200 s of CPU time
+  together and 58 to 311 s each, so the run needs about five minutes of
+  eight free cores. On the shared machine, at a load average of 30 to 40,
+  the first run of the final proofs failed because every bounded proof but
+  voq_cover ran past the 1200 s limit (``FORMAL_TIMEOUT``) and was cut. A
+  second run with the limit raised to 3000 s passed in 23 minutes, the
+  scheduler's proofs within 1,062 s. The aim of about ten minutes holds only where the proofs
+  get at least half of the machine.
 
 Mutants
 -------
@@ -221,10 +234,12 @@ Weaknesses
   state), without the scoreboard, the reference matcher, multicast, drops,
   register tests or error injection.
 * The input buffer's proofs are bounded at 15 to 18 cycles from reset
-  (Verification plan, Formal proofs), and an induction on conservation did
-  not close. A cell that comes back through a read is first allocated again
-  at step 16, which the unicast proofs reach and the proof of conservation
-  with multicast does not. The proofs replace the SECDED code by error-free
+  (Verification plan, Formal proofs). Inductions on conservation of length
+  4, 6 and 8 did not close. They failed on helper invariants (of the flush
+  walk, the read pipeline and the harness's counters) or did not finish. A
+  cell that comes back through a read is first allocated again at step 16,
+  which the unicast proofs reach and the proof of conservation with
+  multicast does not. The proofs replace the SECDED code by error-free
   stand-ins and dequeue no multicast cell, so the never-used allocation
   after an uncorrectable error and the multicast lanes are checked only by
   simulation.

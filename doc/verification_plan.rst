@@ -670,13 +670,14 @@ Formal
 
 ``make formal`` runs every SymbiYosys proof in dv/formal/, one job per
 proof, and passes only when every proof ends in PASS. An undecided proof, an
-error and a time-out (``FORMAL_TIMEOUT``, 1200 s) all fail. It prints one line
-per proof with its result, its kind (bounded with its depth in cycles, or
-unbounded) and its time. Yosys reads the design through its slang frontend,
-which takes immediate assertions and a clocked ``assert property`` of one
-expression, so the harnesses are written that way. Each property is also
-written as a concurrent SVA property in the bound checkers, so every
-simulation that binds them runs it as well.
+error and a time-out (``FORMAL_TIMEOUT``, 1200 s) all fail. It prints one
+line per proof with its result, its kind (bounded with its depth in cycles,
+or unbounded with the length ``k`` of its induction) and its time. Yosys
+reads the design through its slang frontend, which takes immediate
+assertions and a clocked ``assert property`` of one expression, so the
+harnesses are written that way. Each property is also written as a
+concurrent SVA property in the bound checkers, so every simulation that
+binds them runs it as well.
 
 Scheduler
 ~~~~~~~~~
@@ -688,85 +689,129 @@ ITERATIONS 2, DATA_W 64, ING_CELLS 16, EGR_CELLS 32 and MAX_PKT_BYTES 64, so
 cells, occur. Each proof sets NUM_CLASSES as the table gives. Every input of
 the pair is free except for these assumptions:
 
-* reset is asserted in the first cycle only, port enables and class weights
-  keep their first value, and no input is reinitialized;
-* a row event commits 1 to ``MAX_PKT_CELLS`` cells between two enabled
-  ports, with at most ``ING_CELLS`` cells queued per input, and a length
-  event fills a free slot with the length of a committed packet (Row events
-  in the architecture document);
-* an output returns credit only for cells it has received;
+* reset is asserted in the first cycle only and the class weights keep
+  their first value;
+* in every proof but the progress proof the port enables change only in
+  the cycle after ``seq_cfg_apply``, as the register block moves them, and
+  ``voq_reinit_req`` is free, so ports are disabled, enabled again and
+  flushed, and inputs are reinitialized, at any time. The progress proof
+  keeps the enables fixed and reinitializes no input;
+* a row event commits 1 to ``MAX_PKT_CELLS`` cells, with at most
+  ``ING_CELLS`` cells queued per input, and a length event fills a free slot
+  with the length of a committed packet (Row events in the architecture
+  document). Without flushes both ports of an event must be enabled. With
+  flushes they are left free, because the tiles and the harness both drop a
+  port's queues at its flush, so a commit to a disabled port is covered too;
+* without flushes an output returns credit only for cells it has received.
+  A purge returns the whole reservation of a partial packet, so with
+  flushes the return is bounded instead by what the sequencer has handed
+  out (``EGR_CELLS`` less its credit count);
 * a multicast request stays up with the same class and length until its
-  admission is shown, lane 0 carries class 0 and lane 1 class 1, and the
-  group table returns any member set. The unicast proofs tie the requests
-  off.
+  admission is shown or its input is reinitialized, lane 0 carries class 0
+  and lane 1 class 1, and the group table returns any member set. The
+  unicast proofs tie the requests off.
 
 The harness keeps its own model of the buffer: per VOQ the cells queued, the
 committed cells and packets whose lengths have not gone to the tile, and the
 slots the buffer believes the tile holds. Only the sum of the waiting
-lengths is kept, so one model covers every order of packet lengths. Every
-proof also checks that the tiles' pending counts and length slots agree with
-this model.
+lengths is kept, so one model covers every order of packet lengths. A flush
+strobe (``seq_flush_valid``) empties the model's VOQs of the flushed output
+and ``seq_reinit`` those of the input, in the cycle in which the tiles clear
+them, and the cells a multicast lane owes are dropped the same way. The
+matching and progress proofs check that the tiles' pending counts and length
+slots agree with this model.
 
-All four proofs run abc bmc3. The times come from one ``make formal`` run
-with the four proofs side by side on the shared machine, at a load average
-of 30 to 50 on its 8 cores, as wall-clock time and, in parentheses, CPU
-time. Each proof got about a sixth of a core there. Yosys takes about half
-of each proof's time before the engine starts.
+Three proofs are unbounded. smtbmc with yices proves them by k-induction:
+the base case is a bounded check of ``k`` cycles from reset, and the step
+shows that any ``k`` cycles in which every assertion held are followed by
+one more in which they hold. The step starts from any state, reached or not,
+so the harness asserts two helper invariants, which are proved with the
+properties. The flush strobes come only in the cycle after a snapshot, and
+with the multicast requests tied off no lane, residue bit, admission or
+multicast hold is live, since a stray lane would take part in the grants.
+The two pointer proofs close at ``k = 4``. The permutation proof, with
+multicast traffic, closes at ``k = 8``, which holds a whole round and the
+matching register that presents it.
 
-================= =============================================== ======= ========= ============== ======
-Proof             Property                                        Classes Depth     Time           Result
-================= =============================================== ======= ========= ============== ======
-sched_match       every accept is of a queued unicast cell or of  1       15 cycles 791 s (120 s)  PASS
-                  an output owed a cell by an admitted multicast
-                  packet, every round's accepts are a partial
-                  permutation (an output once, a unicast input
-                  once, a multicast input on one lane), and the
-                  matching register presents exactly the round's
-                  accepts
-sched_pointer     every grant and accept pointer, per class and   2       13 cycles 1092 s (234 s) PASS
-                  tier, equals a reference that moves only on an
+These three proofs leave the check against the buffer model, and the test
+that every accept is of a queued cell, to ``sched_match``, because those
+hold in the step only with invariants of the snapshot registers. With the
+model check, the unicast pointer proof failed its step at ``k = 6`` on a
+snapshot's first-cell flag that disagreed with the tile's count, and the
+unicast matching proof failed at ``k = 11`` on an accept of a VOQ that the
+model held empty, both in states that reset never reaches. ``sched_match``
+therefore stays bounded.
+
+The other two proofs are bounded and run abc bmc3. A flush pass takes at
+least 31 cycles from a disable or a reinitialization request to its strobe
+(a drain of 21 cycles, a walk of RADIX rows and two waits for a snapshot),
+so within their depths the bounded proofs see the disabled ports and masked
+rows but never a strobe. Only the induction proofs reach the strobes.
+
+The times come from one ``make formal`` run with the twelve proofs side by
+side on the shared machine, at a load average of 25 to 38 on its 8 cores
+that fell to 7 near its end, as wall-clock time and, in parentheses, CPU
+time. That run had ``FORMAL_TIMEOUT`` raised to 3000 s (Known issues,
+Targets missed). Each proof got about a sixth of a core. Yosys takes 42 to
+77 s of CPU time per proof before the engine starts.
+
+================= =============================================== ======= ========== =============== ======
+Proof             Property                                        Classes Kind       Time            Result
+================= =============================================== ======= ========== =============== ======
+sched_permutation every round's accepts are a partial permutation 2       induction, 781 s (151 s)   PASS
+                  (an output once, a unicast input once, a                k = 8
+                  multicast input on one lane), and the matching
+                  register presents exactly the round's accepts
+sched_match       the same, and every accept is of a queued       1       bounded,   1048 s (153 s)  PASS
+                  unicast cell or of an output owed a cell by an          15 cycles
+                  admitted multicast packet, and the tiles'
+                  request state agrees with the buffer model
+sched_pointer     every grant and accept pointer, per class and   2       induction, 823 s (126 s)   PASS
+                  tier, equals a reference that moves only on an          k = 4
                   iteration 1 accept, to one past the accepted
                   port (unicast traffic)
-sched_mc_pointer  the same for the multicast grant pointers, with 1       13 cycles 561 s (74 s)   PASS
-                  multicast traffic
-sched_progress    the progress bound of the interface             1       16 cycles 797 s (114 s)  PASS
-                  specification and the two round rules it rests
-                  on (unicast traffic)
-================= =============================================== ======= ========= ============== ======
+sched_mc_pointer  the same for every pointer, the multicast grant 2       induction, 810 s (121 s)   PASS
+                  pointers included, with multicast traffic               k = 4
+sched_progress    the progress bound of the interface             1       bounded,   1062 s (151 s)  PASS
+                  specification and the two round rules it rests          16 cycles
+                  on (unicast traffic, fixed enables)
+================= =============================================== ======= ========== =============== ======
 
-Step 0 is the reset cycle and the first cell time takes steps 1 to 4, so 13
-cycles hold two full rounds with their pointer updates, 15 cycles add the
-matching of the second round, and 16 cycles hold three full rounds. Within
-these depths no output runs short of credit, so holds, reserved holds and
-the class 0 reserve are not reached, and they rest on simulation alone. The
-bound ``B`` of 22 rounds also lies far beyond these depths, so the progress
-proof checks the bound directly only where it can be reached and relies on
-its two round rules for the rest: in grant step 1 every output grants the
-first input at or after its pointer among the best class's requests, and an
-input granted in iteration 1 accepts the first granting output at or after
-its accept pointer in its best tier. With the pointer rule these give ``B``
-as the interface specification shows (Scheduling, Progress bound). None of
-the proofs is unbounded. An abc pdr run of an earlier form of the matching
-proof, with each check as its own assertion, had proved 12 of 330
-assertions after two minutes, and k-induction was not tried, because it
-would first need invariants of the tiles' internal state. The proofs leave
-out port disable, flushes and reinitialization.
+Step 0 is the reset cycle and the first cell time takes steps 1 to 4, so 15
+cycles hold two full rounds and the matching of the second, and 16 cycles
+hold three full rounds. Within these depths no output runs short of credit,
+so holds, reserved holds and the class 0 reserve are not reached by the
+bounded proofs. The induction proofs cover them, because their result holds
+in every reachable state. The bound ``B`` of 22 rounds also lies far beyond
+these depths, so the progress proof checks the bound directly only where it
+can be reached and relies on its two round rules for the rest: in grant step
+1 every output grants the first input at or after its pointer among the best
+class's requests, and an input granted in iteration 1 accepts the first
+granting output at or after its accept pointer in its best tier. With the
+pointer rule these give ``B`` as the interface specification shows
+(Scheduling, Progress bound).
+
+abc pdr ran 8 minutes on the unicast pointer proof, before the helper
+invariants were added, and had reached frame 5 without closing.
 
 Faults planted in copies of the RTL, one per run and outside ``make
 formal``, show that the proofs can fail. Each was caught at the step
-given, the first round in which its effect can be seen:
+given, the first round in which its effect can be seen. The pointer fault
+was caught at step 8 by the earlier bounded form of ``sched_pointer``. It
+lies beyond the four cycles of the induction's base case, and the
+induction step fails on it.
 
-================================================= ================ ====
+================================================= ================ =========
 Fault                                             Proof            Step
-================================================= ================ ====
+================================================= ================ =========
 a grant slice ignores the keys of the tiles above sched_match      10
 it (``garb_first`` without ``~col_prev``), so two
 inputs are granted one output
-an accept pointer moves to two past the accepted  sched_pointer    8
+an accept pointer moves to two past the accepted  sched_pointer    induction
 output (``<`` for ``<=`` in ``aarb_ptr_new``)
 the eligible request's pointer bit is held at 1   sched_progress   10
 in its key, so an output grants from input 0
-================================================= ================ ====
+================================================= ================ =========
 
 The same properties run in every simulation of tb_sched and tb_top as these
 assertions:
@@ -858,21 +903,20 @@ Each proof is a bounded model check of the depth given, in cycles from
 reset, and is run as ``sby -f -d <build dir> <name>.sby`` from
 dv/formal/voq/. The proofs marked unicast leave multicast out, which keeps
 them fast enough to reach a cell that comes back through a read (step 16 of
-voq_cover). The times are the processor time of each run on the shared
-machine, which ran at a load of 40 to 60 on 8 cores, so the runs took three
-to five times as long on the clock.
+voq_cover). The times come from the same ``make formal`` run as the
+scheduler's, as wall-clock time and, in parentheses, CPU time.
 
-=============================== ========================= ============ ===== ====== ======
-Property                        Harness                   Engine       Depth  Time  Result
-=============================== ========================= ============ ===== ====== ======
-free-list conservation          voq_conserve              smtbmc yices 15    313 s  pass
-free-list conservation          voq_conserve_uc (unicast) smtbmc yices 17    236 s  pass
-exclusive ownership             voq_alloc (unicast)       smtbmc yices 18    158 s  pass
-order within a VOQ              voq_order (unicast)       smtbmc yices 17    121 s  pass
-multicast queue order           voq_mc_order              smtbmc yices 17    157 s  pass
-read and drain invariants       voq_invariants (unicast)  smtbmc yices 17    228 s  pass
-reachability                    voq_cover                 smtbmc yices 20    46 s   pass
-=============================== ========================= ============ ===== ====== ======
+=============================== ========================= ============ ===== ============== ======
+Property                        Harness                   Engine       Depth Time           Result
+=============================== ========================= ============ ===== ============== ======
+free-list conservation          voq_conserve              smtbmc yices 15    1390 s (311 s) pass
+free-list conservation          voq_conserve_uc (unicast) smtbmc yices 17    1354 s (284 s) pass
+exclusive ownership             voq_alloc (unicast)       smtbmc yices 18    1165 s (168 s) pass
+order within a VOQ              voq_order (unicast)       smtbmc yices 17    1124 s (160 s) pass
+multicast queue order           voq_mc_order              smtbmc yices 17    1264 s (217 s) pass
+read and drain invariants       voq_invariants (unicast)  smtbmc yices 17    1389 s (306 s) pass
+reachability                    voq_cover                 smtbmc yices 20    429 s (58 s)   pass
+=============================== ========================= ============ ===== ============== ======
 
 The harness assertions behind each row are these:
 
@@ -909,9 +953,26 @@ The harness assertions behind each row are these:
 An unbounded proof of conservation for unicast traffic was tried by
 k-induction at k = 8, with the invariants of voq_invariants as its
 strengthening. The base case passed and the induction step had not finished
-after 20 minutes, so the proofs above stay bounded. abc pdr on conservation
-and on order, on an earlier form of the harness, ran 10 minutes each without
-converging.
+after 20 minutes. abc pdr on conservation and on order, on an earlier form of
+the harness, ran 10 minutes each without converging. We tried shorter
+inductions too (smtbmc with yices, unicast traffic, the assertions of
+voq_conserve_uc and voq_invariants as strengthening). Every step that failed
+did so on a helper, never on ``a_conserve``:
+
+* At k = 4 the step failed on ``a_flush_report``, then without it on
+  ``a_len_slot``, whose slot counts need an invariant tying the buffer's own
+  count to the harness's tiles, then on ``a_accept_enabled``, which rests on
+  the harness's age counters, and then, with those left out, on
+  ``a_read_count``, where a cell still being read meets a reinitialization
+  that the drain rule forbids.
+* At k = 6, with every helper but ``a_flush_report``, ``a_flush_bound`` and
+  ``a_len_slot``, it failed on ``a_flush_port_off``: a flush walk still busy
+  after the harness's flush age has run out. With ``a_flush_bound`` added
+  the base case passed and the step had not finished after 32 minutes.
+
+The walk's own counter would have to be tied to the harness's flush age, and
+the read pipeline to the drain counter, before a short induction can close,
+so the conservation proofs stay bounded.
 
 The same properties are concurrent assertions of ``sxb_voq_chk``, which is
 bound into every ``sxb_voq`` of tb_voq and tb_top and keeps the cells of
