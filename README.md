@@ -92,7 +92,7 @@ specification's.
 | Matching equal to the reference matcher | every cell time | no mismatch in any passing test, RADIX 4 to 128 | `sched_*`, `top_*` |
 | Clock, default build, slow corner | 575 MHz (1739 ps) | missed: grant step -595 ps in the tile array, -1041 ps in the default build; accept step +414 ps | `make synth` |
 | Mutants killed | 30 drawn, at most two waived | 26 killed, 3 proved equivalent, 1 waived | `make mutants` |
-| Scheduler proofs at RADIX 4 | permutation, pointer rule and progress bound proved, depth stated | all four pass, bounded at 13 to 16 cycles, none unbounded | `make formal` |
+| Scheduler proofs at RADIX 4 | permutation, pointer rule and progress bound proved, depth stated | all five pass. Permutation and both pointer proofs unbounded by k-induction (k = 8 and 4), with port disable and flushes. Model check bounded at 15 cycles, progress at 16 | `make formal` |
 | Input buffer proofs at RADIX 4, ING_CELLS 16 | free-list conservation proved, depth stated | all six pass, bounded at 15 to 18 cycles, none unbounded | `make formal` |
 | Line and branch coverage of the RTL | 90% each | 99.4% of lines, 98.6% of branches, all 17 cover points hit; one file under 90% of its branches (`sxb_voq_ecc.v`, 85.7%) | `make coverage` |
 | Layout, RADIX 8 build unit by unit and the array at RADIX 4, WC and BC | routed, no DRC, no negative setup or hold slack | met on the RTL before the last buffer, egress and array changes: worst setup +18 ps (`sxb_voq`), worst hold +16 ps, every routed netlist equal to its RTL | `make pnr` |
