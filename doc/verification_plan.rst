@@ -799,19 +799,22 @@ formal``, show that the proofs can fail. Each was caught at the step
 given, the first round in which its effect can be seen. The pointer fault
 was caught at step 8 by the earlier bounded form of ``sched_pointer``. It
 lies beyond the four cycles of the induction's base case, and the
-induction step fails on it.
+induction step fails on it. The grant fault lies beyond the eight cycles of
+``sched_permutation``'s base case, and its induction step fails on the
+matching check.
 
-================================================= ================ =========
-Fault                                             Proof            Step
-================================================= ================ =========
-a grant slice ignores the keys of the tiles above sched_match      10
+================================================= ================= =========
+Fault                                             Proof             Step
+================================================= ================= =========
+a grant slice ignores the keys of the tiles above sched_match       10
 it (``garb_first`` without ``~col_prev``), so two
 inputs are granted one output
-an accept pointer moves to two past the accepted  sched_pointer    induction
+the same grant fault                              sched_permutation induction
+an accept pointer moves to two past the accepted  sched_pointer     induction
 output (``<`` for ``<=`` in ``aarb_ptr_new``)
-the eligible request's pointer bit is held at 1   sched_progress   10
+the eligible request's pointer bit is held at 1   sched_progress    10
 in its key, so an output grants from input 0
-================================================= ================ =========
+================================================= ================= =========
 
 The same properties run in every simulation of tb_sched and tb_top as these
 assertions:
