@@ -292,7 +292,7 @@ FORMAL_SBY = $(sort $(wildcard dv/formal/*/*.sby))
 formal_name = $(notdir $(patsubst %/,%,$(dir $(1))))_$(basename $(notdir $(1)))
 FORMAL_PROOFS = $(foreach f,$(FORMAL_SBY),$(call formal_name,$(f)))
 FORMAL_JOBS ?= $(words $(FORMAL_SBY))
-FORMAL_TIMEOUT ?= 1200
+FORMAL_TIMEOUT ?= 3600
 
 formal:
 	@if [ -z "$(FORMAL_SBY)" ]; then echo "FAIL formal: no proof found"; exit 1; fi

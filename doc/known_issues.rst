@@ -114,8 +114,9 @@ Targets missed
   the first run of the final proofs failed because every bounded proof but
   voq_cover ran past the 1200 s limit (``FORMAL_TIMEOUT``) and was cut. A
   second run with the limit raised to 3000 s passed in 23 minutes, the
-  scheduler's proofs within 1,062 s. The aim of about ten minutes holds only where the proofs
-  get at least half of the machine.
+  scheduler's proofs within 1,062 s. The limit is now 3,600 s, so that a
+  loaded machine cuts only a proof that hangs. The aim of about ten minutes
+  holds only where the proofs get at least half of the machine.
 
 Mutants
 -------

@@ -898,7 +898,7 @@ Formal
 
 ``make formal`` runs every SymbiYosys proof in dv/formal/, one job per
 proof, and passes only when every proof ends in PASS. An undecided proof, an
-error and a time-out (``FORMAL_TIMEOUT``, 1200 s) all fail. It prints one
+error and a time-out (``FORMAL_TIMEOUT``, 3,600 s) all fail. It prints one
 line per proof with its result, its kind (bounded with its depth in cycles,
 or unbounded with the length ``k`` of its induction) and its time. Yosys
 reads the design through its slang frontend, which takes immediate
@@ -980,7 +980,7 @@ The times come from one ``make formal`` run with the twelve proofs side by
 side on the shared machine, at a load average of 25 to 38 on its 8 cores
 that fell to 7 near its end, as wall-clock time and, in parentheses, CPU
 time. That run had ``FORMAL_TIMEOUT`` raised to 3000 s (Known issues,
-Targets missed). Each proof got about a sixth of a core. Yosys takes 42 to
+Targets missed), and the limit is now 3,600 s. Each proof got about a sixth of a core. Yosys takes 42 to
 77 s of CPU time per proof before the engine starts.
 
 ================= =============================================== ======= ========== =============== ======
