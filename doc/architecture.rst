@@ -7,7 +7,7 @@ input, where they wait in virtual output queues (VOQs). A scheduler in the
 Cross organization builds one matching per cell time, the crossbar moves the
 matched cells, and each output reassembles whole packets before it sends
 them on its own AXI4-Stream port. Everything runs on ``clk`` with one
-active-low asynchronous reset. doc/interface.rst specifies the behaviour at
+active-low asynchronous reset. The interface specification gives the behaviour at
 the ports and registers, and this page explains how the units produce it.
 
 .. code-block:: text
@@ -136,7 +136,7 @@ Sequencer timing rules that follow from this:
   presented on ``seq_adm_*`` in cycle ``d+1``, with its credit already
   reduced at the end of ``d``. A hold reservation at an output is skipped in
   a cycle in which an admission reserves at that output.
-* ``pend[o]`` in the admission rule of doc/interface.rst is
+* ``pend[o]`` in the admission rule of the interface specification is
   ``xpt_col_first_pend[o]``, registered at the snapshot for every output with
   an eligible unicast first cell (hold candidates do not count), until any
   accept at ``o`` in that round has been applied.

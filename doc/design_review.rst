@@ -5,8 +5,8 @@ The architecture plan was reviewed before design work by reviewers who had
 no part in it and saw only the requirements and the plan. They worked
 concrete cases through it and reported faults they could show. A second
 reading of the plan and the requirements found DR-14 to DR-18. Every finding
-below changed the plan, and the fix is part of doc/interface.rst and
-doc/architecture.rst. The last column names the test or run that covers the
+below changed the plan, and the fix is part of the interface specification
+and the architecture description. The last column names the test or run that covers the
 case.
 
 .. list-table::

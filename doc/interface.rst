@@ -9,7 +9,7 @@ member of its multicast group. Inside, packets are cut into cells of
 matched once per cell time by an iSLIP scheduler, cross the crossbar and are
 reassembled at the output. This document says what is seen at the ports and
 registers, precisely enough to build a reference model from it alone.
-doc/architecture.rst describes how the units do it and the scheduler
+The architecture description gives how the units do it and the scheduler
 boundary that the reference model follows cycle by cycle.
 
 Parameters
@@ -249,7 +249,8 @@ Scheduling
 
 The scheduler computes one matching per cell time with iSLIP of
 ``ITERATIONS`` iterations, each a grant step followed by an accept step.
-This section gives the rules. doc/architecture.rst gives the exact cycle at
+This section gives the rules. The architecture description (Snapshot
+rule) gives the exact cycle at
 which each event becomes visible to a round (the snapshot rule), which the
 reference model must follow to reproduce every matching.
 

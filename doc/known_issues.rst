@@ -72,7 +72,7 @@ Targets missed
 --------------
 
 * Clock at RADIX 64. ``make synth`` completes, and the default build misses
-  575 MHz at the slow corner (doc/synthesis.rst, Results). The grant and
+  575 MHz at the slow corner (Sullana-XBAR synthesis, Results). The grant and
   accept steps were restructured once (key vectors and a prefix OR instead
   of a key maximum, the keys held in flops beside the snapshot), the second
   attempt at the clock after the first tile design. Best figures per path
@@ -146,8 +146,8 @@ test as well.
 Verilator
 ---------
 
-Every testbench runs on Verilator 5.052 at RADIX 4 to 16, and
-doc/verification_plan.rst lists the results of the last sweep. CI runs the
+Every testbench runs on Verilator 5.052 at RADIX 4 to 16, and the
+verification plan (Verilator sweep) lists the results of the last sweep. CI runs the
 tests of the coverage run on Verilator.
 
 * ``top_rand_init_r8`` does not build on Verilator, because its file list

@@ -2,8 +2,8 @@ Sullana-XBAR verification plan
 ==============================
 
 We check the whole subsystem in one module-based testbench, ``tb_top``,
-against a reference model built from doc/interface.rst and
-doc/architecture.rst alone. The model has two halves. The packet scoreboard
+against a reference model built from the interface specification and the
+architecture description alone. The model has two halves. The packet scoreboard
 (dv/model/sxb_ref_scoreboard.sv) watches every AXI4-Stream port and decides
 which packets must arrive where. The cell-time matcher
 (dv/model/sxb_ref_matcher.sv) follows the scheduler boundary inside the top
@@ -705,8 +705,8 @@ Register block
 ``tb_csr`` drives ``sxb_csr`` on its own. It plays the sequencer, with an
 apply strobe in the snapshot phase of every cell time and group table reads
 in every other phase but the one after the snapshot, and it drives every
-event input directly. A model written from the Registers section of
-doc/interface.rst predicts every register, counter, log and interrupt bit.
+event input directly. A model written from the Registers section of the
+interface specification predicts every register, counter, log and interrupt bit.
 The active configuration, ``irq`` and the members returned to each
 sequencer read are compared with the model every cycle, and everything else
 is read back over APB.
