@@ -249,10 +249,9 @@ Scheduling
 
 The scheduler computes one matching per cell time with iSLIP of
 ``ITERATIONS`` iterations, each a grant step followed by an accept step.
-This section gives the rules. The architecture description (Snapshot
-rule) gives the exact cycle at
-which each event becomes visible to a round (the snapshot rule), which the
-reference model must follow to reproduce every matching.
+This section gives the rules. The architecture description (The snapshot
+rule) gives the exact cycle at which each event becomes visible to a round,
+which the reference model must follow to reproduce every matching.
 
 State
 ~~~~~
