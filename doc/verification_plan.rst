@@ -893,6 +893,64 @@ purge reads a context in the cycle its open flag a cell freed twice, credit abov
 is written                                       ``EGR_CELLS``
 ================================================ ==============================
 
+Seed sweep
+----------
+
+The top-level tests run at one fixed seed each, so we ran 14 of them at
+RADIX 4 and 8 with seeds 301 to 310, 280 runs in all:
+``top_port_disable_load`` with its ``_stalled`` and ``_two`` variants,
+``top_disable_jumbo``, ``top_disable_arriving``, ``top_disable_mc_member``,
+``top_disable_mc_only``, ``top_ecc_link_double``, ``top_ecc_hdr_double``,
+``top_ecc_two``, ``top_random``, ``top_multicast``, ``top_mc_load`` and
+``top_reset_mid``.
+223 passed and 57 failed. A second batch ran seeds 311 to 320 of the same
+tests (without ``top_disable_mc_only`` at RADIX 4), and three more runs
+failed there. Every failing run is a line of dv/tests/suite_top_seeds.txt,
+with eight passing runs of the flush and reinitialization tests beside
+them. Seeds of the other top-level tests, and RADIX 16 and 64, were not
+swept. We found four groups of failure by rerunning each one with prints
+added to a copy of the matcher and the scoreboard:
+
+1. **Admission reported as over-committed (matcher).** The matcher counted
+   ``pend`` for every eligible first cell in a tile, including one of a
+   class that the tile does not present in that round. It now counts only
+   the presented request, as the interface specification (Multicast) says.
+2. **EGR_DISCARD above the scoreboard's range (scoreboard).** A copy that a
+   reinitialization loses with some but not all cells across, at a disabled
+   output, is counted in ``EGR_DISCARD`` by the egress. The scoreboard now
+   allows it.
+3. **top_disable_mc_only at RADIX 4 (testbench).** The case was not
+   reached. The test took inputs 1 to 4 as its sources and port
+   ``RADIX - 3`` as the only member of its group, which at RADIX 4 is input
+   1, and input 4 does not exist. It now takes its port and its four
+   streams from RADIX (Tests). At RADIX 4 the port is 3
+   and input 1 carries two of the streams, one on each lane.
+4. **Credit returned by the reservation walk (matcher).** The sequencer
+   returns the reservations of admitted multicast packets row by row during
+   its walk, and the matcher returned them at the strobe, so a hold
+   reservation or an admission in between could use credit that the matcher
+   did not have yet. For example, in ``top_port_disable_load_r4_s318`` the
+   walk for input 3 returns 10 credits to output 1 at cycle 2162, and the
+   sequencer reserves there the 8-cell hold of input 2 in the next cycle.
+   The matcher now follows the walk (Reservation walk in the architecture
+   description).
+
+One run listed as passing in the sweep failed when it was run again:
+``top_ecc_link_double_r4_s310``. At RADIX 4 the memory test blocked output
+2 with jumbos from inputs 0 to 3, the input under test among them, so a
+jumbo of input 1 was still waiting when the packets under test were queued
+behind it. It left before the flip, and the jumbo meant to be arriving at
+the reinitialization had already arrived. The jumbo of the input under
+test now crosses whole before the other jumbos are sent (Error injection).
+
+In the last run of every line of dv/tests/suite_top_seeds.txt, at RADIX 4
+and 8, every run passed. We also ran ``top_disable_mc_only``,
+``top_disable_mc_member`` and ``top_ecc_link_double`` at RADIX 4 with
+seeds 301 to 320, and the double-bit cases of the other five memories and
+``top_ecc_link_single`` at RADIX 4 with seeds 301 to 305, 90 runs, and
+``top_ecc_link_drain_whole`` at RADIX 4 and 8 with seeds 301 to 305. All
+of them passed. These runs are not in a suite.
+
 Formal
 ------
 
