@@ -38,19 +38,22 @@ What works and is tested at the top level:
 - Port disable under traffic: the port's queued cells are flushed and
   counted at every input, it leaves every multicast fanout, its egress
   finishes only a packet already on the stream, and FLUSH_DONE and its
-  interrupt follow within a stated bound. The port can be enabled again.
+  interrupt follow within a stated bound, once the port's output has purged
+  every source. The port can then be enabled again without losing a packet.
 - SECDED on every input memory (data, cell links, headers, packet links and
   multicast records). A single-bit error is corrected and counted, an
   uncorrectable data or header word drops its packet whole at the output,
   and an uncorrectable link, header, length or record word reinitializes
   the input without handing a cell out twice. Until then the input follows
-  no broken word, and every cell it still sends carries ERR.
+  no broken word, and every cell it still sends carries ERR. An output
+  discards and counts a cell that fits no packet (a continuation without
+  its first cell, a bad length or class) without losing reassembly memory.
 - APB4 registers: shadow configuration applied at a round boundary, the
   256-entry group table, per-port statistics, logs and interrupts. The
   software header is `sw/sxb_regs.h`.
 
-doc/known_issues.rst lists the tests that still fail, the missed clock at
-RADIX 64 and every other open point.
+doc/known_issues.rst lists the missed clock at RADIX 64 and every other
+open point. No test of the suites fails at present.
 
 ## Documents
 
