@@ -78,21 +78,25 @@ Targets missed
 --------------
 
 * Clock at RADIX 64. ``make synth`` completes, and the default build misses
-  575 MHz at the slow corner (doc/synthesis.rst, Results). The grant and
+  575 MHz at the slow corner (Sullana-XBAR synthesis, Results). The grant and
   accept steps were restructured once (key vectors and a prefix OR instead
   of a key maximum, the keys held in flops beside the snapshot), the second
   attempt at the clock after the first tile design. Best figures per path
   group, all from ``make synth``: the accept step meets with 414 ps to
-  spare in the array run (it missed by 192 ps before). The grant step
-  misses by 424 ps at best, in the array run of the first design, and by
-  595 ps in that of the second, through the column prefix tree from the
-  row's matched state (``xpt_row_en_q``). In the default build it misses by
-  1041 ps, and the sequencer's credit update by 1091 ps, both fed by
-  unbuffered broadcasts. The column rooms reach the tile snapshot up to
-  402 ps late, the ingress allocation runs combinationally into the input
-  buffer for about one and a half cycles (-832 ps), and ``sxb_voq``,
-  ``sxb_seq`` and ``sxb_csr`` miss by 143, 17 and 56 ps between their own
-  registers.
+  spare in the array run on commit ``8a1b1d1`` and with 378 ps on the RTL
+  as it stands (it missed by 192 ps in the first design). The grant step
+  misses by 424 ps at best, in the array run of the first design. On the
+  RTL as it stands it misses by 549 ps in the array run, through the column
+  prefix tree from the row's matched state (``xpt_row_en_q``), and by
+  904 ps in the default build. The worst path of the default build is the
+  sequencer's admission read (``u_adm.read_class_q``, -946 ps), fed by the
+  unbuffered ``phase_q`` broadcast, and the credit update misses by 715 ps.
+  The column rooms reach the tile snapshot up to 361 ps late, the ingress
+  allocation and abort run combinationally into the input buffer for about
+  one and a half cycles (-831 ps), the input buffer's write data misses
+  its memory by 403 ps through the SECDED encoder against the port budget,
+  and ``sxb_voq``, ``sxb_seq`` and ``sxb_csr`` miss by 136, 17 and 56 ps
+  between their own registers.
 * Branch coverage of one file. ``make coverage`` measures 99.4% of the
   lines and 98.6% of the branches in total, against the 90% asked, but
   85.7% of the branches of ``sxb_voq_ecc.v`` (Sullana-XBAR verification
@@ -201,11 +205,10 @@ Weaknesses
   reports the pass as a failure.
 * Software must wait for ``FLUSH_DONE`` before it enables a disabled port
   again. Nothing in the block enforces it.
-* ``make pnr`` and ``make synth`` ran on the RTL before the last changes
-  to ``sxb_voq``, ``sxb_egr`` and ``sxb_xpt`` (the reserved length on the
-  row accept report, the header and drain rules after an uncorrectable
-  word). Their figures have not been measured again on the RTL as it
-  stands.
+* ``make pnr`` ran on the RTL before the last changes to ``sxb_voq``,
+  ``sxb_egr`` and ``sxb_xpt`` (the reserved length on the row accept
+  report, the header and drain rules after an uncorrectable word). Its
+  figures have not been measured again on the RTL as it stands.
 * ``make pnr`` lays out the RADIX 8 build unit by unit, each unit against
   port budgets of a third of the period, so a path from one unit into
   another is never timed in full after layout. The synthesis of the

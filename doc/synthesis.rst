@@ -104,29 +104,33 @@ real only if the driving unit is that late.
 Results
 -------
 
-Every figure below was measured by ``make synth`` on RTL commit
-``8a1b1d1``, which holds the restructured grant and accept steps and the
-flush and reinitialization logic, on a shared machine with 8 cores. The
-whole target took 24.7 minutes, and no run went above 5.5 GB.
+Every figure below was measured by ``make synth`` with ``SYNTH_THREADS=4``
+on RTL commit ``37b3071``. That RTL carries the reserved length on the row
+accept report, the drain of an input after an uncorrectable word and the
+egress packet end by reserved cell count. The machine was the shared one
+with 8 cores, at a load average of 30 to 50 through most of the run. The
+whole target took 75 minutes, and no run went above 5.6 GB. On an idle
+machine the same target took 24.7 minutes on earlier RTL, so most of the
+difference is the load.
 
 ========= ========= ========= ================ ==================== ======= =======
 Run       Cells     Registers Worst slack (ps) Layout estimate (ps) Minutes Peak GB
 ========= ========= ========= ================ ==================== ======= =======
 sxb_tile  1,843     208       +18              +35                  0.0     0.1
 sxb_ing   5,945     1,589     -5               +18                  0.0     0.1
-sxb_voq   111,244   22,191    -271             -176                 0.7     0.7
-sxb_egr   33,130    6,680     -116             +16                  0.2     0.2
-sxb_xbar  609,198   70,624    +532             +201                 1.2     2.2
-sxb_seq   64,862    7,191     -166             +48                  0.3     0.4
-sxb_csr   130,435   37,811    -150             +34                  0.4     0.8
-sxb_xpt   8,506,548 857,514   -595             -34                  6.9     4.9
-sxb_top   8,776,097 902,131   -1091            -299                 9.4     5.5
+sxb_voq   113,619   22,209    -403             -168                 1.4     0.7
+sxb_egr   33,162    6,679     -83              +0                   0.4     0.2
+sxb_xbar  609,198   70,624    +532             +201                 4.9     2.2
+sxb_seq   64,862    7,191     -166             +48                  1.0     0.4
+sxb_csr   130,435   37,811    -150             +34                  1.3     0.8
+sxb_xpt   8,655,655 857,514   -549             -60                  26.5    4.9
+sxb_top   8,880,909 902,131   -946             -415                 27.5    5.6
 ========= ========= ========= ================ ==================== ======= =======
 
 ``sxb_xpt`` is the tile array at RADIX 64. The cells of ``sxb_top`` include
 its 4,096 tiles and count each black box as one cell. Writing the models
-took 0.5 minutes for ``sxb_ing``, 0.9 for ``sxb_voq``, 0.2 for ``sxb_egr``
-and 3.6 for ``sxb_xbar``.
+took 0.8 minutes for ``sxb_ing``, 1.7 for ``sxb_voq``, 0.5 for ``sxb_egr``
+and 5.7 for ``sxb_xbar``.
 
 Register-to-register worst slack of every unit, with the grant and accept
 steps of the tile:
@@ -136,22 +140,28 @@ Unit or step                 Run                    Worst slack (ps)
 ============================ ====================== =======================
 sxb_tile                     sxb_tile               +18
 sxb_ing                      sxb_ing                +79
-sxb_voq                      sxb_voq                -143
-sxb_egr                      sxb_egr                +247
+sxb_voq                      sxb_voq                -136
+sxb_egr                      sxb_egr                +137
 sxb_xbar                     sxb_xbar               +951
 sxb_seq                      sxb_seq                -17
 sxb_csr                      sxb_csr                -56
-grant step, RADIX 64         sxb_xpt                -595
-accept step, RADIX 64        sxb_xpt                +414
-paths between units          sxb_top                -1091
-grant step, RADIX 64         sxb_top                -1041
-accept step, RADIX 64        sxb_top                +207
+grant step, RADIX 64         sxb_xpt                -549
+accept step, RADIX 64        sxb_xpt                +378
+paths between units          sxb_top                -946
+grant step, RADIX 64         sxb_top                -904
+accept step, RADIX 64        sxb_top                +99
 ============================ ====================== =======================
 
-The first tile design, measured the same way on commit ``aca537c``, gave
--424 ps for the grant step and -192 ps for the accept step in the
-``sxb_xpt`` run, and -335 ps and -135 ps in the ``sxb_top`` run. The
-restructured accept step meets the clock, and the grant step still misses.
+The previous run, on commit ``8a1b1d1`` with the same grant and accept
+steps, gave -595 ps for the grant step and +414 ps for the accept step in
+the ``sxb_xpt`` run, and -1041 ps and +207 ps in the ``sxb_top`` run. The
+tile itself is unchanged between the two commits, so these differences come
+from the array around it and from how synthesis placed its buffers. The
+worst path of ``sxb_voq`` is now its write data into the cell memory
+(-403 ps), where it was -271 ps before. The first tile design, measured on
+commit ``aca537c``, gave -424 ps for the grant step and -192 ps for the
+accept step in the ``sxb_xpt`` run, and -335 ps and -135 ps in the
+``sxb_top`` run.
 
 Failing paths
 -------------
@@ -163,35 +173,49 @@ instances aside). These are the worst pairs of the default build per unit:
 ========= ========== ====== =============================== ==================================
 Unit      Slack (ps) Levels Start                           End
 ========= ========== ====== =============================== ==================================
-sxb_seq   -1091      28     ``u_seq.phase_q``               ``u_col.credit_q``
-sxb_tile  -1041      38     ``u_xpt.xpt_row_en_q``          ``u_garb.garb_mc_q`` (grant step)
-sxb_voq   -832              ``u_ing`` (model)               ``u_voq/ing_alloc``
-sxb_csr   -813              ``u_seq.phase_q``               ``u_grp.rd_valid_q``
-sxb_ing   -214              ``u_csr.u_grp.live_q``          ``u_ing/csr_grp_live``
-sxb_xpt   -204              ``u_tile/tile_uc_one_q``        ``xpt_lane_left_q``
-sxb_egr   -57               ``u_csr.port_en_active_q``      ``u_egr/csr_port_en``
+sxb_seq   -946       32     ``u_seq.phase_q``               ``u_adm.read_class_q``
+sxb_tile  -904       41     ``u_xpt.xpt_row_en_q``          ``u_garb.garb_hold_q`` (grant step)
+sxb_voq   -831              ``u_ing`` (model)               ``u_voq/ing_abort``
+sxb_xpt   -314              ``u_tile/tile_uc_one_q``        ``xpt_lane_left_q``
+sxb_csr   -285              ``u_ing`` (model)               ``u_csr.ev_rx_pkt_q``
+sxb_ing   -213              ``u_csr.u_grp.live_q``          ``u_ing/csr_grp_live``
+sxb_top   -98               ``u_csr.port_en_active_q``      ``m_axis_tvalid``
+sxb_egr   -39               ``u_csr.port_en_active_q``      ``u_egr/csr_port_en``
 ========= ========== ====== =============================== ==================================
 
-In the array run alone the grant step fails by 595 ps from the row's
+The sequencer's credit update, the worst pair of the previous run at
+-1091 ps from ``u_seq.phase_q``, now fails by 715 ps from the admission's
+``flight_lane_q``. The worst pair of ``sxb_csr`` used to be the group table
+read (-813 ps), and no longer appears.
+
+In the array run alone the grant step fails by 549 ps from the row's
 matched state (``xpt_row_en_q``, 33 levels) through the column prefix tree
 of 64 tiles, and the column rooms (``seq_col_room0``, ``seq_col_roomn``)
-reach the tile snapshot up to 402 ps late against a third of the period
-outside the port.
+reach the tile snapshot up to 361 ps late against a third of the period
+outside the port. The worst pair of ``sxb_voq`` alone runs from the write
+data input (``ing_wr_data``) through the SECDED encoder into the data
+macro, 7 levels of full-adder cells, and misses by 403 ps against the same
+third of the period.
 
 Some of these need care when read:
 
 * A path that starts at ``u_seq.phase_q``, ``u_csr.port_en_active_q`` or
   ``u_csr.u_grp.live_q`` runs through a net that also goes into the black
   boxes of the per-port units, and synthesis leaves such nets unbuffered, so
-  these slacks are worse than layout will make them. In the first design
-  the worst of them spent 810 ps in one inverter driving 198 loads and would
-  still have failed by about 150 ps with that net buffered.
+  these slacks are worse than layout will make them. The worst path of this
+  run spends 821 ps in one inverter driving 199 loads on ``phase_q``. With a
+  buffer tree of about 100 ps in its place, it would still miss by about
+  220 ps.
 * The paths from ``sxb_ing`` into ``sxb_voq`` (``ing_alloc``,
   ``ing_abort``, ``ing_commit``) are combinational across both units and
-  take about one and a half cycles, so one side needs a register.
-* The grant step in the default build fails by 1041 ps, more than in the
+  take about one and a half cycles, so one side needs a register. The
+  received-packet event into ``sxb_csr`` (``ing_rx_pkt``) is the same
+  signal as ``ing_commit``, which is why it misses by 285 ps at the event
+  register.
+* The grant step in the default build fails by 904 ps, more than in the
   array run, because there the row's matched state and the rooms come from
   the real sequencer and its unbuffered broadcasts instead of port budgets.
+  Its worst path has 41 levels and no single slow cell.
 
 Place and route
 ---------------
@@ -399,8 +423,9 @@ What was run and what was not
 The layout ran on the RTL of commit ``25c5ff0``. Later in the same release
 ``sxb_voq``, ``sxb_egr`` and ``sxb_xpt`` changed (the reserved length carried
 with the row accept report, a header word broken in a cell and the drain
-after an uncorrectable word), and these three have not been laid out or
-synthesized again since.
+after an uncorrectable word). ``make synth`` has run again on the RTL as it
+stands (Results above), and these three blocks have not been laid out again
+since.
 
 The netlist test passed on the flat synthesized build (9.2 minutes of
 synthesis, 0.9 minutes of simulation): the control outputs were unknown

@@ -90,7 +90,7 @@ specification's.
 | Maximal matchings after 4 iterations, same traffic, measured cell times only | at least 97% | 99.99% (1 to 3 iterations: 0.64%, 53.77%, 97.14%) | `top_throughput_r16` |
 | Fairness window, one output saturated by every input | one cell per input in every window of RADIX | no bad window at RADIX 4, 8, 16 and 64 | `top_fairness_r*` |
 | Matching equal to the reference matcher | every cell time | no mismatch in any passing test, RADIX 4 to 128 | `sched_*`, `top_*` |
-| Clock, default build, slow corner | 575 MHz (1739 ps) | missed: grant step -595 ps in the tile array, -1041 ps in the default build; accept step +414 ps | `make synth` |
+| Clock, default build, slow corner | 575 MHz (1739 ps) | missed: grant step -549 ps in the tile array, -904 ps in the default build, worst path -946 ps (sequencer admission read); accept step +378 ps | `make synth` |
 | Mutants killed | 30 drawn, at most two waived | 26 killed, 3 proved equivalent, 1 waived | `make mutants` |
 | Scheduler proofs at RADIX 4 | permutation, pointer rule and progress bound proved, depth stated | all four pass, bounded at 13 to 16 cycles, none unbounded | `make formal` |
 | Input buffer proofs at RADIX 4, ING_CELLS 16 | free-list conservation proved, depth stated | all six pass, bounded at 15 to 18 cycles, none unbounded | `make formal` |
