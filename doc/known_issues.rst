@@ -97,6 +97,16 @@ Targets missed
   its memory by 403 ps through the SECDED encoder against the port budget,
   and ``sxb_voq``, ``sxb_seq`` and ``sxb_csr`` miss by 136, 17 and 56 ps
   between their own registers.
+* Layout of ``sxb_voq``. ``make pnr`` fails on the RTL as it stands,
+  because the routed ``sxb_voq`` misses setup at WC by 2.2 ps on three
+  admission outputs (``voq_adm_len``, ``voq_adm_group``), against a third
+  of the period outside the port. The path runs from the multicast lane's
+  candidate class (``u_mc.cand1_class_q``) through 21 cells to the port,
+  and the router's timing repair ended 24 ps short before routing. The
+  best figure is +18 ps, on commit ``25c5ff0`` before the latest changes
+  to the input buffer. Every other block meets setup and hold at both
+  corners, routes without DRC violations and is proved equal to its RTL,
+  and the netlist test passes.
 * Branch coverage of one file. ``make coverage`` measures 99.4% of the
   lines and 98.6% of the branches in total, against the 90% asked, but
   85.7% of the branches of ``sxb_voq_ecc.v`` (Sullana-XBAR verification
@@ -205,10 +215,13 @@ Weaknesses
   reports the pass as a failure.
 * Software must wait for ``FLUSH_DONE`` before it enables a disabled port
   again. Nothing in the block enforces it.
-* ``make pnr`` ran on the RTL before the last changes to ``sxb_voq``,
-  ``sxb_egr`` and ``sxb_xpt`` (the reserved length on the row accept
-  report, the header and drain rules after an uncorrectable word). Its
-  figures have not been measured again on the RTL as it stands.
+* ``make pnr`` gives the port delays of a block on one virtual clock,
+  whose source latency spans both corners, so the setup check of an output
+  can take an earlier latency at WC than the tree gives there. The worst
+  path of ``sxb_voq`` is launched 228 ps down the tree and captured at the
+  port at 118 ps (Sullana-XBAR synthesis, Results under Place and route).
+  A mode per corner would give each corner its own latency, and has not
+  been tried.
 * ``make pnr`` lays out the RADIX 8 build unit by unit, each unit against
   port budgets of a third of the period, so a path from one unit into
   another is never timed in full after layout. The synthesis of the

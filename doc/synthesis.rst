@@ -258,27 +258,27 @@ proof, or a netlist test that does not pass.
 Sizes
 ~~~~~
 
-We counted the cells of synthesis first. The RADIX 8 build has 791,253
+We counted the cells of synthesis first. The RADIX 8 build has 789,857
 cells flat and the array at RADIX 16 has 475,217, so both are past
 the 40,000 cells up to which the specification asks for a block whole. We
 lay the RADIX 8 build out unit by unit and the array at a reduced size.
 The counts are those of ``make pnr``'s own synthesis, but for the two
-arrays, which come from trial syntheses (the array at RADIX 16 with the
-constraints of ``syn/sxb.sdc``):
+arrays, which come from trial syntheses on earlier RTL (the array at
+RADIX 16 with the constraints of ``syn/sxb.sdc``):
 
 ========================= ============== ============================================
 Block                     Synthesis      Laid out as
                           cells
 ========================= ============== ============================================
-RADIX 8 build, flat       791,253        its units, from ``r8/config.mk``
+RADIX 8 build, flat       789,857        its units, from ``r8/config.mk``
 ``sxb_ing``               5,377          whole
-``sxb_voq``               45,331         whole
-``sxb_egr``               28,684         whole
+``sxb_voq``               45,590         whole
+``sxb_egr``               28,894         whole
 ``sxb_xbar``              12,824         whole
 ``sxb_seq``               6,763          whole
 ``sxb_csr``               27,138         whole
 ``sxb_xpt`` at RADIX 8    119,500        not laid out, see the array below
-array at RADIX 16         475,217        the array at RADIX 4 (16 tiles), 29,732
+array at RADIX 16         475,217        the array at RADIX 4 (16 tiles), 29,706
                                          cells, from ``xpt16/config.mk``
 ========================= ============== ============================================
 
@@ -287,7 +287,7 @@ constraints, with the unit's name in ``PNR_UNIT``. ``sxb_ing``, ``sxb_voq``
 and ``sxb_egr`` are laid out once, for port 0, because ``PORT_ID`` only
 selects a constant (the port's own enable bit, its source number and its
 own multicast member). ``sxb_top`` holds no logic of its own. ``sxb_voq``
-is 13% over the 40,000 cells and is still taken whole, because its parts
+is 14% over the 40,000 cells and is still taken whole, because its parts
 share the input buffer's memories and its read pipeline, and a split would
 put budgets on paths that stay inside one unit. The array is the only
 part that grows with RADIX squared, and RADIX 4 is the largest array under
@@ -381,64 +381,86 @@ different), while the unchanged netlist passed.
 Results
 ~~~~~~~
 
-Every figure below comes from one run of ``make pnr`` with
-``PNR_THREADS=4`` on RTL commit ``25c5ff0``, on the shared 8-core machine
-at a load average of about 50. The whole target took 64 minutes. No
-synthesis, flow, report or simulation step went above 2.5 GB, and the
-equivalence checks, which run under their own limit of 10 GB, were not
-measured. Slacks are in ps, as worst / total negative, from the extracted
-parasitics of the routed layout. Cells are
-those of the routed layout without fillers, taps and decaps, so they
-include the buffers of the resizer, the clock tree and the hold repair.
-Utilization is the cell area over the core area, macros and taps
-included. Minutes count synthesis, the flow and the timing report, and
-the equivalence check follows in seconds.
+Every figure below comes from one run of the steps of ``make pnr`` with
+``PNR_THREADS=4`` on RTL commit ``37b3071``, on the shared 8-core machine
+at a load average of 30 to 40. We ran the blocks that changed since the
+previous layout first, then the netlist test and then the unchanged units,
+so that the changed parts had figures even if the run were stopped. The
+steps and the summary are those of the target, in another order. The whole
+run took 43 minutes. No synthesis, flow, report or simulation step went
+above 2.5 GB, and the equivalence checks, which run under their own limit
+of 10 GB, were not measured. Slacks are in ps, as worst / total negative,
+from the extracted parasitics of the routed layout. Cells are those of the
+routed layout without fillers, taps and decaps, so they include the
+buffers of the resizer, the clock tree and the hold repair. Utilization is
+the cell area over the core area, macros and taps included. Minutes count
+synthesis, the flow and the timing report, and the equivalence check
+follows in seconds.
 
 ============== ====== ===== =========== ========== =========== ========== ====== =========== ======= =========
 Block          Cells  Util  Setup WC    Hold WC    Setup BC    Hold BC    DRC    Equivalence Minutes Equiv (s)
 ============== ====== ===== =========== ========== =========== ========== ====== =========== ======= =========
-``sxb_ing``    6,942  0.47  +37 / 0     +37 / 0    +268 / 0    +24 / 0    0      equal       2.4     13
-``sxb_voq``    51,340 0.43  +18 / 0     +33 / 0    +338 / 0    +23 / 0    0      equal       12.2    123
-``sxb_egr``    31,005 0.42  +271 / 0    +32 / 0    +366 / 0    +19 / 0    0      equal       6.3     53
-``sxb_xbar``   23,681 0.58  +817 / 0    +44 / 0    +906 / 0    +16 / 0    0      equal       6.5     23
-``sxb_seq``    8,789  0.48  +70 / 0     +30 / 0    +545 / 0    +23 / 0    0      equal       3.1     19
-``sxb_csr``    32,225 0.44  +161 / 0    +52 / 0    +601 / 0    +22 / 0    0      equal       5.4     55
-array, RADIX 4 32,405 0.53  +110 / 0    +39 / 0    +296 / 0    +24 / 0    0      equal       10.0    98
+``sxb_ing``    6,942  0.47  +37 / 0     +37 / 0    +268 / 0    +24 / 0    0      equal       2.2     8
+``sxb_voq``    51,557 0.43  -2 / -4     +34 / 0    +322 / 0    +22 / 0    0      equal       10.6    70
+``sxb_egr``    31,365 0.42  +277 / 0    +27 / 0    +365 / 0    +18 / 0    0      equal       6.2     47
+``sxb_xbar``   23,681 0.58  +817 / 0    +44 / 0    +906 / 0    +16 / 0    0      equal       3.3     13
+``sxb_seq``    8,789  0.48  +70 / 0     +30 / 0    +545 / 0    +23 / 0    0      equal       2.3     14
+``sxb_csr``    32,225 0.44  +161 / 0    +52 / 0    +601 / 0    +22 / 0    0      equal       4.0     33
+array, RADIX 4 32,257 0.54  +109 / 0    +34 / 0    +314 / 0    +22 / 0    0      equal       4.3     68
 ============== ====== ===== =========== ========== =========== ========== ====== =========== ======= =========
 
 ``sxb_voq`` and ``sxb_egr`` hold two macros each (``fakeram7_256x256``
 and ``fakeram7_256x32`` for the cell data of the input buffer, two
 ``fakeram7_256x256`` for the reassembly buffer). Every signal net of every
 block has wires, the router reports no DRC violation and no antenna
-violation, and every routed netlist was proved equal to its RTL. No block
-has a negative slack at either corner. The closest paths are the
-admission outputs of ``sxb_voq`` (``voq_adm_group``, ``voq_adm_len``,
-+18 ps at WC against a third of the period outside the port), the same
-paths that failed by 114 ps with the port delays on ``clk``. Between its
-own registers ``sxb_voq`` has +40 ps.
+violation, and every routed netlist was proved equal to its RTL.
+
+``make pnr`` fails on one block. ``sxb_voq`` misses setup at WC by 2.2 ps
+on three admission outputs (``voq_adm_len[15]``, ``voq_adm_group[13]`` and
+``voq_adm_group[8]``, 4.1 ps in total), against a third of the period
+outside the port. The worst path starts at the multicast lane's candidate
+class (``u_mc.cand1_class_q``) and runs through 21 cells of the admission
+length and group logic to the port, and it arrives at 1235 ps against a
+required time of 1233 ps. On commit ``25c5ff0`` the same outputs had
++18 ps, which is the best figure for them so far. The resizer could not
+close the path before routing either (-30 ps after the clock tree, -24 ps
+after global routing), so the path has to be shortened in the RTL, not
+by a flow setting. The paths that end at registers of ``sxb_voq`` have
++36 ps at WC.
+
+Part of this path may be pessimism of the constraints. The launching
+register sits 228 ps down the clock tree at WC, while the port's capture
+clock arrives at 118 ps in the report. The virtual clock has one source
+latency for both corners (146 ps early and 260 ps late in the final
+constraints), and the router warns that ports then read worse than they
+are. A mode per corner would give each corner its own latency. We have not
+tried that, and the figure above is the one the target checks.
+
+The units that did not change since the previous layout (``sxb_ing``,
+``sxb_xbar``, ``sxb_seq`` and ``sxb_csr``) came out with the same cells and
+slacks as on commit ``25c5ff0``.
 
 What was run and what was not
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The layout ran on the RTL of commit ``25c5ff0``. Later in the same release
-``sxb_voq``, ``sxb_egr`` and ``sxb_xpt`` changed (the reserved length carried
-with the row accept report, a header word broken in a cell and the drain
-after an uncorrectable word). ``make synth`` has run again on the RTL as it
-stands (Results above), and these three blocks have not been laid out again
-since.
+The layout ran on RTL commit ``37b3071``, which holds the changes to
+``sxb_voq``, ``sxb_egr`` and ``sxb_xpt`` since the previous layout on
+commit ``25c5ff0`` (the reserved length carried with the row accept
+report, a header word broken in a cell and the drain after an
+uncorrectable word). ``make synth`` ran on the same RTL (Results above).
 
-The netlist test passed on the flat synthesized build (9.2 minutes of
-synthesis, 0.9 minutes of simulation): the control outputs were unknown
-before the reset and known in every cycle after it, and all 96 packets
-came out intact in 1,144 cycles.
+The netlist test passed on the flat synthesized build (789,857 cells,
+5.5 minutes of synthesis, 0.5 minutes of simulation): the control outputs
+were unknown before the reset and known in every cycle after it, and all
+96 packets came out intact in 1,144 cycles.
 
-``make pnr`` ran in full once as described. Two earlier runs of the first
-blocks, one with 50 ps of hold uncertainty and both with the port delays
-on ``clk``, gave the figures quoted under Constraints and were then
-stopped. The equivalence checks compare each routed netlist with its RTL
-in mode ``replace`` with registers free (Tools, Layout), so they prove
-that every power-up of the netlist acts as one of the RTL, and the macros
-are compared at their pins.
+Every step of ``make pnr`` ran once on this RTL, as described under
+Results. The figures quoted under Constraints come from two runs of the
+first blocks on earlier RTL, one with 50 ps of hold uncertainty and both
+with the port delays on ``clk``, which were then stopped. The equivalence
+checks compare each routed netlist with its RTL in mode ``replace`` with
+registers free (Tools, Layout), so they prove that every power-up of the
+netlist acts as one of the RTL, and the macros are compared at their pins.
 
 These were not run or not checked:
 
