@@ -109,9 +109,9 @@ on RTL commit ``37b3071``. That RTL carries the reserved length on the row
 accept report, the drain of an input after an uncorrectable word and the
 egress packet end by reserved cell count. The machine was the shared one
 with 8 cores, at a load average of 30 to 50 through most of the run. The
-whole target took 75 minutes, and no run went above 5.6 GB. On an idle
-machine the same target took 24.7 minutes on earlier RTL, so most of the
-difference is the load.
+whole target took 75 minutes, and no run went above 5.6 GB. The previous
+run took 24.7 minutes on earlier RTL. The RTL changes are small, so most
+of the difference is the load on the machine.
 
 ========= ========= ========= ================ ==================== ======= =======
 Run       Cells     Registers Worst slack (ps) Layout estimate (ps) Minutes Peak GB
@@ -157,8 +157,8 @@ steps, gave -595 ps for the grant step and +414 ps for the accept step in
 the ``sxb_xpt`` run, and -1041 ps and +207 ps in the ``sxb_top`` run. The
 tile itself is unchanged between the two commits, so these differences come
 from the array around it and from how synthesis placed its buffers. The
-worst path of ``sxb_voq`` is now its write data into the cell memory
-(-403 ps), where it was -271 ps before. The first tile design, measured on
+worst slack of the ``sxb_voq`` run went from -271 ps to -403 ps, and its
+worst path is now the write data into the cell memory. The first tile design, measured on
 commit ``aca537c``, gave -424 ps for the grant step and -192 ps for the
 accept step in the ``sxb_xpt`` run, and -335 ps and -135 ps in the
 ``sxb_top`` run.
