@@ -1,13 +1,15 @@
 # Crosspoint array with its arbiters alone. At RADIX 16 the array has about
 # 475,000 cells, so make pnr lays it out at RADIX 4 (16 tiles), the largest
 # array under 40,000 cells, from the same RTL and constraints.
-PNR_DIR := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))..)
+# Not PNR_DIR: the top Makefile passes that name down when it is set on
+# its command line, and the constraints would then be looked for there
+PNR_SETUP_DIR := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))..)
 
 export PLATFORM = asap7
 export DESIGN_NAME = $(PNR_UNIT)
 export DESIGN_NICKNAME = xpt16_$(PNR_UNIT)
 export SYNTH_NETLIST_FILES = $(PNR_NETLIST)
-export SDC_FILE = $(PNR_DIR)/sxb_pnr.sdc
+export SDC_FILE = $(PNR_SETUP_DIR)/sxb_pnr.sdc
 
 # Slow corner for the flow, both corners for every timing report
 export CORNER = WC
@@ -23,5 +25,5 @@ export CORE_MARGIN = 2
 export HOLD_SLACK_MARGIN = 20
 
 # Reset cut from timing while the floorplan repairs, see reset_cut.sdc
-export PRE_FLOORPLAN_TCL = $(PNR_DIR)/reset_cut.sdc
-export POST_FLOORPLAN_TCL = $(PNR_DIR)/reset_timed.tcl
+export PRE_FLOORPLAN_TCL = $(PNR_SETUP_DIR)/reset_cut.sdc
+export POST_FLOORPLAN_TCL = $(PNR_SETUP_DIR)/reset_timed.tcl
