@@ -227,10 +227,11 @@ Weaknesses
   another is never timed in full after layout. The synthesis of the
   default build shows such paths failing (Sullana-XBAR synthesis, Failing
   paths).
-* The tile array is laid out at RADIX 4 only. Neither the array of the
-  RADIX 8 build (119,500 cells) nor the array at RADIX 16 (475,217 cells)
-  was laid out, and the grant step's column prefix tree is 4 tiles long in
-  the layout against 8 and 16 in those builds.
+* ``make pnr`` lays the tile array out at RADIX 4, where the grant step's
+  column prefix tree is 4 tiles long against 16 in the array at RADIX 16
+  (475,217 cells), which was never laid out. The array of the RADIX 8
+  build (124,628 cells) was laid out once outside the target and met at
+  both corners (Sullana-XBAR synthesis, Array at RADIX 8).
 * The top-level RTL testbench reaches into the design by hierarchical
   names and does not build on a netlist. The synthesized RADIX 8 netlist
   runs a testbench of its own (unicast traffic and the start from unknown

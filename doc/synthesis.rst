@@ -277,7 +277,7 @@ RADIX 8 build, flat       789,857        its units, from ``r8/config.mk``
 ``sxb_xbar``              12,824         whole
 ``sxb_seq``               6,763          whole
 ``sxb_csr``               27,138         whole
-``sxb_xpt`` at RADIX 8    119,500        not laid out, see the array below
+``sxb_xpt`` at RADIX 8    124,628        once by hand, outside ``make pnr``
 array at RADIX 16         475,217        the array at RADIX 4 (16 tiles), 29,706
                                          cells, from ``xpt16/config.mk``
 ========================= ============== ============================================
@@ -440,6 +440,34 @@ The units that did not change since the previous layout (``sxb_ing``,
 ``sxb_xbar``, ``sxb_seq`` and ``sxb_csr``) came out with the same cells and
 slacks as on commit ``25c5ff0``.
 
+Array at RADIX 8
+~~~~~~~~~~~~~~~~
+
+After the target, we laid the array of the RADIX 8 build out once with the
+same step (``make pnr-xpt16.sxb_xpt PNR_PARAMS_xpt16=RADIX=8``), on the same
+RTL and under the same limits. Its synthesis gave 124,628 cells (the
+119,500 above were counted on earlier RTL). It routed with every signal
+net wired, no DRC violation and no antenna violation:
+
+============== ======= ===== =========== ========== =========== ========== ====== =========== =======
+Block          Cells   Util  Setup WC    Hold WC    Setup BC    Hold BC    DRC    Equivalence Minutes
+============== ======= ===== =========== ========== =========== ========== ====== =========== =======
+array, RADIX 8 136,091 0.53  +34 / 0     +39 / 0    +224 / 0    +19 / 0    0      equal       12.9
+============== ======= ===== =========== ========== =========== ========== ====== =========== =======
+
+The closest paths are the row flush adjustments at the port
+(``xpt_row_flush_adj``, +34 ps against the port budget), and the worst
+path between registers ends at a tile's snapshot (``tile_hc_pos_q``,
++62 ps). The grant step's column prefix tree is 8 tiles long here, against
+4 in the RADIX 4 array, and still meets. The routed netlist was proved
+equal to its RTL in 119 s, and no step went above 2.1 GB.
+
+``make pnr`` still lays the array out at RADIX 4. The RADIX 8 array is
+closer to the specification's RADIX 16 and would be the better choice, but
+it ran once, by hand, after the target, and it takes about three times as
+long. A change of the target's configuration should come with a full run
+of the target, and we have not made one with it.
+
 What was run and what was not
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -470,4 +498,5 @@ These were not run or not checked:
 * The routed netlists run in no simulation. The netlist test runs on the
   flat synthesized netlist of the whole build, with zero-delay cell models
   (no SDF).
-* The array of the RADIX 8 build and the array at RADIX 16, see Sizes.
+* The array at RADIX 16, see Sizes. The array of the RADIX 8 build was
+  laid out once outside the target (Array at RADIX 8).
