@@ -19,16 +19,30 @@ Targets missed
   of a key maximum, the keys held in flops beside the snapshot), the second
   attempt at the clock after the first tile design. Best figures per path
   group, all from ``make synth``: the accept step meets with 414 ps to
-  spare in the array run (it missed by 192 ps before). The grant step
-  misses by 424 ps at best, in the array run of the first design, and by
-  595 ps in that of the second, through the column prefix tree from the
-  row's matched state (``xpt_row_en_q``). In the default build it misses by
-  1041 ps, and the sequencer's credit update by 1091 ps, both fed by
-  unbuffered broadcasts. The column rooms reach the tile snapshot up to
-  402 ps late, the ingress allocation runs combinationally into the input
-  buffer for about one and a half cycles (-832 ps), and ``sxb_voq``,
-  ``sxb_seq`` and ``sxb_csr`` miss by 143, 17 and 56 ps between their own
-  registers.
+  spare in the array run on commit ``8a1b1d1`` and with 378 ps on the RTL
+  as it stands (it missed by 192 ps in the first design). The grant step
+  misses by 424 ps at best, in the array run of the first design. On the
+  RTL of commit ``37b3071`` it misses by 549 ps in the array run, through the column
+  prefix tree from the row's matched state (``xpt_row_en_q``), and by
+  904 ps in the default build. The worst path of the default build is the
+  sequencer's admission read (``u_adm.read_class_q``, -946 ps), fed by the
+  unbuffered ``phase_q`` broadcast, and the credit update misses by 715 ps.
+  The column rooms reach the tile snapshot up to 361 ps late, the ingress
+  allocation and abort run combinationally into the input buffer for about
+  one and a half cycles (-831 ps), the input buffer's write data misses
+  its memory by 403 ps through the SECDED encoder against the port budget,
+  and ``sxb_voq``, ``sxb_seq`` and ``sxb_csr`` miss by 136, 17 and 56 ps
+  between their own registers.
+* Layout of ``sxb_voq``. ``make pnr`` fails on the RTL of commit ``37b3071``,
+  because the routed ``sxb_voq`` misses setup at WC by 2.2 ps on three
+  admission outputs (``voq_adm_len``, ``voq_adm_group``), against a third
+  of the period outside the port. The path runs from the multicast lane's
+  candidate class (``u_mc.cand1_class_q``) through 21 cells to the port,
+  and the router's timing repair ended 24 ps short before routing. The
+  best figure is +18 ps, on commit ``25c5ff0`` before the latest changes
+  to the input buffer. Every other block meets setup and hold at both
+  corners, routes without DRC violations and is proved equal to its RTL,
+  and the netlist test passes.
 * Verilator's lint of the default RADIX 64 build needs about 20 GB and ran
   for more than half an hour without finishing, so CI reads that build with
   slang only. ``make lint-full`` adds the Verilator run and has not
@@ -188,26 +202,33 @@ Weaknesses
   reports the pass as a failure.
 * Software must wait for ``FLUSH_DONE`` before it enables a disabled port
   again. Nothing in the block enforces it.
-* ``make pnr`` and ``make synth`` ran on the RTL before the last changes
-  to ``sxb_voq``, ``sxb_egr`` and ``sxb_xpt`` (the reserved length on the
-  row accept report, the header and drain rules after an uncorrectable
-  word). Their figures have not been measured again on the RTL as it
-  stands. Only ``sxb_egr`` was synthesized again alone (``make
+* ``make synth`` and ``make pnr`` ran on the RTL of commit ``37b3071``,
+  before the egress checks on arriving cells, the first-cell flag of
+  ``sxb_voq`` in one register and the wait of ``FLUSH_DONE`` for the
+  output's purge. Only ``sxb_egr`` was synthesized again alone (``make
   synth-sxb_egr``, one run each on the RTL before and after its checks on
   arriving cells). Its worst register-to-register slack fell from +137 to
   +32 ps, on the context read into the last-cell flags, and its worst slack
   from the crossbar inputs, with a third of the period left outside every
   port, from -83 to -137 ps, through the open flags into the free-list
   head. The layout estimate went from +0 to +3 ps.
+* ``make pnr`` gives the port delays of a block on one virtual clock,
+  whose source latency spans both corners, so the setup check of an output
+  can take an earlier latency at WC than the tree gives there. The worst
+  path of ``sxb_voq`` is launched 228 ps down the tree and captured at the
+  port at 118 ps (Sullana-XBAR synthesis, Results under Place and route).
+  A mode per corner would give each corner its own latency, and has not
+  been tried.
 * ``make pnr`` lays out the RADIX 8 build unit by unit, each unit against
   port budgets of a third of the period, so a path from one unit into
   another is never timed in full after layout. The synthesis of the
   default build shows such paths failing (Sullana-XBAR synthesis, Failing
   paths).
-* The tile array is laid out at RADIX 4 only. Neither the array of the
-  RADIX 8 build (119,500 cells) nor the array at RADIX 16 (475,217 cells)
-  was laid out, and the grant step's column prefix tree is 4 tiles long in
-  the layout against 8 and 16 in those builds.
+* ``make pnr`` lays the tile array out at RADIX 4, where the grant step's
+  column prefix tree is 4 tiles long against 16 in the array at RADIX 16
+  (475,217 cells), which was never laid out. The array of the RADIX 8
+  build (124,628 cells) was laid out once outside the target and met at
+  both corners (Sullana-XBAR synthesis, Array at RADIX 8).
 * The top-level RTL testbench reaches into the design by hierarchical
   names and does not build on a netlist. The synthesized RADIX 8 netlist
   runs a testbench of its own (unicast traffic and the start from unknown

@@ -104,29 +104,33 @@ real only if the driving unit is that late.
 Results
 -------
 
-Every figure below was measured by ``make synth`` on RTL commit
-``8a1b1d1``, which holds the restructured grant and accept steps and the
-flush and reinitialization logic, on a shared machine with 8 cores. The
-whole target took 24.7 minutes, and no run went above 5.5 GB.
+Every figure below was measured by ``make synth`` with ``SYNTH_THREADS=4``
+on RTL commit ``37b3071``. That RTL carries the reserved length on the row
+accept report, the drain of an input after an uncorrectable word and the
+egress packet end by reserved cell count. The machine was the shared one
+with 8 cores, at a load average of 30 to 50 through most of the run. The
+whole target took 75 minutes, and no run went above 5.6 GB. The previous
+run took 24.7 minutes on earlier RTL. The RTL changes are small, so most
+of the difference is the load on the machine.
 
 ========= ========= ========= ================ ==================== ======= =======
 Run       Cells     Registers Worst slack (ps) Layout estimate (ps) Minutes Peak GB
 ========= ========= ========= ================ ==================== ======= =======
 sxb_tile  1,843     208       +18              +35                  0.0     0.1
 sxb_ing   5,945     1,589     -5               +18                  0.0     0.1
-sxb_voq   111,244   22,191    -271             -176                 0.7     0.7
-sxb_egr   33,130    6,680     -116             +16                  0.2     0.2
-sxb_xbar  609,198   70,624    +532             +201                 1.2     2.2
-sxb_seq   64,862    7,191     -166             +48                  0.3     0.4
-sxb_csr   130,435   37,811    -150             +34                  0.4     0.8
-sxb_xpt   8,506,548 857,514   -595             -34                  6.9     4.9
-sxb_top   8,776,097 902,131   -1091            -299                 9.4     5.5
+sxb_voq   113,619   22,209    -403             -168                 1.4     0.7
+sxb_egr   33,162    6,679     -83              +0                   0.4     0.2
+sxb_xbar  609,198   70,624    +532             +201                 4.9     2.2
+sxb_seq   64,862    7,191     -166             +48                  1.0     0.4
+sxb_csr   130,435   37,811    -150             +34                  1.3     0.8
+sxb_xpt   8,655,655 857,514   -549             -60                  26.5    4.9
+sxb_top   8,880,909 902,131   -946             -415                 27.5    5.6
 ========= ========= ========= ================ ==================== ======= =======
 
 ``sxb_xpt`` is the tile array at RADIX 64. The cells of ``sxb_top`` include
 its 4,096 tiles and count each black box as one cell. Writing the models
-took 0.5 minutes for ``sxb_ing``, 0.9 for ``sxb_voq``, 0.2 for ``sxb_egr``
-and 3.6 for ``sxb_xbar``.
+took 0.8 minutes for ``sxb_ing``, 1.7 for ``sxb_voq``, 0.5 for ``sxb_egr``
+and 5.7 for ``sxb_xbar``.
 
 Register-to-register worst slack of every unit, with the grant and accept
 steps of the tile:
@@ -136,22 +140,28 @@ Unit or step                 Run                    Worst slack (ps)
 ============================ ====================== =======================
 sxb_tile                     sxb_tile               +18
 sxb_ing                      sxb_ing                +79
-sxb_voq                      sxb_voq                -143
-sxb_egr                      sxb_egr                +247
+sxb_voq                      sxb_voq                -136
+sxb_egr                      sxb_egr                +137
 sxb_xbar                     sxb_xbar               +951
 sxb_seq                      sxb_seq                -17
 sxb_csr                      sxb_csr                -56
-grant step, RADIX 64         sxb_xpt                -595
-accept step, RADIX 64        sxb_xpt                +414
-paths between units          sxb_top                -1091
-grant step, RADIX 64         sxb_top                -1041
-accept step, RADIX 64        sxb_top                +207
+grant step, RADIX 64         sxb_xpt                -549
+accept step, RADIX 64        sxb_xpt                +378
+paths between units          sxb_top                -946
+grant step, RADIX 64         sxb_top                -904
+accept step, RADIX 64        sxb_top                +99
 ============================ ====================== =======================
 
-The first tile design, measured the same way on commit ``aca537c``, gave
--424 ps for the grant step and -192 ps for the accept step in the
-``sxb_xpt`` run, and -335 ps and -135 ps in the ``sxb_top`` run. The
-restructured accept step meets the clock, and the grant step still misses.
+The previous run, on commit ``8a1b1d1`` with the same grant and accept
+steps, gave -595 ps for the grant step and +414 ps for the accept step in
+the ``sxb_xpt`` run, and -1041 ps and +207 ps in the ``sxb_top`` run. The
+tile itself is unchanged between the two commits, so these differences come
+from the array around it and from how synthesis placed its buffers. The
+worst slack of the ``sxb_voq`` run went from -271 ps to -403 ps, and its
+worst path is now the write data into the cell memory. The first tile design, measured on
+commit ``aca537c``, gave -424 ps for the grant step and -192 ps for the
+accept step in the ``sxb_xpt`` run, and -335 ps and -135 ps in the
+``sxb_top`` run.
 
 Failing paths
 -------------
@@ -163,35 +173,49 @@ instances aside). These are the worst pairs of the default build per unit:
 ========= ========== ====== =============================== ==================================
 Unit      Slack (ps) Levels Start                           End
 ========= ========== ====== =============================== ==================================
-sxb_seq   -1091      28     ``u_seq.phase_q``               ``u_col.credit_q``
-sxb_tile  -1041      38     ``u_xpt.xpt_row_en_q``          ``u_garb.garb_mc_q`` (grant step)
-sxb_voq   -832              ``u_ing`` (model)               ``u_voq/ing_alloc``
-sxb_csr   -813              ``u_seq.phase_q``               ``u_grp.rd_valid_q``
-sxb_ing   -214              ``u_csr.u_grp.live_q``          ``u_ing/csr_grp_live``
-sxb_xpt   -204              ``u_tile/tile_uc_one_q``        ``xpt_lane_left_q``
-sxb_egr   -57               ``u_csr.port_en_active_q``      ``u_egr/csr_port_en``
+sxb_seq   -946       32     ``u_seq.phase_q``               ``u_adm.read_class_q``
+sxb_tile  -904       41     ``u_xpt.xpt_row_en_q``          ``u_garb.garb_hold_q`` (grant step)
+sxb_voq   -831              ``u_ing`` (model)               ``u_voq/ing_abort``
+sxb_xpt   -314              ``u_tile/tile_uc_one_q``        ``xpt_lane_left_q``
+sxb_csr   -285              ``u_ing`` (model)               ``u_csr.ev_rx_pkt_q``
+sxb_ing   -213              ``u_csr.u_grp.live_q``          ``u_ing/csr_grp_live``
+sxb_top   -98               ``u_csr.port_en_active_q``      ``m_axis_tvalid``
+sxb_egr   -39               ``u_csr.port_en_active_q``      ``u_egr/csr_port_en``
 ========= ========== ====== =============================== ==================================
 
-In the array run alone the grant step fails by 595 ps from the row's
+The sequencer's credit update, the worst pair of the previous run at
+-1091 ps from ``u_seq.phase_q``, now fails by 715 ps from the admission's
+``flight_lane_q``. The worst pair of ``sxb_csr`` used to be the group table
+read (-813 ps), and no longer appears.
+
+In the array run alone the grant step fails by 549 ps from the row's
 matched state (``xpt_row_en_q``, 33 levels) through the column prefix tree
 of 64 tiles, and the column rooms (``seq_col_room0``, ``seq_col_roomn``)
-reach the tile snapshot up to 402 ps late against a third of the period
-outside the port.
+reach the tile snapshot up to 361 ps late against a third of the period
+outside the port. The worst pair of ``sxb_voq`` alone runs from the write
+data input (``ing_wr_data``) through the SECDED encoder into the data
+macro, 7 levels of full-adder cells, and misses by 403 ps against the same
+third of the period.
 
 Some of these need care when read:
 
 * A path that starts at ``u_seq.phase_q``, ``u_csr.port_en_active_q`` or
   ``u_csr.u_grp.live_q`` runs through a net that also goes into the black
   boxes of the per-port units, and synthesis leaves such nets unbuffered, so
-  these slacks are worse than layout will make them. In the first design
-  the worst of them spent 810 ps in one inverter driving 198 loads and would
-  still have failed by about 150 ps with that net buffered.
+  these slacks are worse than layout will make them. The worst path of this
+  run spends 821 ps in one inverter driving 199 loads on ``phase_q``. With a
+  buffer tree of about 100 ps in its place, it would still miss by about
+  220 ps.
 * The paths from ``sxb_ing`` into ``sxb_voq`` (``ing_alloc``,
   ``ing_abort``, ``ing_commit``) are combinational across both units and
-  take about one and a half cycles, so one side needs a register.
-* The grant step in the default build fails by 1041 ps, more than in the
+  take about one and a half cycles, so one side needs a register. The
+  received-packet event into ``sxb_csr`` (``ing_rx_pkt``) is the same
+  signal as ``ing_commit``, which is why it misses by 285 ps at the event
+  register.
+* The grant step in the default build fails by 904 ps, more than in the
   array run, because there the row's matched state and the rooms come from
   the real sequencer and its unbuffered broadcasts instead of port budgets.
+  Its worst path has 41 levels and no single slow cell.
 
 Place and route
 ---------------
@@ -234,27 +258,27 @@ proof, or a netlist test that does not pass.
 Sizes
 ~~~~~
 
-We counted the cells of synthesis first. The RADIX 8 build has 791,253
+We counted the cells of synthesis first. The RADIX 8 build has 789,857
 cells flat and the array at RADIX 16 has 475,217, so both are past
 the 40,000 cells up to which the specification asks for a block whole. We
 lay the RADIX 8 build out unit by unit and the array at a reduced size.
 The counts are those of ``make pnr``'s own synthesis, but for the two
-arrays, which come from trial syntheses (the array at RADIX 16 with the
-constraints of ``syn/sxb.sdc``):
+arrays, which come from trial syntheses on earlier RTL (the array at
+RADIX 16 with the constraints of ``syn/sxb.sdc``):
 
 ========================= ============== ============================================
 Block                     Synthesis      Laid out as
                           cells
 ========================= ============== ============================================
-RADIX 8 build, flat       791,253        its units, from ``r8/config.mk``
+RADIX 8 build, flat       789,857        its units, from ``r8/config.mk``
 ``sxb_ing``               5,377          whole
-``sxb_voq``               45,331         whole
-``sxb_egr``               28,684         whole
+``sxb_voq``               45,590         whole
+``sxb_egr``               28,894         whole
 ``sxb_xbar``              12,824         whole
 ``sxb_seq``               6,763          whole
 ``sxb_csr``               27,138         whole
-``sxb_xpt`` at RADIX 8    119,500        not laid out, see the array below
-array at RADIX 16         475,217        the array at RADIX 4 (16 tiles), 29,732
+``sxb_xpt`` at RADIX 8    124,628        once by hand, outside ``make pnr``
+array at RADIX 16         475,217        the array at RADIX 4 (16 tiles), 29,706
                                          cells, from ``xpt16/config.mk``
 ========================= ============== ============================================
 
@@ -263,7 +287,7 @@ constraints, with the unit's name in ``PNR_UNIT``. ``sxb_ing``, ``sxb_voq``
 and ``sxb_egr`` are laid out once, for port 0, because ``PORT_ID`` only
 selects a constant (the port's own enable bit, its source number and its
 own multicast member). ``sxb_top`` holds no logic of its own. ``sxb_voq``
-is 13% over the 40,000 cells and is still taken whole, because its parts
+is 14% over the 40,000 cells and is still taken whole, because its parts
 share the input buffer's memories and its read pipeline, and a split would
 put budgets on paths that stay inside one unit. The array is the only
 part that grows with RADIX squared, and RADIX 4 is the largest array under
@@ -357,63 +381,114 @@ different), while the unchanged netlist passed.
 Results
 ~~~~~~~
 
-Every figure below comes from one run of ``make pnr`` with
-``PNR_THREADS=4`` on RTL commit ``25c5ff0``, on the shared 8-core machine
-at a load average of about 50. The whole target took 64 minutes. No
-synthesis, flow, report or simulation step went above 2.5 GB, and the
-equivalence checks, which run under their own limit of 10 GB, were not
-measured. Slacks are in ps, as worst / total negative, from the extracted
-parasitics of the routed layout. Cells are
-those of the routed layout without fillers, taps and decaps, so they
-include the buffers of the resizer, the clock tree and the hold repair.
-Utilization is the cell area over the core area, macros and taps
-included. Minutes count synthesis, the flow and the timing report, and
-the equivalence check follows in seconds.
+Every figure below comes from one run of the steps of ``make pnr`` with
+``PNR_THREADS=4`` on RTL commit ``37b3071``, on the shared 8-core machine
+at a load average of 30 to 40. We ran the blocks that changed since the
+previous layout first, then the netlist test and then the unchanged units,
+so that the changed parts had figures even if the run were stopped. The
+steps and the summary are those of the target, in another order. The whole
+run took 43 minutes. No synthesis, flow, report or simulation step went
+above 2.5 GB, and the equivalence checks, which run under their own limit
+of 10 GB, were not measured. Slacks are in ps, as worst / total negative,
+from the extracted parasitics of the routed layout. Cells are those of the
+routed layout without fillers, taps and decaps, so they include the
+buffers of the resizer, the clock tree and the hold repair. Utilization is
+the cell area over the core area, macros and taps included. Minutes count
+synthesis, the flow and the timing report, and the equivalence check
+follows in seconds.
 
 ============== ====== ===== =========== ========== =========== ========== ====== =========== ======= =========
 Block          Cells  Util  Setup WC    Hold WC    Setup BC    Hold BC    DRC    Equivalence Minutes Equiv (s)
 ============== ====== ===== =========== ========== =========== ========== ====== =========== ======= =========
-``sxb_ing``    6,942  0.47  +37 / 0     +37 / 0    +268 / 0    +24 / 0    0      equal       2.4     13
-``sxb_voq``    51,340 0.43  +18 / 0     +33 / 0    +338 / 0    +23 / 0    0      equal       12.2    123
-``sxb_egr``    31,005 0.42  +271 / 0    +32 / 0    +366 / 0    +19 / 0    0      equal       6.3     53
-``sxb_xbar``   23,681 0.58  +817 / 0    +44 / 0    +906 / 0    +16 / 0    0      equal       6.5     23
-``sxb_seq``    8,789  0.48  +70 / 0     +30 / 0    +545 / 0    +23 / 0    0      equal       3.1     19
-``sxb_csr``    32,225 0.44  +161 / 0    +52 / 0    +601 / 0    +22 / 0    0      equal       5.4     55
-array, RADIX 4 32,405 0.53  +110 / 0    +39 / 0    +296 / 0    +24 / 0    0      equal       10.0    98
+``sxb_ing``    6,942  0.47  +37 / 0     +37 / 0    +268 / 0    +24 / 0    0      equal       2.2     8
+``sxb_voq``    51,557 0.43  -2 / -4     +34 / 0    +322 / 0    +22 / 0    0      equal       10.6    70
+``sxb_egr``    31,365 0.42  +277 / 0    +27 / 0    +365 / 0    +18 / 0    0      equal       6.2     47
+``sxb_xbar``   23,681 0.58  +817 / 0    +44 / 0    +906 / 0    +16 / 0    0      equal       3.3     13
+``sxb_seq``    8,789  0.48  +70 / 0     +30 / 0    +545 / 0    +23 / 0    0      equal       2.3     14
+``sxb_csr``    32,225 0.44  +161 / 0    +52 / 0    +601 / 0    +22 / 0    0      equal       4.0     33
+array, RADIX 4 32,257 0.54  +109 / 0    +34 / 0    +314 / 0    +22 / 0    0      equal       4.3     68
 ============== ====== ===== =========== ========== =========== ========== ====== =========== ======= =========
 
 ``sxb_voq`` and ``sxb_egr`` hold two macros each (``fakeram7_256x256``
 and ``fakeram7_256x32`` for the cell data of the input buffer, two
 ``fakeram7_256x256`` for the reassembly buffer). Every signal net of every
 block has wires, the router reports no DRC violation and no antenna
-violation, and every routed netlist was proved equal to its RTL. No block
-has a negative slack at either corner. The closest paths are the
-admission outputs of ``sxb_voq`` (``voq_adm_group``, ``voq_adm_len``,
-+18 ps at WC against a third of the period outside the port), the same
-paths that failed by 114 ps with the port delays on ``clk``. Between its
-own registers ``sxb_voq`` has +40 ps.
+violation, and every routed netlist was proved equal to its RTL.
+
+``make pnr`` fails on one block. ``sxb_voq`` misses setup at WC by 2.2 ps
+on three admission outputs (``voq_adm_len[15]``, ``voq_adm_group[13]`` and
+``voq_adm_group[8]``, 4.1 ps in total), against a third of the period
+outside the port. The worst path starts at the multicast lane's candidate
+class (``u_mc.cand1_class_q``) and runs through 21 cells of the admission
+length and group logic to the port, and it arrives at 1235 ps against a
+required time of 1233 ps. On commit ``25c5ff0`` the same outputs had
++18 ps, which is the best figure for them so far. The resizer could not
+close the path before routing either (-30 ps after the clock tree, -24 ps
+after global routing), so the path has to be shortened in the RTL, not
+by a flow setting. The paths that end at registers of ``sxb_voq`` have
++36 ps at WC.
+
+Part of this path may be pessimism of the constraints. The launching
+register sits 228 ps down the clock tree at WC, while the port's capture
+clock arrives at 118 ps in the report. The virtual clock has one source
+latency for both corners (146 ps early and 260 ps late in the final
+constraints), and the router warns that ports then read worse than they
+are. A mode per corner would give each corner its own latency. We have not
+tried that, and the figure above is the one the target checks.
+
+The units that did not change since the previous layout (``sxb_ing``,
+``sxb_xbar``, ``sxb_seq`` and ``sxb_csr``) came out with the same cells and
+slacks as on commit ``25c5ff0``.
+
+Array at RADIX 8
+~~~~~~~~~~~~~~~~
+
+After the target, we laid the array of the RADIX 8 build out once with the
+same step (``make pnr-xpt16.sxb_xpt PNR_PARAMS_xpt16=RADIX=8``), on the same
+RTL and under the same limits. Its synthesis gave 124,628 cells (the
+119,500 above were counted on earlier RTL). It routed with every signal
+net wired, no DRC violation and no antenna violation:
+
+============== ======= ===== =========== ========== =========== ========== ====== =========== =======
+Block          Cells   Util  Setup WC    Hold WC    Setup BC    Hold BC    DRC    Equivalence Minutes
+============== ======= ===== =========== ========== =========== ========== ====== =========== =======
+array, RADIX 8 136,091 0.53  +34 / 0     +39 / 0    +224 / 0    +19 / 0    0      equal       12.9
+============== ======= ===== =========== ========== =========== ========== ====== =========== =======
+
+The closest paths are the row flush adjustments at the port
+(``xpt_row_flush_adj``, +34 ps against the port budget), and the worst
+path between registers ends at a tile's snapshot (``tile_hc_pos_q``,
++62 ps). The grant step's column prefix tree is 8 tiles long here, against
+4 in the RADIX 4 array, and still meets. The routed netlist was proved
+equal to its RTL in 119 s, and no step went above 2.1 GB.
+
+``make pnr`` still lays the array out at RADIX 4. The RADIX 8 array is
+closer to the specification's RADIX 16 and would be the better choice, but
+it ran once, by hand, after the target, and it takes about three times as
+long. A change of the target's configuration should come with a full run
+of the target, and we have not made one with it.
 
 What was run and what was not
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The layout ran on the RTL of commit ``25c5ff0``. Later in the same release
-``sxb_voq``, ``sxb_egr`` and ``sxb_xpt`` changed (the reserved length carried
-with the row accept report, a header word broken in a cell and the drain
-after an uncorrectable word), and these three have not been laid out or
-synthesized again since.
+The layout ran on RTL commit ``37b3071``, which holds the changes to
+``sxb_voq``, ``sxb_egr`` and ``sxb_xpt`` since the previous layout on
+commit ``25c5ff0`` (the reserved length carried with the row accept
+report, a header word broken in a cell and the drain after an
+uncorrectable word). ``make synth`` ran on the same RTL (Results above).
 
-The netlist test passed on the flat synthesized build (9.2 minutes of
-synthesis, 0.9 minutes of simulation): the control outputs were unknown
-before the reset and known in every cycle after it, and all 96 packets
-came out intact in 1,144 cycles.
+The netlist test passed on the flat synthesized build (789,857 cells,
+5.5 minutes of synthesis, 0.5 minutes of simulation): the control outputs
+were unknown before the reset and known in every cycle after it, and all
+96 packets came out intact in 1,144 cycles.
 
-``make pnr`` ran in full once as described. Two earlier runs of the first
-blocks, one with 50 ps of hold uncertainty and both with the port delays
-on ``clk``, gave the figures quoted under Constraints and were then
-stopped. The equivalence checks compare each routed netlist with its RTL
-in mode ``replace`` with registers free (Tools, Layout), so they prove
-that every power-up of the netlist acts as one of the RTL, and the macros
-are compared at their pins.
+Every step of ``make pnr`` ran once on this RTL, as described under
+Results. The figures quoted under Constraints come from two runs of the
+first blocks on earlier RTL, one with 50 ps of hold uncertainty and both
+with the port delays on ``clk``, which were then stopped. The equivalence
+checks compare each routed netlist with its RTL in mode ``replace`` with
+registers free (Tools, Layout), so they prove that every power-up of the
+netlist acts as one of the RTL, and the macros are compared at their pins.
 
 These were not run or not checked:
 
@@ -423,4 +498,5 @@ These were not run or not checked:
 * The routed netlists run in no simulation. The netlist test runs on the
   flat synthesized netlist of the whole build, with zero-delay cell models
   (no SDF).
-* The array of the RADIX 8 build and the array at RADIX 16, see Sizes.
+* The array at RADIX 16, see Sizes. The array of the RADIX 8 build was
+  laid out once outside the target (Array at RADIX 8).
