@@ -1630,12 +1630,9 @@ tb_top         RADIX 8    34 tests: random traffic, drops and occupancy,
 Results
 ~~~~~~~
 
-The figures below come from a run of ``make coverage`` with two jobs on
-the shared machine, at a load of about 40 on eight cores. It made every
-build and took 1,985 s, and all 52 tests passed. The earlier run in a
-rehearsal of CI (eight jobs, 330 s) measured 85.7% of the branches of
-sxb_voq_ecc.v and 90.4% of sxb_voq_mc.v, before tb_voq reached the arms
-named under Error injection and the exclusion below.
+The figures below come from the ``make coverage`` step of a rehearsal of
+CI from a fresh clone, with eight jobs on the shared machine. It made every
+build and took 505 s, and all 52 tests passed.
 
 ========================= ================= ===============
 RTL file                  Lines             Branches
@@ -1647,7 +1644,7 @@ sxb_voq_ecc.v             70/70 100.0%      14/14 100.0%
 sxb_voq_links.v           135/135 100.0%    40/40 100.0%
 sxb_voq.v                 52/52 100.0%      20/20 100.0%
 sxb_xbar.v                46/46 100.0%      18/18 100.0%
-sxb_egr.v                 241/241 100.0%    115/116 99.1%
+sxb_egr.v                 260/260 100.0%    122/122 100.0%
 sxb_csr_grp.v             51/51 100.0%      30/30 100.0%
 sxb_csr_stats.v           22/22 100.0%      10/10 100.0%
 sxb_csr.v                 244/244 100.0%    97/98 99.0%
@@ -1662,27 +1659,14 @@ sxb_seq_adm.v             73/73 100.0%      22/22 100.0%
 sxb_seq_col.v             86/86 100.0%      50/50 100.0%
 sxb_seq_pick.v            2/2 100.0%        4/4 100.0%
 sxb_seq.v                 62/62 100.0%      14/14 100.0%
-sxb_seq_flush.v           50/50 100.0%      20/20 100.0%
-total                     2301/2301 100.0%  936/938 99.8%
+sxb_seq_flush.v           54/54 100.0%      20/20 100.0%
+total                     2324/2324 100.0%  943/944 99.9%
 ========================= ================= ===============
 
-Both totals and every file's figures meet the target of 90%. The uncovered
-code is:
-
-=============================== ==========================================
-Place                           What is not reached
-=============================== ==========================================
-sxb_csr.v, line 277             the ``else`` of an APB access that is
-                                neither starting, waiting for a statistics
-                                read nor done
-sxb_egr.v, line 530             the purge scan waiting with a context found
-=============================== ==========================================
-
-The full run was made before the egress checks on arriving cells. After
-them, ``make coverage`` with ``egr_r4`` alone gave 255/255 lines and 120/120
-branches of ``sxb_egr.v``, the purge scan waiting included. A run of
-``voq_radix4`` alone measures 100% of the lines and branches of every file
-of the input buffer, with the exclusion below.
+Both totals and every file's figures meet the target of 90%. The one
+branch not reached is the ``else`` of an APB access in ``sxb_csr.v``
+(line 277) that is neither starting, waiting for a statistics read nor
+done.
 
 Exclusions
 ~~~~~~~~~~
