@@ -251,12 +251,6 @@ Weaknesses
   (Verification plan, Input buffer). The proofs were not run again with it.
 * Every flush pass walks all RADIX rows, a reinitialization pass included,
   so a pass takes ``4 * CELL_BEATS + RADIX + 15`` cycles.
-* The coverage figures count one retirement at admission
-  (``c_mc_retired``), in ``seq_smoke_r4``. On the simulator,
-  ``top_disable_mc_stream_r8`` retires 110 packets at admission,
-  ``top_disable_mc_only_r8`` 24 and ``top_mc_retire_adm_r8`` 48, and every
-  tb_top test prints its count at the end. The coverage run has not been
-  repeated since, so we do not know why it saw none at the top.
 * Between ``voq_reinit_req`` and the reinitialization, a whole copy that got
   a cell presented up to ``CELL_BEATS + 5`` cycles before the request may
   be delivered or dropped for ``ERR``, because the specification does not

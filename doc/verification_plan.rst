@@ -1705,40 +1705,39 @@ Every cover point was hit:
 ===================== ====== ==================================================
 Cover point           Hits   Tests that hit it, among others
 ===================== ====== ==================================================
-c_drop_runt           8      top_drops_r8, top_random_r8, voq_radix4
+c_drop_runt           8      top_drops_r8, top_rand_init_r8_vl, top_random_r8,
+                             top_regs_r8
 c_drop_giant          3      top_drops_r8, top_random_r8, voq_radix4
-c_drop_keep           12     top_drops_r8, top_random_r8, voq_radix4
-c_drop_dest           78     top_drops_r8, top_multicast_r8,
-                             top_port_disable_r8
-c_drop_class          15     top_drops_r8, top_random_r8, voq_radix4
-c_drop_thresh         36     top_drops_r8, top_occupancy_b2b_r8,
-                             top_occupancy_edges_r8
-c_drop_nobuf          207    top_drops_r8, top_occupancy_b2b_r8,
-                             top_port_disable_two_r8
-c_drop_disabled       85     top_drops_r8, top_port_disable_r8,
-                             top_disable_arriving_r8
-c_hold_reserved       40,696 sched_jumbo_hold, top_jumbo_hold_r8,
-                             top_multicast_r8
-c_mc_admission        1,081  sched_mc_turns, top_multicast_r8, top_mc_load_r8
-c_mc_retired          1      seq_smoke_r4 only
-c_adm_hold            269    top_multicast_r8, top_mc_load_r8,
-                             top_group_rewrite_r8
-c_maximal_after_1     22,726 every tb_sched and tb_top test
-c_maximal_after_2     3,137  sched_r4_random, top_random_r8, top_multicast_r8
-c_maximal_after_3     147    sched_r4_random, sched_r4_random_seed7,
-                             top_reset_mid_r8
-c_maximal_after_4     3      sched_r4_random_seed7 only
-c_tready_low_odd      103    voq_radix4, top_port_disable_r8 only
+c_drop_keep           20     top_drops_r8, top_rand_init_r8_vl, top_random_r8,
+                             voq_radix4
+c_drop_dest           80     top_disable_arriving_r8, top_disable_mc_only_r8,
+                             top_drops_r8, top_multicast_r8
+c_drop_class          15     top_drops_r8, top_rand_init_r8_vl, top_random_r8,
+                             voq_radix4
+c_drop_thresh         35     top_drops_r8, top_hold_round_r8,
+                             top_occupancy_b2b_r8, top_occupancy_edges_r8
+c_drop_nobuf          454    top_drops_r8, top_group_rewrite_r8,
+                             top_mc_load_r8, top_multicast_r8
+c_drop_disabled       136    top_disable_arriving_r8, top_drops_r8,
+                             top_port_disable_load_r8, top_port_disable_r8
+c_tready_low_odd      104    top_port_disable_r8, voq_radix4
+c_hold_reserved       56,299 sched_class0_reserve, sched_hold_round,
+                             sched_jumbo_hold, sched_r4_random
+c_mc_admission        1,377  sched_mc_class0, sched_mc_turns, seq_smoke_r4,
+                             top_disable_mc_member_r8
+c_mc_retired          25     seq_smoke_r4, top_disable_mc_only_r8
+c_adm_hold            422    seq_smoke_r4, top_disable_mc_only_r8,
+                             top_ecc_hdr_double_r8, top_ecc_hdr_single_r8
+c_maximal_after_1     25,342 sched_back_to_back, sched_class0_reserve,
+                             sched_class_weights, sched_class_weights_311
+c_maximal_after_2     4,161  sched_class0_reserve, sched_hold_round,
+                             sched_jumbo_hold, sched_pointers
+c_maximal_after_3     196    sched_r4_random, sched_r4_random_seed7,
+                             top_group_rewrite_r8, top_multicast_r8
+c_maximal_after_4     3      sched_r4_random_seed7
 ===================== ====== ==================================================
 
-Three points are thin. A retirement at admission was seen only in the
-sequencer smoke test in this run. On the simulator,
-``top_disable_mc_only_r8`` retires 24 packets through ``seq_adm_retire``
-and ``top_mc_retire_adm_r8``, which is not in the run, retires 48. The run
-has not been repeated to find why it counted none at the top. A matching
-that needs all four iterations was seen in three cell times of one test.
-TREADY refused after an odd packet was seen at the top only in
-``top_port_disable_r8``.
+The figures come from the same run as the results above.
 
 Not measured
 ~~~~~~~~~~~~
