@@ -1737,7 +1737,10 @@ c_maximal_after_3     196    sched_r4_random, sched_r4_random_seed7,
 c_maximal_after_4     3      sched_r4_random_seed7
 ===================== ====== ==================================================
 
-The figures come from the same run as the results above.
+The figures come from the same run as the results above. Two points are
+thin. A matching that needs all four iterations was seen in three cell
+times of one test, and TREADY refused after an odd packet was seen at the
+top only in ``top_port_disable_r8``.
 
 Not measured
 ~~~~~~~~~~~~
