@@ -154,6 +154,7 @@ module sxb_voq_mc #(
 
   reg cand1_valid_q;
   reg [CLASS_W-1:0] cand1_class_q;
+  reg [ING_CELL_W-1:0] cand1_first_q;
   reg [CLASS_W-1:0] last_served_q;
 
   // Next class after the last one served, in 1 .. NUM_CLASSES-1, that has a packet
@@ -179,7 +180,7 @@ module sxb_voq_mc #(
   wire adm_lane1 = adm_mine && seq_adm_lane;
 
   wire [ING_CELL_W-1:0] cand0_first = q_head_q[0];
-  wire [ING_CELL_W-1:0] cand1_first = q_head_q[cand1_class_q[CLS_IDX_W-1:0]];
+  wire [ING_CELL_W-1:0] cand1_first = cand1_first_q;
   wire cand0_valid = q_nonempty[0];
   wire cand1_valid = (NUM_CLASSES > 1) && cand1_valid_q;
 
@@ -233,7 +234,7 @@ module sxb_voq_mc #(
   wire adm_take = (adm_lane0 && cand0_valid) || (adm_lane1 && cand1_valid);
   wire [CLASS_W-1:0] adm_take_class = seq_adm_lane ? cand1_class_q : {CLASS_W{1'b0}};
   wire [CLS_IDX_W-1:0] adm_take_idx = adm_take_class[CLS_IDX_W-1:0];
-  wire [ING_CELL_W-1:0] adm_first = q_head_q[adm_take_idx];
+  wire [ING_CELL_W-1:0] adm_first = seq_adm_lane ? cand1_first : cand0_first;
   wire [REC_W-1:0] adm_rec = seq_adm_lane ? cand1_rec : cand0_rec;
   wire adm_rec_single = seq_adm_lane ? cand1_single : cand0_single;
   wire [ING_CELL_W-1:0] adm_tail_now = adm_rec[REC_TAIL_LSB+:ING_CELL_W];
@@ -261,11 +262,16 @@ module sxb_voq_mc #(
       .err_double(next_double)
   );
 
-  // The lane 1 candidate is held from its request to its admission
+  // The lane 1 candidate is held from its request to its admission. We keep
+  // its first cell in cand1_first_q so that the record read does not wait
+  // for the class select. The copy never goes stale, because only lane 1
+  // pops the candidate's class and a commit cannot move the head of a class
+  // that holds a packet.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cand1_valid_q <= 1'b0;
       cand1_class_q <= {{(CLASS_W - 1) {1'b0}}, 1'b1};
+      cand1_first_q <= {ING_CELL_W{1'b0}};
       last_served_q <= LAST_CLASS;
     end else if (seq_reinit) begin
       cand1_valid_q <= 1'b0;
@@ -277,6 +283,7 @@ module sxb_voq_mc #(
     end else if (!cand1_valid_q && pick_valid) begin
       cand1_valid_q <= 1'b1;
       cand1_class_q <= pick_class;
+      cand1_first_q <= q_head_q[pick_class[CLS_IDX_W-1:0]];
     end
   end
 
