@@ -105,7 +105,10 @@ module sxb_voq_chk #(
     input wire [2:0] commit_class,
     input wire mc_adm_take,
     input wire [2:0] mc_adm_class,
-    input wire [$clog2(ING_CELLS)-1:0] mc_adm_first
+    input wire [$clog2(ING_CELLS)-1:0] mc_adm_first,
+    input wire mc_cand1_valid,
+    input wire [$clog2(ING_CELLS)-1:0] mc_cand1_first,
+    input wire [$clog2(ING_CELLS)-1:0] mc_cand1_head
 );
 
   `include "sxb_defs.vh"
@@ -513,6 +516,14 @@ module sxb_voq_chk #(
             mc_head[mc_adm_class]
         )
     );
+  a_mc_cand1_first :
+  assert property (mc_cand1_valid |-> mc_cand1_first == mc_cand1_head)
+  else
+    $error(
+        "lane 1 candidate holds cell %0d, the head of its class is %0d",
+        mc_cand1_first,
+        mc_cand1_head
+    );
   a_flush_chain :
   assert property (splice_take && !broken |->
                    int'(splice_cells) == voq_size[flush_voq] && splice_head == voq_head[flush_voq] &&
@@ -719,5 +730,8 @@ bind sxb_voq sxb_voq_chk #(
     .commit_class(ing_pkt_class),
     .mc_adm_take(u_mc.adm_take),
     .mc_adm_class(u_mc.adm_take_class),
-    .mc_adm_first(u_mc.adm_first)
+    .mc_adm_first(u_mc.adm_first),
+    .mc_cand1_valid(u_mc.cand1_valid),
+    .mc_cand1_first(u_mc.cand1_first_q),
+    .mc_cand1_head(u_mc.q_head_q[u_mc.cand1_class_q[CLS_IDX_W-1:0]])
 );
