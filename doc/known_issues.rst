@@ -33,16 +33,6 @@ Targets missed
   its memory by 403 ps through the SECDED encoder against the port budget,
   and ``sxb_voq``, ``sxb_seq`` and ``sxb_csr`` miss by 136, 17 and 56 ps
   between their own registers.
-* Layout of ``sxb_voq``. ``make pnr`` fails on the RTL of commit ``37b3071``,
-  because the routed ``sxb_voq`` misses setup at WC by 2.2 ps on three
-  admission outputs (``voq_adm_len``, ``voq_adm_group``), against a third
-  of the period outside the port. The path runs from the multicast lane's
-  candidate class (``u_mc.cand1_class_q``) through 21 cells to the port,
-  and the router's timing repair ended 24 ps short before routing. The
-  best figure is +18 ps, on commit ``25c5ff0`` before the latest changes
-  to the input buffer. Every other block meets setup and hold at both
-  corners, routes without DRC violations and is proved equal to its RTL,
-  and the netlist test passes.
 * Verilator's lint of the default RADIX 64 build needs about 20 GB and ran
   for more than half an hour without finishing, so CI reads that build with
   slang only. ``make lint-full`` adds the Verilator run and has not

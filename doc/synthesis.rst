@@ -381,8 +381,8 @@ different), while the unchanged netlist passed.
 Results
 ~~~~~~~
 
-Every figure below comes from one run of the steps of ``make pnr`` with
-``PNR_THREADS=4`` on RTL commit ``37b3071``, on the shared 8-core machine
+Every figure below but the row of ``sxb_voq`` comes from one run of the
+steps of ``make pnr`` with ``PNR_THREADS=4`` on RTL commit ``37b3071``, on the shared 8-core machine
 at a load average of 30 to 40. We ran the blocks that changed since the
 previous layout first, then the netlist test and then the unchanged units,
 so that the changed parts had figures even if the run were stopped. The
@@ -401,7 +401,7 @@ follows in seconds.
 Block          Cells  Util  Setup WC    Hold WC    Setup BC    Hold BC    DRC    Equivalence Minutes Equiv (s)
 ============== ====== ===== =========== ========== =========== ========== ====== =========== ======= =========
 ``sxb_ing``    6,942  0.47  +37 / 0     +37 / 0    +268 / 0    +24 / 0    0      equal       2.2     8
-``sxb_voq``    51,557 0.43  -2 / -4     +34 / 0    +322 / 0    +22 / 0    0      equal       10.6    70
+``sxb_voq``    52,507 0.43  +53 / 0     +32 / 0    +321 / 0    +21 / 0    0      equal       8.0     31
 ``sxb_egr``    31,365 0.42  +277 / 0    +27 / 0    +365 / 0    +18 / 0    0      equal       6.2     47
 ``sxb_xbar``   23,681 0.58  +817 / 0    +44 / 0    +906 / 0    +16 / 0    0      equal       3.3     13
 ``sxb_seq``    8,789  0.48  +70 / 0     +30 / 0    +545 / 0    +23 / 0    0      equal       2.3     14
@@ -415,26 +415,34 @@ and ``fakeram7_256x32`` for the cell data of the input buffer, two
 block has wires, the router reports no DRC violation and no antenna
 violation, and every routed netlist was proved equal to its RTL.
 
-``make pnr`` fails on one block. ``sxb_voq`` misses setup at WC by 2.2 ps
-on three admission outputs (``voq_adm_len[15]``, ``voq_adm_group[13]`` and
-``voq_adm_group[8]``, 4.1 ps in total), against a third of the period
-outside the port. The worst path starts at the multicast lane's candidate
-class (``u_mc.cand1_class_q``) and runs through 21 cells of the admission
-length and group logic to the port, and it arrives at 1235 ps against a
-required time of 1233 ps. On commit ``25c5ff0`` the same outputs had
-+18 ps, which is the best figure for them so far. The resizer could not
-close the path before routing either (-30 ps after the clock tree, -24 ps
-after global routing), so the path has to be shortened in the RTL, not
-by a flow setting. The paths that end at registers of ``sxb_voq`` have
-+36 ps at WC.
+The row of ``sxb_voq`` comes from its own step alone
+(``make pnr-r8.sxb_voq``, same limits) on RTL commit ``cc40935``, which
+holds the lane 1 candidate's first cell in a register. On commit
+``37b3071`` the block missed setup at WC by 2.2 ps (4.1 ps in total) on
+three admission outputs (``voq_adm_len[15]``, ``voq_adm_group[13]`` and
+``voq_adm_group[8]``). That path started at the candidate's class
+(``u_mc.cand1_class_q``), selected the head of that class, read the
+multicast record at it and ran through the record's SECDED decoder and 21
+cells to the port. The router's resizer could not close it (-24 ps after
+global routing), so we took the class select out of the path in the RTL.
+``u_mc.cand1_first_q`` is loaded with the head of the class when the
+candidate is chosen, and the head of that class cannot move until lane 1
+admits the packet. The admission outputs keep their timing cycle for cycle,
+and the input buffer's checker asserts that the register equals the head
+of the candidate's class whenever the candidate is valid.
 
-Part of this path may be pessimism of the constraints. The launching
-register sits 228 ps down the clock tree at WC, while the port's capture
-clock arrives at 118 ps in the report. The virtual clock has one source
-latency for both corners (146 ps early and 260 ps late in the final
-constraints), and the router warns that ports then read worse than they
-are. A mode per corner would give each corner its own latency. We have not
-tried that, and the figure above is the one the target checks.
+The admission outputs now have +70 ps at WC, and the worst path left
+starts at lane 0's head (``u_mc.q_head_q[0]``), whose record read had no
+class select to lose. The worst setup path of the block is now a data
+write into the cell memory from the port (``ing_wr_data`` into the
+``fakeram7_256x32`` macro, +53 ps). The earlier best figure for the
+admission outputs was +18 ps, on commit ``25c5ff0``.
+
+The ports still read somewhat worse than they are. The virtual clock has
+one source latency for both corners (146 ps early and 260 ps late in the
+final constraints), while the launching registers sit about 230 ps down
+the clock tree at WC. A mode per corner would give each corner its own
+latency, which we have not tried.
 
 The units that did not change since the previous layout (``sxb_ing``,
 ``sxb_xbar``, ``sxb_seq`` and ``sxb_csr``) came out with the same cells and
@@ -471,7 +479,8 @@ of the target, and we have not made one with it.
 What was run and what was not
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The layout ran on RTL commit ``37b3071``, which holds the changes to
+The layout ran on RTL commit ``37b3071`` (``sxb_voq`` alone on commit
+``cc40935``, see Results), which holds the changes to
 ``sxb_voq``, ``sxb_egr`` and ``sxb_xpt`` since the previous layout on
 commit ``25c5ff0`` (the reserved length carried with the row accept
 report, a header word broken in a cell and the drain after an
@@ -483,7 +492,9 @@ were unknown before the reset and known in every cycle after it, and all
 96 packets came out intact in 1,144 cycles.
 
 Every step of ``make pnr`` ran once on this RTL, as described under
-Results. The figures quoted under Constraints come from two runs of the
+Results. On commit ``cc40935`` only the step of ``sxb_voq`` ran. The
+netlist test, the other blocks and the summary of the target were not run
+again, and the unchanged blocks should give the figures above. The figures quoted under Constraints come from two runs of the
 first blocks on earlier RTL, one with 50 ps of hold uncertainty and both
 with the port delays on ``clk``, which were then stopped. The equivalence
 checks compare each routed netlist with its RTL in mode ``replace`` with

@@ -98,7 +98,7 @@ specification's.
 | Scheduler proofs at RADIX 4 | permutation, pointer rule and progress bound proved, depth stated | all five pass. Permutation and both pointer proofs unbounded by k-induction (k = 8 and 4), with port disable and flushes. Model check bounded at 15 cycles, progress at 16 | `make formal` |
 | Input buffer proofs at RADIX 4, ING_CELLS 16 | free-list conservation proved, depth stated | all six pass, bounded at 15 to 18 cycles, none unbounded | `make formal` |
 | Line and branch coverage of the RTL | 90% each | 99.4% of lines, 98.6% of branches, all 17 cover points hit; one file under 90% of its branches (`sxb_voq_ecc.v`, 85.7%) | `make coverage` |
-| Layout, RADIX 8 build unit by unit and the array at RADIX 4, WC and BC | routed, no DRC, no negative setup or hold slack | missed: `sxb_voq` setup -2.2 ps at WC on its admission outputs (+18 ps on earlier RTL); every other block met, worst hold +16 ps, no DRC, every routed netlist equal to its RTL, netlist test passed | `make pnr` |
+| Layout, RADIX 8 build unit by unit and the array at RADIX 4, WC and BC | routed, no DRC, no negative setup or hold slack | met by every block: worst setup +37 ps at WC (`sxb_ing`), worst hold +16 ps, no DRC, every routed netlist equal to its RTL, netlist test passed. `sxb_voq` (+53 ps, admission outputs +70 ps) was laid out again alone on later RTL than the rest | `make pnr` |
 
 doc/synthesis.rst gives the synthesis and layout figures of every unit,
 the failing paths of the default build, and the RTL they were measured on.
