@@ -77,9 +77,11 @@ make pnr       # place and route of the RADIX 8 build unit by unit and the array
 ```
 
 `make test` is the test command. `.ci/run` runs lint, elab, coverage,
-formal, mutants and the tests, and took 26 minutes on eight cores from a
-fresh clone. The tools behind each step, and their
-versions, are in tools/README.rst.
+formal, mutants and the tests, and took 29 minutes on eight shared cores
+from a fresh clone, the suite 16 of them (255 tests). The longest test,
+the tile array at RADIX 128, takes about 16 minutes, most of it compiling,
+and starts first. The tools behind each step, and their versions, are in
+tools/README.rst.
 
 ## Measured results
 
