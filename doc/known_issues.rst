@@ -54,15 +54,12 @@ Targets missed
   tied off). They are proved with the properties but are not among the
   simulation checkers.
 * ``make formal`` runs twelve proofs side by side, five of the scheduler
-  and seven of the input buffer. They take about 2,200 s of CPU time
-  together and 58 to 311 s each, so the run needs about five minutes of
-  eight free cores. On the shared machine, at a load average of 30 to 40,
-  the first run of the final proofs failed because every bounded proof but
-  voq_cover ran past the 1200 s limit (``FORMAL_TIMEOUT``) and was cut. A
-  second run with the limit raised to 3000 s passed in 23 minutes, the
-  scheduler's proofs within 1,062 s. The limit is now 3,600 s, so that a
-  loaded machine cuts only a proof that hangs. The aim of about ten minutes
-  holds only where the proofs get at least half of the machine.
+  and seven of the input buffer, using about 2,200 s of CPU time together.
+  In the last rehearsal of CI it passed in 621 s beside coverage and lint
+  on eight cores. At a load average of 30 to 40 its bounded proofs ran past
+  the former limit of 1,200 s and were cut, so the limit
+  (``FORMAL_TIMEOUT``) is now 3,600 s and a loaded machine cuts only a
+  proof that hangs.
 
 Mutants
 -------
