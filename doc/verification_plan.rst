@@ -1630,9 +1630,12 @@ tb_top         RADIX 8    34 tests: random traffic, drops and occupancy,
 Results
 ~~~~~~~
 
-The figures below come from the ``make coverage`` step of a rehearsal of
-CI from a fresh clone, with eight jobs on the shared machine. It made every
-build and took 505 s, and all 52 tests passed.
+The figures below come from a run of ``make coverage`` with six jobs on
+the shared machine, on the RTL with the held first cell of the lane 1
+admission candidate. It made every build and took 602 s, and all 52 tests
+passed. The cover points below come from the same step of a rehearsal of
+CI just before that change, which measured the same totals less three
+lines and two branches of ``sxb_voq_mc.v``.
 
 ========================= ================= ===============
 RTL file                  Lines             Branches
@@ -1649,7 +1652,7 @@ sxb_csr_grp.v             51/51 100.0%      30/30 100.0%
 sxb_csr_stats.v           22/22 100.0%      10/10 100.0%
 sxb_csr.v                 244/244 100.0%    97/98 99.0%
 sxb_egr_tx.v              142/142 100.0%    54/54 100.0%
-sxb_voq_mc.v              234/234 100.0%    90/90 100.0%
+sxb_voq_mc.v              237/237 100.0%    92/92 100.0%
 sxb_ram_sp.v              15/15 100.0%      10/10 100.0%
 sxb_tile.v                198/198 100.0%    82/82 100.0%
 sxb_garb.v                70/70 100.0%      44/44 100.0%
@@ -1660,7 +1663,7 @@ sxb_seq_col.v             86/86 100.0%      50/50 100.0%
 sxb_seq_pick.v            2/2 100.0%        4/4 100.0%
 sxb_seq.v                 62/62 100.0%      14/14 100.0%
 sxb_seq_flush.v           54/54 100.0%      20/20 100.0%
-total                     2324/2324 100.0%  943/944 99.9%
+total                     2327/2327 100.0%  945/946 99.9%
 ========================= ================= ===============
 
 Both totals and every file's figures meet the target of 90%. The one
@@ -1737,7 +1740,7 @@ c_maximal_after_3     196    sched_r4_random, sched_r4_random_seed7,
 c_maximal_after_4     3      sched_r4_random_seed7
 ===================== ====== ==================================================
 
-The figures come from the same run as the results above. Two points are
+The figures come from the rehearsal named above. Two points are
 thin. A matching that needs all four iterations was seen in three cell
 times of one test, and TREADY refused after an odd packet was seen at the
 top only in ``top_port_disable_r8``.

@@ -99,7 +99,7 @@ specification's.
 | Mutants killed | 30 drawn, at most two waived | 26 killed, 3 proved equivalent, 1 waived | `make mutants` |
 | Scheduler proofs at RADIX 4 | permutation, pointer rule and progress bound proved, depth stated | all five pass. Permutation and both pointer proofs unbounded by k-induction (k = 8 and 4), with port disable and flushes. Model check bounded at 15 cycles, progress at 16 | `make formal` |
 | Input buffer proofs at RADIX 4, ING_CELLS 16 | free-list conservation proved, depth stated | all six pass, bounded at 15 to 18 cycles, none unbounded | `make formal` |
-| Line and branch coverage of the RTL | 90% each | 100.0% of lines (2,324), 99.9% of branches (943 of 944), all 17 cover points hit, 8 exclusions with reasons | `make coverage` |
+| Line and branch coverage of the RTL | 90% each | 100.0% of lines (2,327), 99.9% of branches (945 of 946), all 17 cover points hit, 8 exclusions with reasons | `make coverage` |
 | Layout, RADIX 8 build unit by unit and the array at RADIX 4, WC and BC | routed, no DRC, no negative setup or hold slack | met by every block: worst setup +37 ps at WC (`sxb_ing`), worst hold +16 ps, no DRC, every routed netlist equal to its RTL, netlist test passed. Run on commit 37b3071, except `sxb_voq` (+53 ps), laid out again alone after its admission path was shortened; `sxb_egr` and `sxb_seq` changed since and were not laid out again | `make pnr` |
 
 doc/synthesis.rst gives the synthesis and layout figures of every unit,
