@@ -1999,6 +1999,24 @@ module tb_voq #(
     step_traffic_after("record error");
   endtask
 
+  // Admission of one packet on lane 0 in this cycle, a fanout of one, as a
+  // sequencer would give it
+  task automatic admit_lane0_now(input int id);
+    admitted_t entry;
+    seq_adm_valid = 1'b1;
+    seq_adm_in = PORT_W'(PORT_ID);
+    seq_adm_lane = 1'b0;
+    seq_adm_cnt = PORT_CNT_W'(1);
+    seq_adm_retire = 1'b0;
+    seq_adm_len = 9'(pkts[id].cells);
+    entry.id = id;
+    entry.fanout = 1;
+    entry.ready = cycle + 2 * CELL_BEATS;
+    lane_cell[0] = 0;
+    lane_left[0] = 1;
+    lane_pkts[0].push_back(entry);
+  endtask
+
   // The record of a multicast packet breaks after the sequencer took its
   // request and before the admission arrives. The lane must send the length
   // that was admitted, which the outputs reserved, not the broken record's.
@@ -2008,7 +2026,6 @@ module tb_voq #(
     int expected;
     int waited;
     int sent_before;
-    admitted_t entry;
     reset_all();
     csr_grp_live[15:0] = '1;
     adm_enable = 1'b0;
@@ -2029,18 +2046,7 @@ module tb_voq #(
     u_voq.u_mc.rec_mem[first][ING_CELL_W] = ~u_voq.u_mc.rec_mem[first][ING_CELL_W];
     u_voq.u_mc.rec_mem[first][ING_CELL_W+2] = ~u_voq.u_mc.rec_mem[first][ING_CELL_W+2];
     ecc_allowed = 1'b1;
-    seq_adm_valid = 1'b1;
-    seq_adm_in = PORT_W'(PORT_ID);
-    seq_adm_lane = 1'b0;
-    seq_adm_cnt = PORT_CNT_W'(1);
-    seq_adm_retire = 1'b0;
-    seq_adm_len = 9'(pkts[id].cells);
-    entry.id = id;
-    entry.fanout = 1;
-    entry.ready = cycle + 2 * CELL_BEATS;
-    lane_cell[0] = 0;
-    lane_left[0] = 1;
-    lane_pkts[0].push_back(entry);
+    admit_lane0_now(id);
     @(negedge clk);
 
     // The first cell leaves with the admitted length in its header, and with
@@ -2417,7 +2423,6 @@ module tb_voq #(
     int expected;
     int waited;
     int bit_b;
-    admitted_t entry;
     string step;
     step = $sformatf("eight %s errors in one cycle", uncorr ? "uncorrectable" : "corrected");
     bit_b = uncorr ? 1 : 0;
@@ -2490,18 +2495,7 @@ module tb_voq #(
       u_voq.u_mc.rec_mem[mc_first][1] = ~u_voq.u_mc.rec_mem[mc_first][1];
     end
     mc_id = mc_waiting[0].pop_front();
-    seq_adm_valid = 1'b1;
-    seq_adm_in = PORT_W'(PORT_ID);
-    seq_adm_lane = 1'b0;
-    seq_adm_cnt = PORT_CNT_W'(1);
-    seq_adm_retire = 1'b0;
-    seq_adm_len = 9'(pkts[mc_id].cells);
-    entry.id = mc_id;
-    entry.fanout = 1;
-    entry.ready = cycle + 2 * CELL_BEATS;
-    lane_cell[0] = 0;
-    lane_left[0] = 1;
-    lane_pkts[0].push_back(entry);
+    admit_lane0_now(mc_id);
     send_packet(0, (PORT_ID + 2) % RADIX, 0, CELL_BYTES);
     wait_drain();
     pick_phase = PHASE_W'(CELL_BEATS - 1);
