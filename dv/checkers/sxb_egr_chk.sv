@@ -261,8 +261,25 @@ module sxb_egr_chk #(
     return length;
   endfunction
 
-  always @(posedge clk or negedge rst_n) begin
+  // Walk a chain that goes back to the free list, check its count and take
+  // its cells out of the stored set
+  function automatic int release_chain(input logic [CELL_W-1:0] head, input logic [CELL_W-1:0] tail,
+                                       input int counted, input string what);
     logic [CELL_W-1:0] cell_id;
+    int length;
+    length = chain_length(head, tail);
+    if (length != counted) $error("%s chain holds %0d cells, %0d counted", what, length, counted);
+    cell_id = head;
+    for (int step = 0; step < length && step < EGR_CELLS; step++) begin
+      if (!stored[cell_id]) $error("%s cell %0d not held", what, cell_id);
+      stored[cell_id] = 1'b0;
+      stored_count--;
+      cell_id = link_next[cell_id];
+    end
+    return length;
+  endfunction
+
+  always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       stored <= '0;
       stored_count = 0;
@@ -276,31 +293,12 @@ module sxb_egr_chk #(
       end
       drop_walk = 0;
       if (fl_drop) begin
-        drop_walk = chain_length(drop_head, drop_tail);
-        if (drop_walk != int'(drop_cells)) begin
-          $error("dropped chain holds %0d cells, %0d counted", drop_walk, drop_cells);
-        end
-        cell_id = drop_head;
-        for (int step = 0; step < drop_walk && step < EGR_CELLS; step++) begin
-          if (!stored[cell_id]) $error("dropped cell %0d not held", cell_id);
-          stored[cell_id] = 1'b0;
-          stored_count--;
-          cell_id = link_next[cell_id];
-        end
+        drop_walk = release_chain(drop_head, drop_tail, int'(drop_cells), "dropped");
         freed_cells += drop_walk;
       end
       if (fl_splice) begin
-        walk_cells = chain_length(fl_splice_head, fl_splice_tail);
-        if (walk_cells != int'(fl_splice_cells)) begin
-          $error("spliced chain holds %0d cells, %0d counted", walk_cells, fl_splice_cells);
-        end
-        cell_id = fl_splice_head;
-        for (int step = 0; step < walk_cells && step < EGR_CELLS; step++) begin
-          if (!stored[cell_id]) $error("spliced cell %0d not held", cell_id);
-          stored[cell_id] = 1'b0;
-          stored_count--;
-          cell_id = link_next[cell_id];
-        end
+        walk_cells =
+            release_chain(fl_splice_head, fl_splice_tail, int'(fl_splice_cells), "spliced");
         freed_cells += walk_cells;
       end
       if (arr_alloc) begin
