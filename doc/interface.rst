@@ -424,6 +424,15 @@ For example, with weights 3 and 1 for classes 1 and 2 and both saturating
 one output, the output serves 1, 1, 1, 2, 1, 1, 1, 2. Class 0 matches do not
 touch this state. With a single class the state is unused.
 
+The rank of a round is taken at its snapshot, which does not see a match
+made in the last iteration of the round before (the snapshot rule in the
+architecture description). When an output is matched in an earlier
+iteration, as in the example with ``ITERATIONS`` of 2 or more, the rank
+follows every match. With ``ITERATIONS`` 1 every match is in the last
+iteration, so the rank lags one round and the favored class gets one cell
+more per turn. The example then serves 1, 1, 1, 1, 2 repeated, and with
+weights 2 and 1 it serves 1, 1, 1, 2 repeated instead of 1, 1, 2.
+
 Credits, reservation and holds
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
