@@ -13,4 +13,5 @@ rtl/units/sxb_csr_stats.v
 rtl/units/sxb_csr.v
 rtl/units/sxb_top.v
 rtl/units/sxb_egr_tx.v
+rtl/units/sxb_egr_purge.v
 rtl/units/sxb_voq_mc.v

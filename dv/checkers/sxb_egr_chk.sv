@@ -477,6 +477,6 @@ bind sxb_egr sxb_egr_chk #(
     .egr_err_drop(egr_err_drop),
     .disc_pend_q(disc_pend_q),
     .seq_purge_valid(seq_purge_valid),
-    .pg_idle((pg_state == PG_IDLE) && !pg_any),
+    .pg_idle(pg_idle),
     .egr_flush_busy(egr_flush_busy)
 );

@@ -438,231 +438,70 @@ module sxb_egr #(
   wire cq_push = pkt_done && !pkt_err;
   wire err_done = pkt_done && pkt_err;
 
-  // Error drop, waiting for a splice slot
-  reg sp_err_valid;
-  reg [EGR_CELL_W-1:0] sp_err_head;
-  reg [EGR_CELL_W-1:0] sp_err_tail;
-  reg [CRED_W-1:0] sp_err_cells;
+  // Purges, flush work and splices
+  wire pg_read;
+  wire [CTX_W-1:0] pg_found_ctx;
+  wire sp_take_err;
+  wire sp_take_pg;
+  wire [CRED_W-1:0] pg_reserved;
+  wire pg_discard;
 
-  // Purge engine
-  localparam PG_IDLE = 2'd0;
-  localparam PG_SCAN = 2'd1;
-  localparam PG_READ = 2'd2;
-  localparam PG_SPLICE = 2'd3;
+  // For the bound checker only
+  // verilator lint_off UNUSEDSIGNAL
+  wire sp_err_valid;
+  wire pg_idle;
+  // verilator lint_on UNUSEDSIGNAL
 
-  reg [1:0] pg_state;
-  reg [RADIX-1:0] pg_pend;
-  reg pg_for_disable;
-  reg [PORT_W-1:0] pg_src;
-  reg [CTX_W-1:0] pg_ctx;
-  reg [EGR_CELL_W-1:0] pg_head;
-  reg [EGR_CELL_W-1:0] pg_tail;
-  reg [CRED_W-1:0] pg_cells;
-  reg [CRED_W-1:0] pg_reserved;
-
-  wire [NUM_CLASSES-1:0] pg_uc_active = ctx_open[ctx_of(
-      1'b0, pg_src, {CLASS_W{1'b0}}
-  )+:NUM_CLASSES];
-  wire [NUM_CLASSES-1:0] pg_mc_active = ctx_open[ctx_of(
-      1'b1, pg_src, {CLASS_W{1'b0}}
-  )+:NUM_CLASSES];
-
-  reg pg_found;
-  reg pg_found_mc;
-  reg [CLASS_W-1:0] pg_found_class;
-  integer pg_class;
-  always @(*) begin
-    pg_found = 1'b0;
-    pg_found_mc = 1'b0;
-    pg_found_class = {CLASS_W{1'b0}};
-    for (pg_class = NUM_CLASSES - 1; pg_class >= 0; pg_class = pg_class - 1) begin
-      if (pg_mc_active[pg_class]) begin
-        pg_found = 1'b1;
-        pg_found_mc = 1'b1;
-        pg_found_class = pg_class[CLASS_W-1:0];
-      end
-    end
-    for (pg_class = NUM_CLASSES - 1; pg_class >= 0; pg_class = pg_class - 1) begin
-      if (pg_uc_active[pg_class]) begin
-        pg_found = 1'b1;
-        pg_found_mc = 1'b0;
-        pg_found_class = pg_class[CLASS_W-1:0];
-      end
-    end
-  end
-
-  wire [CTX_W-1:0] pg_found_ctx = ctx_of(pg_found_mc, pg_src, pg_found_class);
-
-  reg pg_any;
-  reg [PORT_W-1:0] pg_next_src;
-  integer pg_port;
-  always @(*) begin
-    pg_any = 1'b0;
-    pg_next_src = {PORT_W{1'b0}};
-    for (pg_port = RADIX - 1; pg_port >= 0; pg_port = pg_port - 1) begin
-      if (pg_pend[pg_port]) begin
-        pg_any = 1'b1;
-        pg_next_src = pg_port[PORT_W-1:0];
-      end
-    end
-  end
-
-  // Port disable. Once the cells in flight have drained, every partial packet
-  // is purged like a source purge, because the inputs drop the rest of it.
-  // The purge follows every disable, even when the port is enabled again
-  // before the drain is over.
-  localparam DRAIN_CYCLES = 6 * CELL_BEATS + DEQ_LAT + XBAR_LAT;
-  localparam DRAIN_W = $clog2(DRAIN_CYCLES);
-  localparam integer DRAIN_LAST_INT = DRAIN_CYCLES - 1;
-  localparam [DRAIN_W-1:0] DRAIN_LAST = DRAIN_LAST_INT[DRAIN_W-1:0];
-
-  reg port_en_q;
-  reg dis_wait_on;
-  reg [DRAIN_W-1:0] dis_wait;
-
-  wire dis_start = port_en_q && !csr_port_en;
-  wire dis_purge = dis_wait_on && (dis_wait == DRAIN_LAST);
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      port_en_q <= 1'b1;
-      dis_wait_on <= 1'b0;
-      dis_wait <= {DRAIN_W{1'b0}};
-    end else begin
-      port_en_q <= csr_port_en;
-      if (dis_start) begin
-        dis_wait_on <= 1'b1;
-        dis_wait <= {DRAIN_W{1'b0}};
-      end else if (dis_purge) begin
-        dis_wait_on <= 1'b0;
-      end else if (dis_wait_on) begin
-        dis_wait <= dis_wait + 1'b1;
-      end
-    end
-  end
-
-  // The context port is taken by arrivals in both of their cycles, and the
-  // purge also waits for the open flags of the cycle after
-  wire ctx_free = !arr_alloc && !arr_valid_s1 && !arr_valid_s2;
-  wire pg_read = (pg_state == PG_SCAN) && pg_found && ctx_free;
-  // Splices take even slots without an arrival, so they never meet a push
-  wire sp_slot = slot_write && !arr_alloc;
-  wire sp_take_err = sp_err_valid && sp_slot;
-  wire sp_take_pg = !sp_err_valid && (pg_state == PG_SPLICE) && sp_slot;
-
-  assign pg_clear = (pg_state == PG_READ);
-  assign pg_clear_ctx = pg_ctx;
-
-  // Flush work still to do. The sequencer holds FLUSH_DONE of a disabled port
-  // until this falls, because a purge that has not yet reached a source would
-  // drop a packet that the source sends after the port is enabled again. A
-  // purge strobe counts from its own cycle, so the sequencer never samples
-  // the flag between the strobe and the pending bit it sets.
-  reg egr_flush_busy_q;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      egr_flush_busy_q <= 1'b0;
-    end else begin
-      egr_flush_busy_q <= dis_start || dis_wait_on || seq_purge_valid || pg_any ||
-          (pg_state != PG_IDLE);
-    end
-  end
-
-  assign egr_flush_busy = egr_flush_busy_q;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      pg_state <= PG_IDLE;
-      pg_pend <= {RADIX{1'b0}};
-      pg_for_disable <= 1'b0;
-    end else begin
-      case (pg_state)
-        PG_IDLE: begin
-          if (pg_any) begin
-            pg_state <= PG_SCAN;
-          end
-        end
-        PG_SCAN: begin
-          if (!pg_found) begin
-            pg_state <= PG_IDLE;
-          end else if (pg_read) begin
-            pg_state <= PG_READ;
-          end
-        end
-        PG_READ: begin
-          pg_state <= PG_SPLICE;
-        end
-        default: begin
-          if (sp_take_pg) begin
-            pg_state <= PG_SCAN;
-          end
-        end
-      endcase
-
-      if (dis_purge) begin
-        pg_for_disable <= 1'b1;
-      end else if (pg_state == PG_IDLE && !pg_any) begin
-        pg_for_disable <= 1'b0;
-      end
-
-      if (pg_state == PG_IDLE && pg_any) begin
-        pg_pend[pg_next_src] <= 1'b0;
-      end
-      if (seq_purge_valid) begin
-        pg_pend[seq_purge_src] <= 1'b1;
-      end
-      if (dis_purge) begin
-        pg_pend <= {RADIX{1'b1}};
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    if (pg_state == PG_IDLE) begin
-      pg_src <= pg_next_src;
-    end
-    if (pg_read) begin
-      pg_ctx <= pg_found_ctx;
-    end
-    if (pg_state == PG_READ) begin
-      pg_head <= ctx_old_head;
-      pg_tail <= ctx_old_tail;
-      pg_cells <= ctx_old_count;
-      pg_reserved <= ctx_old_len;
-    end
-  end
+  sxb_egr_purge #(
+      .RADIX(RADIX),
+      .DATA_W(DATA_W),
+      .CELL_BEATS(CELL_BEATS),
+      .NUM_CLASSES(NUM_CLASSES),
+      .ITERATIONS(ITERATIONS),
+      .ING_CELLS(ING_CELLS),
+      .EGR_CELLS(EGR_CELLS),
+      .MAX_PKT_BYTES(MAX_PKT_BYTES)
+  ) u_purge (
+      .clk(clk),
+      .rst_n(rst_n),
+      .csr_port_en(csr_port_en),
+      .slot_write(slot_write),
+      .seq_purge_valid(seq_purge_valid),
+      .seq_purge_src(seq_purge_src),
+      .ctx_open(ctx_open),
+      .arr_alloc(arr_alloc),
+      .arr_valid_s1(arr_valid_s1),
+      .arr_valid_s2(arr_valid_s2),
+      .ctx_old_head(ctx_old_head),
+      .ctx_old_tail(ctx_old_tail),
+      .ctx_old_count(ctx_old_count),
+      .ctx_old_len(ctx_old_len),
+      .pg_read(pg_read),
+      .pg_found_ctx(pg_found_ctx),
+      .pg_clear(pg_clear),
+      .pg_clear_ctx(pg_clear_ctx),
+      .err_done(err_done),
+      .cmp_head(cmp_head),
+      .cmp_tail(cmp_tail),
+      .cmp_count(cmp_count),
+      .fl_splice(fl_splice),
+      .fl_splice_head(fl_splice_head),
+      .fl_splice_tail(fl_splice_tail),
+      .fl_splice_cells(fl_splice_cells),
+      .sp_err_valid(sp_err_valid),
+      .sp_take_err(sp_take_err),
+      .sp_take_pg(sp_take_pg),
+      .pg_reserved(pg_reserved),
+      .pg_discard(pg_discard),
+      .pg_idle(pg_idle),
+      .egr_flush_busy(egr_flush_busy)
+  );
 
   assign ctx_en = arr_alloc || arr_valid_s1 || pg_read;
   assign ctx_we = arr_valid_s1;
   assign ctx_addr = arr_valid_s1 ? arr_ctx_s1 : arr_alloc ? arr_ctx : pg_found_ctx;
   assign ctx_wdata = arr_ctx_rec;
 
-  // Splices onto the free list, error drops before purges
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      sp_err_valid <= 1'b0;
-    end else begin
-      if (err_done) begin
-        sp_err_valid <= 1'b1;
-      end else if (sp_take_err) begin
-        sp_err_valid <= 1'b0;
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    if (err_done) begin
-      sp_err_head  <= cmp_head;
-      sp_err_tail  <= cmp_tail;
-      sp_err_cells <= cmp_count;
-    end
-  end
-
-  assign fl_splice = sp_take_err || sp_take_pg;
-  assign fl_splice_head = sp_take_err ? sp_err_head : pg_head;
-  assign fl_splice_tail = sp_take_err ? sp_err_tail : pg_tail;
-  assign fl_splice_cells = sp_take_err ? sp_err_cells : pg_cells;
 
   // Sender
   wire tx_ram_read;
@@ -749,9 +588,6 @@ module sxb_egr #(
 
   reg [DISC_W-1:0] disc_pend_q;
 
-  // A partial packet purged while the port is disabled, or in the pass that
-  // follows a disable, counts as discarded
-  wire pg_discard = sp_take_pg && (pg_for_disable || !csr_port_en);
   wire [DISC_W-1:0] disc_total = disc_pend_q + {{(DISC_W - 1) {1'b0}}, tx_discard} +
       {{(DISC_W - 1) {1'b0}}, tx_drop_pkt} + {{(DISC_W - 1) {1'b0}}, pg_discard};
   wire disc_report = (disc_total != {DISC_W{1'b0}});
@@ -785,7 +621,7 @@ module sxb_egr #(
       end else if (fl_push) begin
         egr_cred_cnt_q <= {{(CRED_W - 1) {1'b0}}, 1'b1};
       end else if (sp_take_err) begin
-        egr_cred_cnt_q <= sp_err_cells;
+        egr_cred_cnt_q <= fl_splice_cells;
       end else if (sp_take_pg) begin
         egr_cred_cnt_q <= pg_reserved;
       end else begin
