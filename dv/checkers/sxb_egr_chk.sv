@@ -24,6 +24,7 @@ module sxb_egr_chk #(
 
     // Arrivals and contexts
     input wire xb_eg_sop,
+    input wire [$clog2(RADIX)-1:0] hdr_src,
     input wire hdr_first,
     input wire hdr_last,
     input wire hdr_err,
@@ -69,6 +70,7 @@ module sxb_egr_chk #(
 
     // Flush work
     input wire seq_purge_valid,
+    input wire [$clog2(RADIX)-1:0] seq_purge_src,
     input wire pg_idle,
     input wire egr_flush_busy
 );
@@ -418,6 +420,68 @@ module sxb_egr_chk #(
         )
     );
 
+  // Purge of a source at an enabled output. The sequencer keeps the source
+  // out of every round until the flag is low, so no cell of it may arrive
+  // from the strobe until then. The purge must end within 4 + 7 * N cycles
+  // of the strobe, N being the partial packets of the source here, plus two
+  // and 7 * N for every further source queued behind it and CELL_BEATS for
+  // every packet dropped for ERR meanwhile.
+  bit [RADIX-1:0] purging;
+  bit pg_open;
+  int pg_age;
+  int pg_budget;
+
+  function automatic int source_open(input int src);
+    int count = 0;
+    for (int class_id = 0; class_id < NUM_CLASSES; class_id++) begin
+      count += int'(ctx_open[src*NUM_CLASSES+class_id]);
+      count += int'(ctx_open[(RADIX+src)*NUM_CLASSES+class_id]);
+    end
+    return count;
+  endfunction
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      purging <= '0;
+      pg_open <= 1'b0;
+      pg_age <= 0;
+      pg_budget <= 0;
+    end else begin
+      if (seq_purge_valid) purging[seq_purge_src] <= 1'b1;
+      else if (!egr_flush_busy) purging <= '0;
+
+      if (seq_purge_valid && !pg_open && !dis_open && csr_port_en) begin
+        pg_open <= 1'b1;
+        pg_age <= 1;
+        pg_budget <= 4 + 7 * source_open(int'(seq_purge_src));
+      end else if (pg_open) begin
+        pg_age <= pg_age + 1;
+        pg_budget <= pg_budget + (seq_purge_valid ? 2 + 7 * source_open(
+            int'(seq_purge_src)
+        ) : 0) + (err_done ? CELL_BEATS : 0);
+        if (!egr_flush_busy || !csr_port_en || stray_allowed) pg_open <= 1'b0;
+      end
+    end
+  end
+
+  a_purge_no_arrival :
+  assert property (xb_eg_sop && !stray_allowed |-> !purging[hdr_src])
+  else $error("cell from source %0d arrived while its purge was still running", hdr_src);
+
+  a_purge_bound :
+  assert property (pg_open && !egr_flush_busy && csr_port_en && !stray_allowed |->
+      pg_age <= pg_budget)
+  else
+    $error(
+        "purge of a source ended %0d cycles after its strobe, over the bound of %0d",
+        $sampled(
+            pg_age
+        ),
+        $sampled(
+            pg_budget
+        )
+    );
+
 endmodule
 
 bind sxb_egr sxb_egr_chk #(
@@ -440,6 +504,7 @@ bind sxb_egr sxb_egr_chk #(
     .m_tdest(m_tdest),
     .m_tuser(m_tuser),
     .xb_eg_sop(xb_eg_sop),
+    .hdr_src(hdr_src),
     .hdr_first(hdr_first),
     .hdr_last(xb_eg_hdr[HDR_LAST_BIT]),
     .hdr_err(hdr_err),
@@ -477,6 +542,7 @@ bind sxb_egr sxb_egr_chk #(
     .egr_err_drop(egr_err_drop),
     .disc_pend_q(disc_pend_q),
     .seq_purge_valid(seq_purge_valid),
+    .seq_purge_src(seq_purge_src),
     .pg_idle(pg_idle),
     .egr_flush_busy(egr_flush_busy)
 );

@@ -885,7 +885,8 @@ module tb_seq_smoke;
     check(seq_row_en[first] && seq_col_en[second], "two disables: both back");
   endtask
 
-  // A request that arrives while its own port is served gets a pass of its own
+  // A request raised while its own port is served, up to the strobes, is
+  // served by that pass. One raised after the strobes gets a pass of its own.
   task automatic test_reinit_again();
     int in = 2;
     int waited = 0;
@@ -898,12 +899,20 @@ module tb_seq_smoke;
     voq_reinit_req[in] = 1'b1;
     next_cycle();
     voq_reinit_req[in] = 1'b0;
+    wait_strobe(PASS_LIMIT);
+    repeat (PASS_LIMIT) next_cycle();
+    check(reinit_seen == 1, $sformatf("request during its own pass: %0d passes", reinit_seen));
+
+    voq_reinit_req[in] = 1'b1;
+    next_cycle();
+    voq_reinit_req[in] = 1'b0;
     while (reinit_seen < 2 && waited < 3 * PASS_LIMIT) begin
       next_cycle();
       waited++;
     end
     check(reinit_seen == 2 && strobe_port == in, $sformatf(
-          "second request during a pass: %0d passes", reinit_seen));
+          "request after its own pass: %0d passes", reinit_seen));
+    next_cycle();
     check(seq_row_en[in], "input back after both passes");
   endtask
 

@@ -1,11 +1,11 @@
 // Flush and reinitialization sequencing of the sequencer.
 // Ports with a pending reinitialization or a new disable are served one pass
-// at a time. The served input is masked from the next snapshot, and once the
-// cell times in flight have drained we walk the tile rows to return the
-// multicast reservations that no output will use, then raise the reinit,
-// purge and flush strobes in the cycle after a snapshot. The done of a
-// disable then waits for the port's egress to finish its own purge, while the
-// next pass goes ahead.
+// at a time, and a pass picks its port only in a snapshot cycle, which masks
+// the port from that snapshot on. Once the cell times in flight have drained
+// we walk the tile rows to return the multicast reservations that no output
+// will use, raise the reinit, purge and flush strobes in the cycle after a
+// snapshot, and keep the row masked until every output that can receive from
+// the port again has finished purging it.
 module sxb_seq_flush #(
     parameter RADIX = 64,
     parameter DATA_W = 128,
@@ -55,8 +55,10 @@ module sxb_seq_flush #(
   localparam integer LAST_ROW_NUM = RADIX - 1;
   localparam [PORT_W-1:0] LAST_ROW = LAST_ROW_NUM[PORT_W-1:0];
 
+  // The formal harness names ACT by its code, so the codes of the older
+  // states are kept
   localparam [2:0] ST_IDLE = 3'd0;
-  localparam [2:0] ST_SNAP = 3'd1;
+  localparam [2:0] ST_PURGE = 3'd1;
   localparam [2:0] ST_DRAIN = 3'd2;
   localparam [2:0] ST_WALK = 3'd3;
   localparam [2:0] ST_ALIGN = 3'd4;
@@ -64,7 +66,9 @@ module sxb_seq_flush #(
 
   integer port;
 
-  // Requests
+  // Requests. A reinit request of the served port up to its ACT is served by
+  // that ACT, because the buffer asks only once until it is reinitialized.
+  // A second pass would empty the input again after it had taken new packets.
   reg [RADIX-1:0] reinit_pend_q;
   reg [RADIX-1:0] disable_pend_q;
   reg [2:0] state_q;
@@ -81,10 +85,11 @@ module sxb_seq_flush #(
   wire [RADIX-1:0] pick_above;
   reg [RADIX-1:0] above_q;
 
+  // A pass starts only at a snapshot, from the ports waiting in that cycle
   sxb_seq_pick #(
       .WIDTH(RADIX)
   ) u_pick (
-      .req(pending & {RADIX{idle}}),
+      .req(pending & {RADIX{idle && seq_snap}}),
       .above(above_q),
       .any(pick_any),
       .grant(pick_grant),
@@ -103,15 +108,29 @@ module sxb_seq_flush #(
   wire [RADIX-1:0] act_onehot = served_q & {RADIX{act}};
   wire [RADIX-1:0] disable_new = seq_port_en_q & ~csr_port_en;
 
+  // Outputs whose own flush is still open. They get nothing new before their
+  // FLUSH_DONE, which waits for every purge they were sent, so the purge
+  // wait of a pass leaves them out.
+  reg [RADIX-1:0] own_flush_q;
+  wire [RADIX-1:0] done_now;
+
+  // The egress flags rise in the cycle after the purge strobe, which is the
+  // first cycle of the wait
+  wire purge_busy = |(egr_flush_busy & ~own_flush_q);
+  wire purge_over = (state_q == ST_PURGE) && !purge_busy;
+  wire [RADIX-1:0] pass_over = served_q & {RADIX{purge_over}};
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       reinit_pend_q <= {RADIX{1'b0}};
       disable_pend_q <= {RADIX{1'b0}};
       above_q <= {RADIX{1'b0}};
+      own_flush_q <= {RADIX{1'b0}};
     end else begin
-      reinit_pend_q  <= (reinit_pend_q & ~pick_grant) | voq_reinit_req;
+      reinit_pend_q  <= ((reinit_pend_q & ~pick_grant) | voq_reinit_req) & ~act_onehot;
       disable_pend_q <= (disable_pend_q & ~pick_grant) | disable_new;
       if (pick_any) above_q <= pick_above;
+      own_flush_q <= (own_flush_q & ~done_now) | disable_new;
     end
   end
 
@@ -128,15 +147,10 @@ module sxb_seq_flush #(
       case (state_q)
         ST_IDLE: begin
           if (pick_any) begin
-            state_q <= ST_SNAP;
+            state_q <= ST_DRAIN;
             port_q <= pick_port;
             disable_q <= |(pick_grant & disable_pend_q);
             served_q <= pick_grant;
-          end
-        end
-        ST_SNAP: begin
-          if (seq_snap) begin
-            state_q <= ST_DRAIN;
             drain_q <= DRAIN_CYCLES;
           end
         end
@@ -157,16 +171,22 @@ module sxb_seq_flush #(
         ST_ALIGN: begin
           if (seq_snap) state_q <= ST_ACT;
         end
+        ST_ACT: begin
+          state_q <= ST_PURGE;
+        end
         default: begin
-          state_q  <= ST_IDLE;
-          served_q <= {RADIX{1'b0}};
+          if (purge_over) begin
+            state_q  <= ST_IDLE;
+            served_q <= {RADIX{1'b0}};
+          end
         end
       endcase
     end
   end
 
-  // Inputs waiting for reinitialization are masked at once. A request that
-  // arrives while its port is served is kept for one more pass.
+  // Inputs waiting for reinitialization are masked at once, and the served
+  // row stays masked until the purges are over. The mask is kept to register
+  // outputs, because it feeds the snapshot and the admission picks.
   assign flush_row_mask = served_q | reinit_pend_q;
   assign flush_act = act;
   assign flush_act_disable = disable_q;
@@ -183,19 +203,20 @@ module sxb_seq_flush #(
   assign seq_flush_valid = act && disable_q;
   assign seq_flush_port = port_q;
 
-  // Flush done once the egress is idle. The egress raises its busy flag in
-  // the cycle after the purge strobe, which is the first cycle we look.
+  // Flush done once the pass is over and the port's own egress is idle
   reg  [RADIX-1:0] done_wait_q;
   reg  [RADIX-1:0] done_q;
 
-  wire [RADIX-1:0] done_now = done_wait_q & ~egr_flush_busy;
+  wire [RADIX-1:0] done_arm = pass_over & {RADIX{disable_q}};
+
+  assign done_now = (done_wait_q | done_arm) & ~egr_flush_busy;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       done_wait_q <= {RADIX{1'b0}};
       done_q <= {RADIX{1'b0}};
     end else begin
-      done_wait_q <= (done_wait_q & ~done_now) | (act_onehot & {RADIX{disable_q}});
+      done_wait_q <= (done_wait_q | done_arm) & ~done_now;
       done_q <= done_now;
     end
   end
