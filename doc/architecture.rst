@@ -287,14 +287,22 @@ Flush and reinitialization
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 ``sxb_seq_flush`` runs one pass at a time for a port that was disabled at an
-apply or whose buffer raised ``voq_reinit_req``, picking waiting ports
-round-robin. A pass goes through these states:
+apply or whose buffer raised ``voq_reinit_req``. A port is waiting from the
+cycle after ``disable_new`` (``csr_port_en`` low while ``port_en_q`` is
+still high) or after its request. A request of the served port raised up to
+and including its ACT is dropped at ACT. The buffer raises one request until
+it is reinitialized, and a second pass would empty the input again after it
+had taken new packets. A pass starts only in a snapshot cycle
+(phase ``S``) in which the unit is idle, and there ``sxb_seq_pick`` takes
+the first waiting port after the one served last, wrapping, from the
+waiting set of that very cycle. The snapshot of that cycle already leaves
+the port out, because a disabled port has ``port_en_q`` low and a waiting
+reinitialization is in the row mask from the cycle after its request. A
+pass then goes through these states:
 
 ========= ================ ================================================
 State     Cycles           What happens
 ========= ================ ================================================
-SNAP      up to CELL_BEATS wait for the next snapshot, which no longer sees
-                           the port (a reinit request masks the row at once)
 DRAIN     2 CELL_BEATS+13  the cells of the last round with the port reach
                            their egress and update its contexts
 WALK      RADIX            one tile row per cycle answers the reservation
@@ -302,17 +310,44 @@ WALK      RADIX            one tile row per cycle answers the reservation
 ALIGN     up to CELL_BEATS wait for the next snapshot
 ACT       1                ``seq_reinit``, ``seq_purge_*``, ``seq_flush_*``,
                            hold release, in the cycle after the snapshot
+PURGE     from 1           wait until no output that takes part has purge
+                           work left (``egr_flush_busy``)
 ========= ================ ================================================
 
-For a disable, ``sxb_seq_flush`` then waits for the port's egress before it
-raises ``seq_flush_done``, and the next pass starts at once. The egress
-reports its own purge on ``egr_flush_busy`` (see Port disable under the
-output side), and the done comes in the cycle after the flag is seen low.
-The flag is a register that rises in the cycle after the disable and in the
-cycle after every purge strobe, and we first look at it in the cycle after
-ACT, so it cannot be read low between ACT and the pending purge that ACT
-leaves at the egress. The purge of the port's own source takes the egress
-at least three cycles, so the done comes at least five cycles after ACT.
+Row 0 of the walk therefore comes exactly ``2 * CELL_BEATS + DEQ_LAT +
+XBAR_LAT + 6`` cycles after the snapshot that started the pass, and the
+reference matcher can tell each pass's start from its walk. The served port
+is on ``walk_port`` of ``sxb_seq_flush`` while ``seq_walk_valid`` is high.
+
+The served row stays masked through the cycle in which PURGE ends, so no
+round matches the input while an output still purges it, and
+``seq_row_en`` rises in the cycle after. PURGE ends in the first cycle from
+ACT+1 on in which ``egr_flush_busy`` is low at every output except those
+whose own flush is open (``own_flush_q``, set in the cycle after
+``disable_new`` and low again from the cycle in which the port's
+``seq_flush_done`` is high). All of these are signals at the scheduler
+boundary, so the reference matcher follows the release from them. Those are disabled, and
+their done waits for their own flag, which covers every purge strobe they
+have taken, so they can receive nothing from the served input before their
+purge of it is over. Leaving them out also keeps a disabled output's walk of
+every source from holding up the passes. At an output that takes part, the
+only purge work is that of the current pass, because each earlier pass has
+already waited for its own.
+
+The egress flags are registers that rise in the cycle after the strobes
+(ACT), which is the first cycle of PURGE, so PURGE cannot see them low
+before the pending purge that ACT leaves at each egress. With no partial
+packet of the port at an output its flag falls in the fourth cycle after
+ACT, and PURGE ends there.
+
+For a disable, ``sxb_seq_flush`` also waits for the port's own egress before
+it raises ``seq_flush_done``. The done comes in the cycle after the later of
+the cycle PURGE ends and the first cycle from then on in which the port's
+own flag is low. No pass starts in the cycle PURGE ends, because the unit is
+idle only from the next cycle. The next
+pass does not wait for the port's own egress. The egress reports its walk of
+every source on the same ``egr_flush_busy`` (see Port disable under the
+output side).
 
 The drain assumes the worst shape, ``ITERATIONS`` 1, where the last cell of
 the round before the masked snapshot leaves the crossbar
@@ -657,8 +692,19 @@ unicast and multicast in every class, that hold a partial packet. Each chain
 is spliced onto the free list, and the context's whole reserved length is
 returned in one credit return, cells not yet arrived included. For example,
 a jumbo of 72 cells with 10 arrived frees 10 cells and returns 72 credits.
-Purges of several sources are queued, and a context takes at least three
-cycles.
+The purge engine, the disable walk and the splice port they share with
+error drops are in ``sxb_egr_purge``.
+
+Purges of several sources are queued. A source takes two cycles to pick and
+scan, and each open context three or four more on a quiet output: the scan
+that finds it, the context read, and the splice in the next even slot. An
+arriving cell holds the context port for three cycles and its first beat
+takes an even slot, and cells come at least four cycles apart, so a
+context takes at most seven cycles under traffic. An error drop waiting
+for the splice slot goes first and can cost a cell time. ``egr_flush_busy``
+falls two cycles after the engine goes idle, so a single source with ``N``
+open contexts clears the flag at most ``4 + 7 * N`` cycles after its
+strobe when no packet is dropped for ``ERR`` meanwhile.
 
 The sequencer purges only after the cell times in flight have drained, so
 in normal operation no cell of a purged packet arrives later.
@@ -740,7 +786,9 @@ egress keeps a small count and reports one per cycle.
 
 ``egr_flush_busy`` is high from the cycle after the disable until the
 drain, the walk of every source and every purge strobe that arrived
-meanwhile are over, and the sequencer holds ``FLUSH_DONE`` until then. It
+meanwhile are over, and the sequencer holds ``FLUSH_DONE`` until then. On
+an enabled output the same flag covers only the purge strobes, and every
+pass waits for it (see Flush and reinitialization under the scheduler). It
 does not wait for the sender. Stored packets already counted for discard
 stay marked when the port is enabled again, so the sender can still be
 walking them behind a stalled sink. Without the hold, a port enabled as

@@ -4,7 +4,10 @@ Design review
 The architecture plan was reviewed before design work by reviewers who had
 no part in it and saw only the requirements and the plan. They worked
 concrete cases through it and reported faults they could show. A second
-reading of the plan and the requirements found DR-14 to DR-18. Every finding
+reading of the plan and the requirements found DR-14 to DR-18. The later
+change to the flush pass, which made it wait for the purges and fixed the
+cycle in which it takes its port, was reviewed the same way and found DR-50
+to DR-53. Every finding
 below changed the plan, and the fix is part of the interface specification
 and the architecture description. The last column names the test or run that covers the
 case.
@@ -173,6 +176,46 @@ case.
      - Class-0 first cells and admissions ignore unreserved holds of other
        classes, and MAX_PKT_CELLS of every output is kept for class 0.
      - ``sched_class0_reserve``
+   * - DR-50
+     - A port is disabled and a header double-bit error is read from its
+       input during the drain of its pass. The request kept the port
+       waiting after the pass had reinitialized the input, so a second pass
+       emptied the input again after the port had been enabled at
+       ``FLUSH_DONE``, and the packets it had taken were lost.
+     - high
+     - A reinitialization request of the served port up to its pass's action
+       cycle is served by that pass. Only a later request starts another.
+     - ``seq_smoke`` (second request during and after a pass). The
+       top-level case with the error injected in the drain has no test.
+   * - DR-51
+     - A reinitialized input with two partial packets at output 5 is masked
+       until output 5 has purged them, one or two rounds longer than at the
+       strobes. The reference matcher had no rule for that release.
+     - medium
+     - The release is specified from signals at the scheduler boundary: the
+       row comes back in the cycle after the first cycle from ACT+1 on in
+       which every output without an open flush of its own shows
+       ``egr_flush_busy`` low.
+     - Reference matcher not yet changed to follow it.
+   * - DR-52
+     - The pass bound had no term for packets dropped for ``ERR`` during a
+       purge, and at ``CELL_BEATS`` 4 such drops in every cell time starve
+       the purge. The bound also used the largest ``N`` of a pass, which
+       software does not know, and two examples left out the partial
+       packets.
+     - medium
+     - The bound gives ``CELL_BEATS`` per such drop and ``N`` at most
+       ``2 * NUM_CLASSES``, and the examples state their partial packets.
+       The starvation at ``CELL_BEATS`` 4 is listed as a known issue.
+     - ``a_purge_bound`` of ``sxb_egr_chk`` in the egress suite and the
+       top-level tests. No test starves a purge.
+   * - DR-53
+     - A pass whose purge wait ends in a snapshot cycle could have been read
+       as letting the next pass start in that same cycle.
+     - low
+     - The next pass starts at the first snapshot after the cycle the wait
+       ends, never in it. The unit is idle only from the next cycle.
+     - No test aims at this cycle.
 
 Not a fault: at CELL_BEATS 16 and DATA_W 64 the zero-load latency is about
 62 cycles. The 56-cycle target applies at the default parameters.

@@ -635,32 +635,81 @@ sink is finished once the sink takes it, and no packet starts on a disabled
 output after the disable takes effect. Packets discarded at a disable stay
 discarded when the port is enabled again.
 
-``FLUSH_DONE`` of the port and ``IRQ_FLUSH_DONE`` are set when both the
-pass and this purge are over. Setting ``PORT_EN`` again and applying brings
-the port back from the next round. Software must wait for ``FLUSH_DONE``
-before it enables the port again. A packet sent to the port after that is
-never purged by its disable, even when the port is enabled in the cycle
-``FLUSH_DONE`` is set.
+The purge of the port as a source, which every output starts in that
+cycle, takes some cycles at each output (see Passes below). The pass is not
+over until each output that can receive from the port again has finished
+it. That is every output except a disabled one whose own ``FLUSH_DONE`` is
+still to come. Such an output is
+not enabled again before its ``FLUSH_DONE``, which waits for every purge it
+was given, so it gets no new packet before its purge is over either. The
+port's input takes part in no round until its pass is over. A packet that
+the port sends after it is enabled again, or that a reinitialized input
+sends after its pass, therefore never meets a purge of its own source at
+any output, even when the port is enabled in the cycle ``FLUSH_DONE`` is
+set.
 
-The block runs one pass at a time, for a disable or a reinitialization,
-taking waiting ports in round-robin order of their number. A pass takes at
-most ``PASS = 4 * CELL_BEATS + RADIX + 15`` cycles (111 at the defaults)
-from the cycle it starts, and the next waiting pass starts in the cycle
-after it ends. The output's purge runs beside the passes and never delays
-them. Let ``k`` count the passes that end after the apply that disabled the
-port and before its ``FLUSH_DONE``, its own included, and ``N`` the partial
-packets its output holds when its purge starts. Each of them holds at least
-one cell, so ``N`` is at most ``EGR_CELLS``. With
+``FLUSH_DONE`` of the port and ``IRQ_FLUSH_DONE`` are set when both the
+pass and the purge of the port's own output are over. Setting ``PORT_EN``
+again and applying brings the port back from the next round. Software must
+wait for ``FLUSH_DONE`` before it enables the port again.
+
+Passes
+~~~~~~
+
+The block runs one pass at a time, for a disable or a reinitialization. A
+port waits for a pass from the second cycle after the apply that disabled
+it, or from the cycle after its input raised a reinitialization request,
+until its pass starts. A port waiting for both gets one pass, which does
+both. A request that the input raises before the action cycle of its own
+pass (below), or in that cycle, is served by that pass. Only a request
+raised after it makes the port wait again.
+
+A pass starts only in a snapshot cycle (the cycle of an apply, phase ``S``
+of the cell time, see the architecture description) in which no pass runs.
+It takes, among the ports waiting in that cycle, the first one in order of
+port number after the port of the previous pass, wrapping from
+``RADIX - 1`` to 0. The first pass after reset looks from port 0. Ports
+waiting in the same snapshot cycle are therefore served in round-robin
+order. A request raised in a snapshot cycle is not seen by a pass starting
+in that cycle and waits for the following pass, whatever its number. For
+example, with ports 5 and 2 disabled at the same apply and port 3 served
+last, port 5 is served first and port 2 in the next pass.
+
+Call the cycle of the pass in which the input is reinitialized and the
+purges start its action cycle. It is the cycle after the first snapshot
+cycle that comes ``2 * CELL_BEATS + RADIX + 14`` or more cycles after the
+start of the pass. An output whose purge of the port starts with ``N``
+partial packets of the port finishes it at most ``4 + 7 * N`` cycles after
+the action cycle, plus ``CELL_BEATS`` cycles for every packet that the
+output drops for ``ERR`` in that time. ``N`` is at most
+``2 * NUM_CLASSES``, one packet per class and cast. The pass is over in the
+first cycle in which every output that it waits for has finished, and the
+next pass can start at the first snapshot cycle after that one, never in
+it. The port's input is matched again from the round of that same snapshot.
+
+Let ``M`` be the largest ``N`` over the outputs that a pass waits for.
+Without drops for ``ERR``, at most ``PASS = 4 * CELL_BEATS + RADIX + 19 +
+7 * M`` cycles lie between the start of a pass and the start of the next
+one. At the defaults that is 115 cycles with ``M`` 0 and 171 with ``M`` at
+its largest of 8. The purges at the outputs that a pass waits for delay the
+next pass, and the purge of a disabled port's own output does not.
+
+Let ``k`` count the passes that end after the apply that disabled the port
+and before its ``FLUSH_DONE``, its own included, and ``N`` the partial
+packets its output holds when its own purge starts. Each of them holds at
+least one cell, so ``N`` is at most ``EGR_CELLS``. With
 ``EGR = 6 * CELL_BEATS + 2 * (RADIX + k) + 4 * N + 15``, ``FLUSH_DONE`` of
 the port is set at most the larger of ``7 + k * PASS`` and ``EGR`` cycles
-after the apply.
+after the apply, where ``PASS`` takes the largest ``M`` of those passes.
 
 At the defaults, a port disabled on an otherwise quiet block with no partial
-packet at its output is done within 193 cycles of its apply, and the output
-is the longer part. With a second port disabled one round later, the
-second is done within 229 cycles of its own apply (``k`` is 2), and there
-the passes are the longer part. At RADIX 16 a single port is done within
-97 cycles.
+packet anywhere is done within 193 cycles of its apply, and the output is
+the longer part. With a second port disabled one round later and still no
+partial packet, the second is done within 237 cycles of its own apply
+(``k`` is 2), and there the passes are the longer part. At RADIX 16 a
+single port is done within 97 cycles with no partial packet, and within
+130 when other outputs hold 8 partial packets of it, where the pass is the
+longer part.
 
 A disabled output counts in ``EGR_DISCARD`` every packet it loses from the
 disable to its own flush, including a partial packet purged earlier because

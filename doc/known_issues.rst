@@ -155,15 +155,14 @@ Weaknesses
   to 193 cycles from the apply, against 114 before the hold. A walk that
   skipped the sources with no open packet would bring it back near the pass
   time, and has not been built.
-* At a pass, every enabled output purges the port as a source too, and
-  ``FLUSH_DONE`` waits only for the port's own output. A packet that the
-  port's input sends after it is enabled again, or that a reinitialized input
-  sends after its pass, could meet that purge at another output if the purge
-  were still running. The purge of one source takes two cycles plus four per
-  partial packet of that source, or more while cells arrive at that output,
-  and the first cell of a new packet needs at least a round and the
-  dequeue. We have not bounded the two against each other, and no test
-  aims at it.
+* At ``CELL_BEATS`` 4 an output has two even slots per cell time for the
+  free list. An arriving cell takes one, and a packet dropped for ``ERR``
+  takes the other before a purge may. An output that completes a packet
+  with ``ERR`` in every cell time, for example from an input whose data
+  memory has a double-bit fault in every word, holds its purge of a source
+  off for as long as that lasts. The pass then waits too, and so do every
+  later pass and ``FLUSH_DONE``. At ``CELL_BEATS`` 6 and above a third slot
+  is left for the purge. No test sends such traffic.
 * ``sxb_voq`` keeps the per-VOQ queue state in flops, not behind
   ``sxb_ram_sp``. At RADIX 128 with 8 classes that is about 30,000 flops per
   input.
@@ -180,13 +179,14 @@ Weaknesses
 * The scoreboard follows the enables and the matching from wires inside the
   top (``csr_port_en``, ``seq_deq_*``, ``seq_xb_*``) and flushes from
   ``seq_flush_*`` and ``seq_reinit``. The matcher follows the reservation
-  walk from ``seq_walk_valid`` and ``seq_walk_row``, but the walk does not
-  name its pass, so the matcher predicts the port from the disables and
-  reinitialization requests it has seen, taken in round-robin order. The
-  specification does not say in which cycle a pass picks its port. When two
-  ports start waiting within a cycle or two of each other on an idle block,
-  the prediction can differ from the design's choice, and the matcher then
-  reports the pass as a failure.
+  walk from ``seq_walk_valid`` and ``seq_walk_row`` and predicts the served
+  port from the disables and reinitialization requests it has seen. The
+  specification now gives the snapshot cycle in which a pass takes its port
+  and the cycle in which the served row comes back after the purges (Passes,
+  in the interface specification). The matcher in this tree does not follow
+  either rule yet, so it can report a failure when two ports start waiting
+  within a cycle or two of each other, or when a reinitialized input has
+  partial packets at other outputs and new traffic right after its pass.
 * Software must wait for ``FLUSH_DONE`` before it enables a disabled port
   again. Nothing in the block enforces it.
 * ``make synth`` and ``make pnr`` ran on the RTL of commit ``37b3071``,
@@ -242,7 +242,8 @@ Weaknesses
   reaches the case in every test of its suite and fails on that fault
   (Verification plan, Input buffer). The proofs were not run again with it.
 * Every flush pass walks all RADIX rows, a reinitialization pass included,
-  so a pass takes ``4 * CELL_BEATS + RADIX + 15`` cycles.
+  so passes start up to ``4 * CELL_BEATS + RADIX + 19 + 7 * M`` cycles
+  apart (Passes, in the interface specification).
 * Between ``voq_reinit_req`` and the reinitialization, a whole copy that got
   a cell presented up to ``CELL_BEATS + 5`` cycles before the request may
   be delivered or dropped for ``ERR``, because the specification does not

@@ -837,7 +837,22 @@ discard of the disable is left when ``FLUSH_DONE`` is set, and its bound.
 ``tb_seq_smoke`` plays the egress flag: it holds the flag of a disabled port
 high for ``2 * RADIX`` cycles past the strobes and checks that the done
 waits, and that a second port disabled one round later is done while the
-first still waits.
+first still waits. It also checks that a second reinitialization request
+raised during the drain of its port's pass is served by that pass, and that
+one raised after the strobes gets a pass of its own.
+
+Every pass waits for the purge of its port at the outputs that can receive
+from it again. ``sxb_egr_chk`` asserts the two halves of that rule at each
+output. No cell of a source arrives from a purge strobe of that source
+until the flag is low again (``a_purge_no_arrival``), and on an enabled
+output the flag falls within ``4 + 7 * N`` cycles of the strobe, with ``N``
+the partial packets of the source by the checker's own flags, plus two and
+``7 * N`` for every further source queued behind it and ``CELL_BEATS`` for
+every packet dropped for ``ERR`` meanwhile (``a_purge_bound``). Both are
+off while tb_egr sends stray cells on purpose. The egress suite and the
+flush, disable, reinitialization and memory-error tests at the top ran with
+them and passed. A bound lowered to ``1 + 2 * N`` in a copy of the checker
+failed ``egr_default``, so the bound is evaluated there.
 
 The ``top_flush_reenable_*`` tests were run on the RTL before the hold, with
 the checkers of that RTL, and all four failed:
