@@ -684,6 +684,64 @@ module tb_egr;
     run_to_end(200);
   endtask
 
+  // A purge while nearly every cell time brings a one-cell packet with ERR.
+  // At CELL_BEATS 4 the arrivals and the error drops take every even slot,
+  // so the purge must find its splices elsewhere and still end within the
+  // bound of a quiet output.
+  task automatic scenario_purge_err_load();
+    int victim = 1;
+    int partial = 0;
+    int waited = 0;
+    int limit;
+    $display("scenario: purge under an error drop in every cell time");
+    ready_percent = 100;
+    idle_percent = 0;
+    mc_percent = 30;
+    for (int class_id = 0; class_id < NUM_CLASSES; class_id++) begin
+      for (int cast = 0; cast < 2; cast++) begin
+        int id;
+        if (credit < 3 + 16) continue;
+        id = new_packet(victim, class_id, cast[0], 3 * CELL_BYTES);
+        force_cells.push_back(id);
+        partial++;
+      end
+    end
+    while (force_cells.size() > 0) @(negedge clk);
+    blocked[victim] = 1'b1;
+
+    err_percent = 100;
+    full_cells = 1'b1;
+    min_cells = 1;
+    max_cells = 1;
+    traffic_on = 1'b1;
+    wait_cycles(20 * CELL_BEATS);
+    @(negedge clk);
+    seq_purge_valid = 1'b1;
+    seq_purge_src   = PORT_W'(victim);
+    @(negedge clk);
+    seq_purge_valid = 1'b0;
+    while (egr_flush_busy && waited < 100 * CELL_BEATS * (partial + 1)) begin
+      @(negedge clk);
+      waited++;
+    end
+    limit = 4 + 7 * partial + 2 * CELL_BEATS;
+    if (egr_flush_busy || waited > limit)
+      fail($sformatf("purge of %0d packets under error drops took %0d cycles, limit %0d", partial,
+                     waited, limit));
+
+    // Only packets in progress finish, then the rest drains
+    no_new = 1'b1;
+    while (active_count() > 0) wait_cycles(CELL_BEATS);
+    traffic_on = 1'b0;
+    no_new = 1'b0;
+    err_percent = 0;
+    full_cells = 1'b0;
+    max_cells = 6;
+    foreach (ctx_pkt[ctx]) if (ctx_pkt[ctx] >= 0 && pkts[ctx_pkt[ctx]].src == victim) ctx_pkt[ctx] = -1;
+    blocked[victim] = 1'b0;
+    drain(200000);
+  endtask
+
   // Two sources purged in consecutive cycles while the sink is stalled. One
   // holds a jumbo of which only a few cells have arrived.
   task automatic scenario_purge_stalled();
@@ -1159,6 +1217,7 @@ module tb_egr;
     scenario_broken_headers();
     scenario_purge();
     scenario_purge_stalled();
+    scenario_purge_err_load();
     scenario_disable();
     scenario_disable_started();
     scenario_disable_presented();

@@ -472,6 +472,8 @@ module sxb_egr #(
       .arr_alloc(arr_alloc),
       .arr_valid_s1(arr_valid_s1),
       .arr_valid_s2(arr_valid_s2),
+      .fl_push(fl_push),
+      .fl_drop(fl_drop),
       .ctx_old_head(ctx_old_head),
       .ctx_old_tail(ctx_old_tail),
       .ctx_old_count(ctx_old_count),

@@ -33,6 +33,8 @@ module sxb_egr_purge #(
     input wire arr_alloc,
     input wire arr_valid_s1,
     input wire arr_valid_s2,
+    input wire fl_push,
+    input wire fl_drop,
     input wire [$clog2(EGR_CELLS)-1:0] ctx_old_head,
     input wire [$clog2(EGR_CELLS)-1:0] ctx_old_tail,
     input wire [$clog2(EGR_CELLS + 1)-1:0] ctx_old_count,
@@ -193,8 +195,12 @@ module sxb_egr_purge #(
   // purge also waits for the open flags of the cycle after
   wire ctx_free = !arr_alloc && !arr_valid_s1 && !arr_valid_s2;
   assign pg_read = (pg_state == PG_SCAN) && pg_found && ctx_free;
-  // Splices take even slots without an arrival, so they never meet a push
-  wire sp_slot = slot_write && !arr_alloc;
+  // A splice takes a slot that no other free-list operation uses: an even
+  // slot without an arrival, or an odd slot in which the sender frees no cell
+  // and no packet is dropped under a first cell. The odd slots keep a purge
+  // from being starved at CELL_BEATS 4, where an arrival and an error drop
+  // can take both even slots of every cell time.
+  wire sp_slot = slot_write ? !arr_alloc : !(fl_push || fl_drop);
   assign sp_take_err = sp_err_valid && sp_slot;
   assign sp_take_pg = !sp_err_valid && (pg_state == PG_SPLICE) && sp_slot;
 
