@@ -695,16 +695,22 @@ a jumbo of 72 cells with 10 arrived frees 10 cells and returns 72 credits.
 The purge engine, the disable walk and the splice port they share with
 error drops are in ``sxb_egr_purge``.
 
+A splice takes a cycle in which the free list has nothing else to do. That
+is an even slot without an arrival, or an odd slot in which the sender
+frees no cell and no packet is dropped under a first cell. An error drop
+waiting for a splice goes before the purge. Even slots alone would not do,
+because at ``CELL_BEATS`` 4 an arrival and an error drop in every cell time
+take both even slots and would starve the purge.
+
 Purges of several sources are queued. A source takes two cycles to pick and
-scan, and each open context three or four more on a quiet output: the scan
-that finds it, the context read, and the splice in the next even slot. An
-arriving cell holds the context port for three cycles and its first beat
-takes an even slot, and cells come at least four cycles apart, so a
-context takes at most seven cycles under traffic. An error drop waiting
-for the splice slot goes first and can cost a cell time. ``egr_flush_busy``
+scan, and each open context three more on a quiet output: the scan that
+finds it, the context read, and the splice. An arriving cell holds the
+context port for three cycles and cells come at least four cycles apart,
+so a context takes at most seven cycles under traffic. ``egr_flush_busy``
 falls two cycles after the engine goes idle, so a single source with ``N``
 open contexts clears the flag at most ``4 + 7 * N`` cycles after its
-strobe when no packet is dropped for ``ERR`` meanwhile.
+strobe. Each packet dropped for ``ERR`` meanwhile can take a slot that the
+purge wanted.
 
 The sequencer purges only after the cell times in flight have drained, so
 in normal operation no cell of a purged packet arrives later.
@@ -737,7 +743,8 @@ onto the free list. A first cell writes no arrival link, so that port writes
 the old tail's link to the free-list head, and when the sender frees a cell
 in the same cycle the chain goes in behind it. The credit return of that
 cycle carries the old LEN, plus one for the freed cell. Arrivals come in
-even phases, so the second cycle is odd and meets no splice or pop.
+even phases, so the second cycle is odd and meets no pop, and a splice
+waits for another slot.
 
 A discarded cell and a dropped packet each pulse ``egr_err_drop`` two
 cycles after the first beat. The checker ``sxb_egr_chk`` keeps open flags

@@ -204,11 +204,15 @@ case.
        software does not know, and two examples left out the partial
        packets.
      - medium
-     - The bound gives ``CELL_BEATS`` per such drop and ``N`` at most
+     - Splices may also take odd slots in which the sender frees no cell,
+       so an error drop in every cell time no longer starves a purge. The
+       bound gives ``CELL_BEATS`` per such drop and ``N`` at most
        ``2 * NUM_CLASSES``, and the examples state their partial packets.
-       The starvation at ``CELL_BEATS`` 4 is listed as a known issue.
-     - ``a_purge_bound`` of ``sxb_egr_chk`` in the egress suite and the
-       top-level tests. No test starves a purge.
+       The case left at ``CELL_BEATS`` 4 is listed as a known issue.
+     - ``egr_cb4`` (purge under an error drop in nearly every cell time,
+       which took 570 cycles against a limit of 68 with even slots only),
+       ``a_purge_bound`` of ``sxb_egr_chk`` in the egress suite and the
+       top-level tests.
    * - DR-53
      - A pass whose purge wait ends in a snapshot cycle could have been read
        as letting the next pass start in that same cycle.

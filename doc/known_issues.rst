@@ -155,14 +155,16 @@ Weaknesses
   to 193 cycles from the apply, against 114 before the hold. A walk that
   skipped the sources with no open packet would bring it back near the pass
   time, and has not been built.
-* At ``CELL_BEATS`` 4 an output has two even slots per cell time for the
-  free list. An arriving cell takes one, and a packet dropped for ``ERR``
-  takes the other before a purge may. An output that completes a packet
-  with ``ERR`` in every cell time, for example from an input whose data
-  memory has a double-bit fault in every word, holds its purge of a source
-  off for as long as that lasts. The pass then waits too, and so do every
-  later pass and ``FLUSH_DONE``. At ``CELL_BEATS`` 6 and above a third slot
-  is left for the purge. No test sends such traffic.
+* A purge splice waits for a free-list slot that no arrival, freed cell,
+  packet dropped under a first cell or packet dropped for ``ERR`` takes.
+  At ``CELL_BEATS`` 4 those four can fill every slot of a cell time, and
+  the purge, its pass and every later ``FLUSH_DONE`` then wait. It needs a
+  packet dropped for ``ERR`` and one dropped under a first cell in every
+  cell time at one output, and it ends when the sender has no stored cell
+  left to free. No test sends such traffic.
+* No test in this tree enables a port while another output still purges
+  it. A copy of the RTL whose passes did not wait for the purges passed
+  ``top_flush_reenable_r8`` and ``top_flush_reenable_poll_r8``.
 * ``sxb_voq`` keeps the per-VOQ queue state in flops, not behind
   ``sxb_ram_sp``. At RADIX 128 with 8 classes that is about 30,000 flops per
   input.

@@ -854,6 +854,16 @@ flush, disable, reinitialization and memory-error tests at the top ran with
 them and passed. A bound lowered to ``1 + 2 * N`` in a copy of the checker
 failed ``egr_default``, so the bound is evaluated there.
 
+tb_egr purges a source with a partial packet in every class and cast while
+nearly every cell time brings a one-cell packet with ``ERR`` from another
+source, and requires the flag low within ``4 + 7 * N + 2 * CELL_BEATS``
+cycles of the strobe. On a copy of the RTL whose splices took even slots
+only, ``egr_cb4`` failed there after 570 cycles against a limit of 68, and
+``egr_default`` passed. Every egress test passes on the RTL as it stands.
+No test enables a port while another output still purges it. A copy of the
+RTL whose passes did not wait for the purges passed ``top_flush_reenable_r8``
+and ``top_flush_reenable_poll_r8``.
+
 The ``top_flush_reenable_*`` tests were run on the RTL before the hold, with
 the checkers of that RTL, and all four failed:
 
