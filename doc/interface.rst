@@ -685,7 +685,8 @@ output drops for ``ERR`` in that time. ``N`` is at most
 ``2 * NUM_CLASSES``, one packet per class and cast. The pass is over in the
 first cycle in which every output that it waits for has finished, and the
 next pass can start at the first snapshot cycle after that one, never in
-it. The port's input is matched again from the round of that same snapshot.
+it. A reinitialized input is matched again from the round of that same
+snapshot.
 
 Let ``M`` be the largest ``N`` over the outputs that a pass waits for.
 Without drops for ``ERR``, at most ``PASS = 4 * CELL_BEATS + RADIX + 19 +

@@ -206,6 +206,16 @@ Weaknesses
   from the crossbar inputs, with a third of the period left outside every
   port, from -83 to -137 ps, through the open flags into the free-list
   head. The layout estimate went from +0 to +3 ps.
+  After the purge was split into ``sxb_egr_purge`` and the passes were made
+  to wait for the purges, ``make synth-sxb_egr`` and ``make synth-sxb_seq``
+  ran once each on that RTL and once on commit ``f76b8d1`` before it, on the
+  loaded shared machine. ``sxb_egr`` went from -233 to -188 ps worst slack
+  (now from the crossbar header into the free-list head) and from +115 to
+  +163 ps register to register. ``sxb_seq`` went from -188 to -215 ps worst
+  slack, on the credit update from the accept reports, which the change
+  does not touch, and from +6 to +5 ps register to register. No path of
+  ``sxb_seq_flush`` is among its failing paths. Neither unit was laid out
+  again.
 * ``make pnr`` gives the port delays of a block on one virtual clock,
   whose source latency spans both corners, so the setup check of an output
   can take an earlier latency at WC than the tree gives there. The worst
