@@ -165,6 +165,13 @@ Weaknesses
 * No test in this tree enables a port while another output still purges
   it. A copy of the RTL whose passes did not wait for the purges passed
   ``top_flush_reenable_r8`` and ``top_flush_reenable_poll_r8``.
+* ``a_flush_done_bound`` of ``sxb_seq_chk`` still allows
+  ``6 + k * (4 * CELL_BEATS + RADIX + 15)`` cycles from the apply to
+  ``FLUSH_DONE``, the pass time before the passes waited for the purges. A
+  pass that waits for partial packets at other outputs can legally take up
+  to ``4 + 7 * M`` cycles more (Passes, in the interface specification), so
+  the check can fail on a legal run. It has not failed in the tests run so
+  far.
 * ``sxb_voq`` keeps the per-VOQ queue state in flops, not behind
   ``sxb_ram_sp``. At RADIX 128 with 8 classes that is about 30,000 flops per
   input.
