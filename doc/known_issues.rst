@@ -155,15 +155,23 @@ Weaknesses
   to 193 cycles from the apply, against 114 before the hold. A walk that
   skipped the sources with no open packet would bring it back near the pass
   time, and has not been built.
-* At a pass, every enabled output purges the port as a source too, and
-  ``FLUSH_DONE`` waits only for the port's own output. A packet that the
-  port's input sends after it is enabled again, or that a reinitialized input
-  sends after its pass, could meet that purge at another output if the purge
-  were still running. The purge of one source takes two cycles plus four per
-  partial packet of that source, or more while cells arrive at that output,
-  and the first cell of a new packet needs at least a round and the
-  dequeue. We have not bounded the two against each other, and no test
-  aims at it.
+* A purge splice waits for a free-list slot that no arrival, freed cell,
+  packet dropped under a first cell or packet dropped for ``ERR`` takes.
+  At ``CELL_BEATS`` 4 those four can fill every slot of a cell time, and
+  the purge, its pass and every later ``FLUSH_DONE`` then wait. It needs a
+  packet dropped for ``ERR`` and one dropped under a first cell in every
+  cell time at one output, and it ends when the sender has no stored cell
+  left to free. No test sends such traffic.
+* No test in this tree enables a port while another output still purges
+  it. A copy of the RTL whose passes did not wait for the purges passed
+  ``top_flush_reenable_r8`` and ``top_flush_reenable_poll_r8``.
+* ``a_flush_done_bound`` of ``sxb_seq_chk`` still allows
+  ``6 + k * (4 * CELL_BEATS + RADIX + 15)`` cycles from the apply to
+  ``FLUSH_DONE``, the pass time before the passes waited for the purges. A
+  pass that waits for partial packets at other outputs can legally take up
+  to ``4 + 7 * M`` cycles more (Passes, in the interface specification), so
+  the check can fail on a legal run. It has not failed in the tests run so
+  far.
 * ``sxb_voq`` keeps the per-VOQ queue state in flops, not behind
   ``sxb_ram_sp``. At RADIX 128 with 8 classes that is about 30,000 flops per
   input.
@@ -180,13 +188,14 @@ Weaknesses
 * The scoreboard follows the enables and the matching from wires inside the
   top (``csr_port_en``, ``seq_deq_*``, ``seq_xb_*``) and flushes from
   ``seq_flush_*`` and ``seq_reinit``. The matcher follows the reservation
-  walk from ``seq_walk_valid`` and ``seq_walk_row``, but the walk does not
-  name its pass, so the matcher predicts the port from the disables and
-  reinitialization requests it has seen, taken in round-robin order. The
-  specification does not say in which cycle a pass picks its port. When two
-  ports start waiting within a cycle or two of each other on an idle block,
-  the prediction can differ from the design's choice, and the matcher then
-  reports the pass as a failure.
+  walk from ``seq_walk_valid`` and ``seq_walk_row`` and predicts the served
+  port from the disables and reinitialization requests it has seen. The
+  specification now gives the snapshot cycle in which a pass takes its port
+  and the cycle in which the served row comes back after the purges (Passes,
+  in the interface specification). The matcher in this tree does not follow
+  either rule yet, so it can report a failure when two ports start waiting
+  within a cycle or two of each other, or when a reinitialized input has
+  partial packets at other outputs and new traffic right after its pass.
 * Software must wait for ``FLUSH_DONE`` before it enables a disabled port
   again. Nothing in the block enforces it.
 * ``make synth`` and ``make pnr`` ran on the RTL of commit ``37b3071``,
@@ -204,6 +213,16 @@ Weaknesses
   from the crossbar inputs, with a third of the period left outside every
   port, from -83 to -137 ps, through the open flags into the free-list
   head. The layout estimate went from +0 to +3 ps.
+  After the purge was split into ``sxb_egr_purge`` and the passes were made
+  to wait for the purges, ``make synth-sxb_egr`` and ``make synth-sxb_seq``
+  ran once each on that RTL and once on commit ``f76b8d1`` before it, on the
+  loaded shared machine. ``sxb_egr`` went from -233 to -188 ps worst slack
+  (now from the crossbar header into the free-list head) and from +115 to
+  +163 ps register to register. ``sxb_seq`` went from -188 to -215 ps worst
+  slack, on the credit update from the accept reports, which the change
+  does not touch, and from +6 to +5 ps register to register. No path of
+  ``sxb_seq_flush`` is among its failing paths. Neither unit was laid out
+  again.
 * ``make pnr`` gives the port delays of a block on one virtual clock,
   whose source latency spans both corners, so the setup check of an output
   can take an earlier latency at WC than the tree gives there. The worst
@@ -242,7 +261,8 @@ Weaknesses
   reaches the case in every test of its suite and fails on that fault
   (Verification plan, Input buffer). The proofs were not run again with it.
 * Every flush pass walks all RADIX rows, a reinitialization pass included,
-  so a pass takes ``4 * CELL_BEATS + RADIX + 15`` cycles.
+  so passes start up to ``4 * CELL_BEATS + RADIX + 19 + 7 * M`` cycles
+  apart (Passes, in the interface specification).
 * Between ``voq_reinit_req`` and the reinitialization, a whole copy that got
   a cell presented up to ``CELL_BEATS + 5`` cycles before the request may
   be delivered or dropped for ``ERR``, because the specification does not
