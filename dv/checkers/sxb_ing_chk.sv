@@ -7,6 +7,8 @@ module sxb_ing_chk #(
     input wire rst_n,
     input wire s_tready,
     input wire voq_free_valid,
+    input wire [15:0] voq_free_cell,
+    input wire [15:0] offer_cell,
     input wire voq_wr_ready,
     input wire ing_alloc,
     input wire ing_wr_valid,
@@ -31,8 +33,8 @@ module sxb_ing_chk #(
   default clocking cb @(posedge clk);
   endclocking
   default disable iff (!rst_n); a_write_slot :
-  assert property (ing_wr_valid |-> voq_wr_ready)
-  else $error("word written outside a write slot");
+  assert property (ing_wr_valid |-> $past(voq_wr_ready))
+  else $error("word presented without a write slot");
   a_hdr_with_word :
   assert property (ing_hdr_we |-> ing_wr_valid)
   else $error("header written without its word");
@@ -49,7 +51,7 @@ module sxb_ing_chk #(
   assert property (ing_abort && !ing_abort_keep |-> ing_drop)
   else $error("abort without a drop");
   a_keep_reinit :
-  assert property (ing_abort_keep |-> ing_abort && seq_reinit && !ing_drop)
+  assert property (ing_abort_keep |-> ing_abort && $past(seq_reinit) && !ing_drop)
   else $error("abort keeping its chain outside a reinitialization");
   a_alloc_drop :
   assert property (!(ing_alloc && ing_drop))
@@ -58,8 +60,17 @@ module sxb_ing_chk #(
   assert property (ing_drop |-> ing_drop_rsn >= DROP_RUNT && ing_drop_rsn <= DROP_DISABLED)
   else $error("drop reason %0d", ing_drop_rsn);
   a_idle_drop :
-  assert property (ing_drop && !beat_valid |-> ing_drop_rsn == DROP_DISABLED)
+  assert property (ing_drop && !$past(beat_valid) |-> ing_drop_rsn == DROP_DISABLED)
   else $error("packet dropped between beats for reason %0d", ing_drop_rsn);
+  a_alloc_cell :
+  assert property (ing_alloc |-> voq_free_cell == $past(offer_cell))
+  else $error("buffer gives cell %0d, the ingress chose %0d", voq_free_cell, $past(offer_cell));
+  a_alloc_run :
+  assert property (ing_alloc && $past(ing_alloc) |-> !$past(ing_alloc, 2))
+  else $error("three allocations in a row");
+  a_reinit_quiet :
+  assert property ($past(seq_reinit) |-> !ing_alloc && !ing_commit)
+  else $error("a decision of the reinitialization cycle reached the buffer");
   a_queue_depth :
   assert property (wq_count <= WQ_DEPTH)
   else $error("word queue past its depth");
@@ -74,6 +85,8 @@ bind sxb_ing sxb_ing_chk #(
     .rst_n(rst_n),
     .s_tready(s_tready),
     .voq_free_valid(voq_free_valid),
+    .voq_free_cell(16'(voq_free_cell)),
+    .offer_cell(16'(offer_cell)),
     .voq_wr_ready(voq_wr_ready),
     .ing_alloc(ing_alloc),
     .ing_wr_valid(ing_wr_valid),

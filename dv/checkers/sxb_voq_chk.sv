@@ -20,6 +20,16 @@ module sxb_voq_chk #(
     input wire voq_free_valid,
     input wire [$clog2(ING_CELLS+1)-1:0] fl_count,
     input wire [$clog2(ING_CELLS+1)-1:0] never_used,
+    input wire [$clog2(CELL_BEATS)-1:0] phase,
+    input wire [1:0] offer_valid,
+    input wire [2*$clog2(ING_CELLS)-1:0] offer_cell,
+    input wire refill_take,
+    input wire refill_new,
+    input wire [1:0] lane_last_ok,
+    input wire head_take,
+    input wire ing_abort,
+    input wire ing_abort_keep,
+    input wire [$clog2(ING_CELLS)-1:0] head_cell,
     input wire [NUM_CLASSES*$clog2(ING_CELLS+1)-1:0] class_cells,
     input wire deq_take,
     input wire deq_slot,
@@ -59,7 +69,6 @@ module sxb_voq_chk #(
     input wire rd_busy,
     input wire alloc_take,
     input wire [$clog2(ING_CELLS)-1:0] alloc_cell,
-    input wire alloc_from_free,
     input wire alloc_link,
     input wire queue_link,
     input wire link_a_we,
@@ -70,6 +79,8 @@ module sxb_voq_chk #(
     input wire [$clog2(ING_CELLS)-1:0] link_b_next,
     input wire push_valid,
     input wire push_walk,
+    input wire splice_pend,
+    input wire [$clog2(ING_CELLS+1)-1:0] splice_pend_cells,
     input wire [$clog2(ING_CELLS)-1:0] push_head,
     input wire [$clog2(ING_CELLS)-1:0] push_tail,
     input wire [$clog2(ING_CELLS+1)-1:0] push_cells,
@@ -126,6 +137,9 @@ module sxb_voq_chk #(
     return sum;
   endfunction
 
+  int offered;
+  always_comb offered = int'(offer_valid[0]) + int'(offer_valid[1]);
+
   function automatic int queued_cells(input logic [NUM_VOQ*ING_CNT_W-1:0] counts);
     int sum;
     sum = 0;
@@ -143,6 +157,11 @@ module sxb_voq_chk #(
   endclocking
   default disable iff (!rst_n);
 
+  // Own phase counter
+  a_phase :
+  assert property (phase == seq_phase)
+  else $error("phase %0d, the sequencer's is %0d", phase, seq_phase);
+
   // Data memory slots
   a_write_even :
   assert property (data_wr |-> !seq_phase[0])
@@ -156,7 +175,7 @@ module sxb_voq_chk #(
 
   // Free list
   a_conserve :
-  assert property (int'(fl_count) + ING_CELLS - int'(never_used) + held_cells(
+  assert property (int'(fl_count) + ING_CELLS - int'(never_used) + offered + held_cells(
       class_cells
   ) == ING_CELLS)
   else
@@ -370,10 +389,8 @@ module sxb_voq_chk #(
       drain_held = 0;
     end else begin
       if (alloc_take) begin
-        if (!alloc_from_free) begin
-          cell_free[alloc_cell] = 1'b0;
-          shadow_free--;
-        end
+        cell_free[alloc_cell] = 1'b0;
+        shadow_free--;
       end
       if (free_start && !broken) begin
         if (cell_free[free_start_cell]) begin
@@ -386,9 +403,15 @@ module sxb_voq_chk #(
       if (ret_capture && !broken)
         give_back(mc_retire_first, mc_retire_tail, mc_retire_cells, "multicast retirement");
       if (push_walk && !broken) give_back(push_head, push_tail, push_cells, "chain return");
-      if (alloc_from_free) begin
-        cell_free[alloc_cell] = 1'b0;
-        shadow_free--;
+      if (splice_take && !broken) give_back(splice_head, splice_tail, splice_cells, "flush");
+      // The first cell of an aborted chain can go straight to the offers
+      if (head_take) begin
+        if (cell_free[head_cell]) begin
+          return_clash = 1'b1;
+          return_clash_cell = head_cell;
+        end
+        cell_free[head_cell] = 1'b1;
+        shadow_free++;
       end
 
       // Cells between dequeue and release, and multicast cells not yet back
@@ -459,11 +482,30 @@ module sxb_voq_chk #(
   assert property (alloc_take |-> alloc_cell_free && alloc_cell_owner < 0)
   else $error("cell %0d allocated while in use (VOQ %0d)", alloc_cell, alloc_cell_owner);
   a_drain_alloc_new :
-  assert property (alloc_take && draining |-> !alloc_from_free && int'(alloc_cell) == int'(never_used))
-  else
-    $error(
-        "cell %0d allocated in the drain, the next never-used cell is %0d", alloc_cell, never_used
-    );
+  assert property (refill_take && broken |-> refill_new)
+  else $error("cell offered from the free list after an uncorrectable error");
+
+  // Offered cells are free, owned by no queue and distinct
+  bit offer0_free;
+  bit offer1_free;
+  always_comb begin
+    offer0_free = cell_free[offer_cell[0+:ING_CELL_W]] && cell_owner[offer_cell[0+:ING_CELL_W]] < 0;
+    offer1_free = cell_free[offer_cell[ING_CELL_W+:ING_CELL_W]] &&
+        cell_owner[offer_cell[ING_CELL_W+:ING_CELL_W]] < 0;
+  end
+
+  a_offer_free :
+  assert property ((!offer_valid[0] || offer0_free) && (!offer_valid[1] || offer1_free))
+  else $error("an offered cell is in use");
+  a_offer_distinct :
+  assert property (&offer_valid |-> offer_cell[0+:ING_CELL_W] != offer_cell[ING_CELL_W+:ING_CELL_W])
+  else $error("both offers hold cell %0d", offer_cell[0+:ING_CELL_W]);
+  a_lane_last :
+  assert property (&lane_last_ok)
+  else $error("a multicast lane's last-cell flag disagrees with its counts");
+  a_offer_order :
+  assert property (offer_valid[1] |-> offer_valid[0])
+  else $error("second offer without a first");
   a_commit_owned :
   assert property (!commit_clash)
   else $error("cell %0d committed while free or already queued", commit_clash_cell);
@@ -553,8 +595,8 @@ module sxb_voq_chk #(
   int free_part;
   int queued_part;
   always_comb begin
-    free_part = int'(fl_count) + ING_CELLS - int'(never_used) + int'(free_pend) +
-        (ret_pend ? int'(ret_cells) : 0);
+    free_part = int'(fl_count) + ING_CELLS - int'(never_used) + offered + int'(free_pend) +
+        (ret_pend ? int'(ret_cells) : 0) + (splice_pend ? int'(splice_pend_cells) : 0);
     queued_part = queued_cells(queue_cells) + (commit_q ? int'(commit_len_q) : 0) + reading +
         mc_held;
   end
@@ -577,18 +619,31 @@ module sxb_voq_chk #(
   always_comb
     reinit_expected = queued_part - int'(mc_return_cells) + (abort_return ? 0 : int'(chain_cells));
 
+  // The count goes out two cycles after the reinitialization, less the
+  // cells of a packet the ingress dropped in its cycle (a late abort)
+  int reinit_count_q;
+  int reinit_report;
+  always @(posedge clk) begin
+    if (reinit) reinit_count_q <= reinit_expected;
+  end
+  always_comb
+    reinit_report = reinit_count_q - ((ing_abort && !ing_abort_keep) ? int'(commit_cells) : 0);
+
   a_reinit_count :
-  assert property (reinit |=> flush_valid == ($past(
-      reinit_expected
+  assert property (reinit |=> ##1 flush_valid == ($past(
+      reinit_report
   ) != 0) && (!flush_valid || int'(flush_cells) == $past(
-      reinit_expected
+      reinit_report
   )))
   else
     $error(
-        "reinitialization reported %0d cells, %0d were in use", flush_cells, $past(reinit_expected)
+        "reinitialization reported %0d cells, %0d were in use", flush_cells, $past(reinit_report)
     );
+  a_reinit_no_splice :
+  assert property (reinit |=> !splice_take)
+  else $error("flush splice in the cycle the reinitialization count is made");
   a_reinit_empty :
-  assert property (reinit |=> fl_count == '0 && never_used == '0 && queued_part == 0 &&
+  assert property (reinit |=> fl_count == '0 && int'(never_used) == offered && queued_part == 0 &&
                    chain_cells == '0)
   else $error("buffer not empty after a reinitialization");
 
@@ -604,14 +659,14 @@ module sxb_voq_chk #(
   a_shadow_free :
   assert property (!broken && !$past(
       broken
-  ) |-> shadow_free == int'(fl_count) + ING_CELLS - int'(never_used) + int'(free_pend) +
-      (ret_pend ? int'(ret_cells) : 0))
+  ) |-> shadow_free == int'(fl_count) + ING_CELLS - int'(never_used) + offered + int'(free_pend) +
+      (ret_pend ? int'(ret_cells) : 0) + (splice_pend ? int'(splice_pend_cells) : 0))
   else
     $error(
         "%0d cells free by ownership, the buffer counts %0d",
         shadow_free,
-        int'(fl_count) + ING_CELLS - int'(never_used) + int'(free_pend) +
-            (ret_pend ? int'(ret_cells) : 0)
+        int'(fl_count) + ING_CELLS - int'(never_used) + offered + int'(free_pend) +
+            (ret_pend ? int'(ret_cells) : 0) + (splice_pend ? int'(splice_pend_cells) : 0)
     );
 
   // Crossbar beats: a cell is CELL_BEATS beats in a row
@@ -639,12 +694,25 @@ bind sxb_voq sxb_voq_chk #(
     .clk(clk),
     .rst_n(rst_n),
     .seq_phase(seq_phase),
-    .data_wr(data_wr),
+    .data_wr(u_read.wr_en_q),
     .data_rd(rd_now),
     .ing_alloc(ing_alloc),
     .voq_free_valid(voq_free_valid),
     .fl_count(u_links.fl_count_q),
     .never_used(u_links.never_used_q),
+    .phase(phase_q),
+    .offer_valid({u_links.offer1_valid_q, u_links.offer0_valid_q}),
+    .offer_cell({u_links.offer1_cell_q, u_links.offer0_cell_q}),
+    .refill_take(u_links.refill_take),
+    .refill_new(u_links.alloc_from_new),
+    .head_take(u_links.head_take),
+    .ing_abort(ing_abort),
+    .ing_abort_keep(ing_abort_keep),
+    .head_cell(u_links.chain_head_q),
+    .lane_last_ok({
+      u_mc.act_last_q[1] == (u_mc.act_len_q[1] - u_mc.act_sent_q[1] == 1),
+      u_mc.act_last_q[0] == (u_mc.act_len_q[0] - u_mc.act_sent_q[0] == 1)
+    }),
     .class_cells(voq_class_cells),
     .deq_take(deq_take),
     .deq_slot(deq_slot),
@@ -684,7 +752,6 @@ bind sxb_voq sxb_voq_chk #(
     .rd_busy(u_read.rd_busy_q),
     .alloc_take(u_links.alloc_take),
     .alloc_cell(voq_free_cell),
-    .alloc_from_free(u_links.alloc_from_free),
     .alloc_link(u_links.alloc_link),
     .queue_link(chain_we),
     .link_a_we(u_links.chain_link_we),
@@ -694,7 +761,10 @@ bind sxb_voq sxb_voq_chk #(
     .link_b_addr(u_links.free_link_addr),
     .link_b_next(u_links.free_link_next),
     .push_valid(u_links.push_valid),
-    .push_walk(u_links.push_valid && !u_links.free_push && !u_links.ret_serve),
+    .push_walk(u_links.push_valid && !u_links.free_push && !u_links.ret_serve &&
+               !u_links.splice_push),
+    .splice_pend(u_links.splice_pend_q),
+    .splice_pend_cells(u_links.splice_cells_q),
     .push_head(u_links.push_head),
     .push_tail(u_links.push_tail),
     .push_cells(u_links.push_cells),

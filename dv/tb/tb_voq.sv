@@ -60,6 +60,8 @@ module tb_voq #(
   wire voq_ready;
   wire voq_free_valid;
   wire [ING_CELL_W-1:0] voq_free_cell;
+  wire voq_free_next_valid;
+  wire [ING_CELL_W-1:0] voq_free_next_cell;
   wire [NUM_CLASSES*ING_CNT_W-1:0] voq_class_cells;
   wire voq_wr_ready;
   wire ing_alloc;
@@ -159,6 +161,8 @@ module tb_voq #(
       .voq_ready(voq_ready),
       .voq_free_valid(voq_free_valid),
       .voq_free_cell(voq_free_cell),
+      .voq_free_next_valid(voq_free_next_valid),
+      .voq_free_next_cell(voq_free_next_cell),
       .voq_class_cells(voq_class_cells),
       .voq_wr_ready(voq_wr_ready),
       .ing_alloc(ing_alloc),
@@ -217,6 +221,8 @@ module tb_voq #(
       .voq_ready(voq_ready),
       .voq_free_valid(voq_free_valid),
       .voq_free_cell(voq_free_cell),
+      .voq_free_next_valid(voq_free_next_valid),
+      .voq_free_next_cell(voq_free_next_cell),
       .voq_class_cells(voq_class_cells),
       .voq_wr_ready(voq_wr_ready),
       .voq_evt_valid(voq_evt_valid),
@@ -904,10 +910,16 @@ module tb_voq #(
     outcome_expected.delete();
   endtask
 
+  // Cells the buffer offers to the ingress, free but off the list
+  function automatic int offered_cells();
+    return int'(u_voq.u_links.offer0_valid_q) + int'(u_voq.u_links.offer1_valid_q);
+  endfunction
+
   // Buffer empty: every cell free and no class holding any
   task automatic check_empty(input string step);
     int free_cells;
-    free_cells = int'(u_voq.u_links.fl_count_q) + ING_CELLS - int'(u_voq.u_links.never_used_q);
+    free_cells = int'(u_voq.u_links.fl_count_q) + ING_CELLS - int'(u_voq.u_links.never_used_q) +
+        offered_cells();
     if (free_cells != ING_CELLS)
       fail($sformatf("%s: %0d free cells, expected %0d", step, free_cells, ING_CELLS));
     for (int c = 0; c < NUM_CLASSES; c++) begin
@@ -1605,11 +1617,14 @@ module tb_voq #(
   endtask
 
   // Double-bit error in the link of the free-list head, found when the cell
-  // is allocated. Only never-used cells are handed out after it.
+  // is offered. The two cells offered before it are still used, and only
+  // never-used cells are offered after it.
   task automatic step_free_error();
     int head;
     int fresh;
     int expected;
+    int offer0;
+    int offer1;
     reset_all();
     deq_enable = 1'b1;
     for (int i = 0; i < 4; i++) send_packet(0, (PORT_ID + 1) % RADIX, 0, CELL_BYTES);
@@ -1618,6 +1633,8 @@ module tb_voq #(
     deq_enable = 1'b0;
     head = int'(u_voq.u_links.fl_head_q);
     fresh = int'(u_voq.u_links.never_used_q);
+    offer0 = int'(u_voq.u_links.offer0_cell_q);
+    offer1 = int'(u_voq.u_links.offer1_cell_q);
     u_voq.u_links.link_mem[head][0] = ~u_voq.u_links.link_mem[head][0];
     u_voq.u_links.link_mem[head][3] = ~u_voq.u_links.link_mem[head][3];
     ecc_allowed = 1'b1;
@@ -1629,9 +1646,12 @@ module tb_voq #(
     check_ecc("free list", 1'b1, 1, ECC_MEM_LINK, head);
     if (reinit_requests() != 1)
       fail($sformatf("free list: %0d reinitialization requests", reinit_requests()));
-    if (alloc_log.size() != 2 || alloc_log[0] != head || alloc_log[1] != fresh)
+    if (alloc_log.size() != 2 || alloc_log[0] != offer0 || alloc_log[1] != offer1)
       fail($sformatf("free list: allocations %p after the error, expected %0d then %0d",
-                     alloc_log, head, fresh));
+                     alloc_log, offer0, offer1));
+    if (int'(u_voq.u_links.offer0_cell_q) != head || int'(u_voq.u_links.offer1_cell_q) != fresh)
+      fail($sformatf("free list: cells %0d and %0d offered after the error, expected %0d then %0d",
+                     u_voq.u_links.offer0_cell_q, u_voq.u_links.offer1_cell_q, head, fresh));
     expected = model_unsent(-1);
     model_drop_queues(-1);
     pulse_reinit();
@@ -2136,7 +2156,7 @@ module tb_voq #(
   // Cells in the buffer against the model's count, with the dequeue stopped
   task automatic check_held(input string step);
     int used;
-    used = int'(u_voq.u_links.never_used_q) - int'(u_voq.u_links.fl_count_q);
+    used = int'(u_voq.u_links.never_used_q) - int'(u_voq.u_links.fl_count_q) - offered_cells();
     if (used != held_total)
       fail($sformatf("%s: %0d cells in use, the model holds %0d", step, used, held_total));
     check_class_cells(step);
@@ -2232,9 +2252,11 @@ module tb_voq #(
   endtask
 
   // Single-bit error in the link of the free-list head, found when the cell
-  // is allocated. The list goes on from the corrected link.
+  // is offered. The list goes on from the corrected link.
   task automatic step_free_single();
     int head;
+    int offer0;
+    int offer1;
     string step;
     step = "corrected free list";
     reset_all();
@@ -2243,6 +2265,8 @@ module tb_voq #(
     drain();
     check_outcomes(step);
     head = int'(u_voq.u_links.fl_head_q);
+    offer0 = int'(u_voq.u_links.offer0_cell_q);
+    offer1 = int'(u_voq.u_links.offer1_cell_q);
     u_voq.u_links.link_mem[head][2] = ~u_voq.u_links.link_mem[head][2];
     ecc_allowed = 1'b1;
     alloc_log.delete();
@@ -2252,8 +2276,11 @@ module tb_voq #(
     check_outcomes(step);
     check_ecc(step, 1'b0, 1, ECC_MEM_LINK, head);
     if (reinit_requests() != 0) fail($sformatf("%s: reinitialization requested", step));
-    if (alloc_log.size() != 2 || alloc_log[0] != head || alloc_log[1] == head)
-      fail($sformatf("%s: allocations %p, expected %0d then another cell", step, alloc_log, head));
+    if (alloc_log.size() != 2 || alloc_log[0] != offer0 || alloc_log[1] != offer1)
+      fail($sformatf("%s: allocations %p, expected %0d then %0d", step, alloc_log, offer0, offer1));
+    if (int'(u_voq.u_links.offer0_cell_q) != head || int'(u_voq.u_links.offer1_cell_q) == head)
+      fail($sformatf("%s: cells %0d and %0d offered, expected %0d then another cell", step,
+                     u_voq.u_links.offer0_cell_q, u_voq.u_links.offer1_cell_q, head));
     check_empty(step);
     ecc_seen.delete();
     ecc_allowed = 1'b0;
@@ -2483,20 +2510,28 @@ module tb_voq #(
     deq_budget = 2;
     deq_enable = 1'b1;
     waited = 0;
-    while (!(u_voq.rd_start === 1'b1 && int'(u_voq.dq_cell_q) == read_cell) && waited < 64) begin
+    while (!(u_voq.dq_valid_q === 1'b1 && int'(u_voq.dq_cell_q) == read_cell &&
+             u_voq.phase_q == 2) && waited < 64) begin
       @(negedge clk);
       waited++;
     end
-    if (u_voq.rd_start !== 1'b1) fail($sformatf("%s: first cell never read", step));
-    // An uncorrectable record breaks as the admission arrives, after the
-    // sequencer took the request
-    if (uncorr) begin
-      u_voq.u_mc.rec_mem[mc_first][0] = ~u_voq.u_mc.rec_mem[mc_first][0];
-      u_voq.u_mc.rec_mem[mc_first][1] = ~u_voq.u_mc.rec_mem[mc_first][1];
-    end
-    mc_id = mc_waiting[0].pop_front();
-    admit_lane0_now(mc_id);
-    send_packet(0, (PORT_ID + 2) % RADIX, 0, CELL_BYTES);
+    // An allocation reaches the buffer two cycles after its beat is taken,
+    // so the packet starts a cycle ahead of the read
+    fork
+      send_packet(0, (PORT_ID + 2) % RADIX, 0, CELL_BYTES);
+      begin
+        @(negedge clk);
+        if (u_voq.rd_start !== 1'b1) fail($sformatf("%s: first cell never read", step));
+        // An uncorrectable record breaks as the admission arrives, after the
+        // sequencer took the request
+        if (uncorr) begin
+          u_voq.u_mc.rec_mem[mc_first][0] = ~u_voq.u_mc.rec_mem[mc_first][0];
+          u_voq.u_mc.rec_mem[mc_first][1] = ~u_voq.u_mc.rec_mem[mc_first][1];
+        end
+        mc_id = mc_waiting[0].pop_front();
+        admit_lane0_now(mc_id);
+      end
+    join
     wait_drain();
     pick_phase = PHASE_W'(CELL_BEATS - 1);
     if (uncorr) begin

@@ -1,8 +1,10 @@
 // Ingress port: checks and segments packets into cells, never stalls for space.
 // Beats are registered once, checked against the drop rules in table order and
 // paired into two-beat words that wait in a short queue for the even write
-// slots of sxb_voq. A cell is allocated at its first beat, its header goes out
-// with its last word, and the packet ends with a commit or an abort.
+// slots of sxb_voq. A cell is allocated at its first beat from the cells the
+// buffer offers, its header goes out with its last word, and the packet ends
+// with a commit or an abort. Every decision reaches the buffer and the
+// statistics from a register, one cycle after the beat is checked.
 module sxb_ing #(
     parameter PORT_ID = 0,
     parameter RADIX = 64,
@@ -37,6 +39,8 @@ module sxb_ing #(
     input wire voq_ready,
     input wire voq_free_valid,
     input wire [$clog2(ING_CELLS)-1:0] voq_free_cell,
+    input wire voq_free_next_valid,
+    input wire [$clog2(ING_CELLS)-1:0] voq_free_next_cell,
     input wire [NUM_CLASSES * ($clog2(ING_CELLS + 1))-1:0] voq_class_cells,
     input wire voq_wr_ready,
 
@@ -117,6 +121,7 @@ module sxb_ing #(
   reg [BYTE_CNT_W-1:0] byte_cnt_q;
   reg [LEN_W-1:0] cell_cnt_q;
   reg [ING_CELL_W-1:0] cell_addr_q;
+  reg [ING_CELL_W-1:0] first_cell_q;
   reg cell_first_q;
   reg [DATA_W-1:0] half_data_q;
 
@@ -183,8 +188,37 @@ module sxb_ing #(
   wire dest_group_live = csr_grp_live[beat_dest];
   wire dest_ok = beat_mc ? dest_group_live : (dest_port_range && dest_port_on);
 
+  // Allocation in flight. The buffer takes in this cycle the cell we chose
+  // in the last one, so we choose from its second offer and count that cell
+  // in its class ourselves. Two allocations in a row are possible (a last
+  // beat that begins a cell, then a first beat), three are not.
+  reg alloc_q;
+  reg alloc_first_q;
+  reg [CLASS_W-1:0] alloc_class_q;
+
+  // Abort in flight. Its chain leaves the class in this cycle, and when the
+  // buffer has no cell to offer it offers the chain's first cell next, so a
+  // packet right behind a dropped one sees the buffer as it will be.
+  reg abort_q;
+  reg abort_keep_q;
+  reg abort_late_q;
+  reg [ING_CNT_W-1:0] abort_cells_q;
+  reg [ING_CELL_W-1:0] abort_head_q;
+  reg [CLASS_W-1:0] abort_class_q;
+
+  wire abort_returns = abort_q && !abort_keep_q && !abort_late_q &&
+      (abort_cells_q != {ING_CNT_W{1'b0}});
+  wire next_offered = alloc_q ? voq_free_next_valid : voq_free_valid;
+  wire cell_offered = next_offered || abort_returns;
+  wire [ING_CELL_W-1:0] offer_cell = !next_offered ? abort_head_q :
+      alloc_q ? voq_free_next_cell : voq_free_cell;
+
   // Buffer state of the class
-  wire [ING_CNT_W-1:0] class_cells = voq_class_cells[class_idx*ING_CNT_W+:ING_CNT_W];
+  wire class_in_flight = alloc_q && (alloc_class_q == class_idx);
+  wire class_returns = abort_returns && (abort_class_q == class_idx);
+  wire [ING_CNT_W-1:0] class_held = voq_class_cells[class_idx*ING_CNT_W+:ING_CNT_W];
+  wire [ING_CNT_W-1:0] class_cells = class_held + {{(ING_CNT_W - 1) {1'b0}}, class_in_flight} -
+      (class_returns ? abort_cells_q : {ING_CNT_W{1'b0}});
   wire [ING_CNT_W-1:0] class_thresh = csr_thresh[class_idx*ING_CNT_W+:ING_CNT_W];
 
   // Drop rules in table order
@@ -197,7 +231,7 @@ module sxb_ing #(
   wire chk_keep = !keep_ok;
   wire chk_giant = pkt_bytes > MAX_BYTES;
   wire chk_thresh = new_cell && (class_cells >= class_thresh);
-  wire chk_nobuf = new_cell && !voq_free_valid;
+  wire chk_nobuf = new_cell && !cell_offered;
   wire chk_dest_last = beat_last_q && !dest_ok;
   wire chk_runt = beat_last_q && (pkt_bytes < RUNT_LIMIT);
 
@@ -241,7 +275,7 @@ module sxb_ing #(
 
   // Cell and word of this beat
   wire alloc_now = beat_keep && new_cell;
-  wire [ING_CELL_W-1:0] beat_cell = new_cell ? voq_free_cell : cell_addr_q;
+  wire [ING_CELL_W-1:0] beat_cell = new_cell ? offer_cell : cell_addr_q;
   wire beat_cell_first = new_cell ? beat_first : cell_first_q;
   wire [LEN_W-1:0] pkt_cells = cell_cnt_q + {{(LEN_W - 1) {1'b0}}, new_cell};
   wire upper_half = beat_idx_q[0];
@@ -278,6 +312,7 @@ module sxb_ing #(
       byte_cnt_q <= {BYTE_CNT_W{1'b0}};
       cell_cnt_q <= {LEN_W{1'b0}};
       cell_addr_q <= {ING_CELL_W{1'b0}};
+      first_cell_q <= {ING_CELL_W{1'b0}};
       cell_first_q <= 1'b0;
     end else begin
       if (beat_valid_q) begin
@@ -301,8 +336,11 @@ module sxb_ing #(
           end
         end
         if (alloc_now) begin
-          cell_addr_q  <= voq_free_cell;
+          cell_addr_q  <= offer_cell;
           cell_first_q <= beat_first;
+        end
+        if (alloc_now && beat_first) begin
+          first_cell_q <= offer_cell;
         end
       end
       if (discard_now || idle_drop) begin
@@ -346,33 +384,130 @@ module sxb_ing #(
 
   wire [WQ_ENTRY_W-1:0] wq_head = wq_mem[wq_rd_ptr_q];
 
-  assign ing_wr_valid = wq_pop;
-  assign ing_wr_cell = wq_head[WQ_ENTRY_W-1-:ING_CELL_W];
-  assign ing_wr_word = wq_head[HDR_W+1+WORD_W+:WORD_IDX_W];
-  assign ing_wr_data = wq_head[HDR_W+1+:WORD_W];
-  assign ing_hdr_we = wq_pop && wq_head[HDR_W];
-  assign ing_hdr_cell = ing_wr_cell;
-  assign ing_hdr_data = wq_head[HDR_W-1:0];
+  // Write register
+  reg wr_valid_q;
+  reg hdr_we_q;
+  reg [ING_CELL_W-1:0] wr_cell_q;
+  reg [WORD_IDX_W-1:0] wr_word_q;
+  reg [WORD_W-1:0] wr_data_q;
+  reg [HDR_W-1:0] hdr_data_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wr_valid_q <= 1'b0;
+      hdr_we_q   <= 1'b0;
+    end else begin
+      wr_valid_q <= wq_pop;
+      hdr_we_q   <= wq_pop && wq_head[HDR_W];
+    end
+  end
+
+  always @(posedge clk) begin
+    if (wq_pop) begin
+      wr_cell_q  <= wq_head[WQ_ENTRY_W-1-:ING_CELL_W];
+      wr_word_q  <= wq_head[HDR_W+1+WORD_W+:WORD_IDX_W];
+      wr_data_q  <= wq_head[HDR_W+1+:WORD_W];
+      hdr_data_q <= wq_head[HDR_W-1:0];
+    end
+  end
+
+  assign ing_wr_valid = wr_valid_q;
+  assign ing_wr_cell  = wr_cell_q;
+  assign ing_wr_word  = wr_word_q;
+  assign ing_wr_data  = wr_data_q;
+  assign ing_hdr_we   = hdr_we_q;
+  assign ing_hdr_cell = wr_cell_q;
+  assign ing_hdr_data = hdr_data_q;
+
+  // Decision register. A reinitialization empties the buffer in this cycle
+  // and drops what we present in it, so what we decide in it must not reach
+  // the new buffer: its allocation and commit are cleared. An abort still
+  // goes out, marked late, so that the buffer takes its cells out of the
+  // flushed count as it would have in the cycle before.
+  wire commit_now = beat_keep && beat_last_q;
+  wire abort_now = (drop_now && (cell_cnt_q != {LEN_W{1'b0}}) && !beat_first) || discard_now;
+
+  // Cells the buffer holds for a packet we drop. In a reinitialization
+  // cycle the buffer has dropped our allocation in flight, and it counts
+  // these cells as flushed until the late abort takes them out again.
+  wire [LEN_W-1:0] abort_held = cell_cnt_q - {{(LEN_W - 1) {1'b0}}, seq_reinit && alloc_q};
+  wire [LEN_W+ING_CNT_W-1:0] cell_cnt_wide = {{ING_CNT_W{1'b0}}, abort_held};
+
+  reg commit_q;
+  reg out_mc_q;
+  reg [GROUP_W-1:0] out_dest_q;
+  reg [CLASS_W-1:0] out_class_q;
+  reg [LEN_W-1:0] out_cells_q;
+  reg rx_pkt_q;
+  reg drop_q;
+  reg [DROP_RSN_W-1:0] drop_rsn_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      alloc_q <= 1'b0;
+      alloc_first_q <= 1'b0;
+      alloc_class_q <= {CLASS_W{1'b0}};
+      commit_q <= 1'b0;
+      abort_q <= 1'b0;
+      abort_keep_q <= 1'b0;
+      abort_late_q <= 1'b0;
+      abort_cells_q <= {ING_CNT_W{1'b0}};
+      abort_head_q <= {ING_CELL_W{1'b0}};
+      abort_class_q <= {CLASS_W{1'b0}};
+      out_mc_q <= 1'b0;
+      out_dest_q <= {GROUP_W{1'b0}};
+      out_class_q <= {CLASS_W{1'b0}};
+      out_cells_q <= {LEN_W{1'b0}};
+      rx_pkt_q <= 1'b0;
+      drop_q <= 1'b0;
+      drop_rsn_q <= DROP_NONE;
+    end else begin
+      alloc_q <= alloc_now && !seq_reinit;
+      alloc_first_q <= beat_first;
+      alloc_class_q <= beat_class;
+      commit_q <= commit_now && !seq_reinit;
+      abort_q <= abort_now;
+      abort_keep_q <= discard_now;
+      abort_late_q <= seq_reinit;
+      abort_cells_q <= cell_cnt_wide[ING_CNT_W-1:0];
+      abort_head_q <= first_cell_q;
+      abort_class_q <= beat_class;
+      out_mc_q <= beat_mc;
+      out_dest_q <= beat_dest;
+      out_class_q <= beat_class;
+      out_cells_q <= commit_now ? pkt_cells : abort_held;
+      rx_pkt_q <= commit_now;
+      drop_q <= drop_now;
+      drop_rsn_q <= drop_rsn;
+    end
+  end
 
   // Allocation
-  assign ing_alloc = alloc_now;
-  assign ing_alloc_first = beat_first;
-  assign ing_alloc_class = beat_class;
+  assign ing_alloc = alloc_q;
+  assign ing_alloc_first = alloc_first_q;
+  assign ing_alloc_class = alloc_class_q;
 
   // Packet end
-  assign ing_commit = beat_keep && beat_last_q;
-  assign ing_abort = (drop_now && (cell_cnt_q != {LEN_W{1'b0}}) && !beat_first) || discard_now;
-  assign ing_abort_keep = discard_now;
-  assign ing_pkt_mc = beat_mc;
-  assign ing_pkt_dest = beat_dest;
-  assign ing_pkt_class = beat_class;
-  assign ing_pkt_cells = pkt_cells;
+  assign ing_commit = commit_q;
+  assign ing_abort = abort_q;
+  assign ing_abort_keep = abort_keep_q;
+  assign ing_pkt_mc = out_mc_q;
+  assign ing_pkt_dest = out_dest_q;
+  assign ing_pkt_class = out_class_q;
+  assign ing_pkt_cells = out_cells_q;
 
   // Statistics
-  assign ing_rx_pkt = ing_commit;
-  assign ing_drop = drop_now;
-  assign ing_drop_rsn = drop_rsn;
+  assign ing_rx_pkt = rx_pkt_q;
+  assign ing_drop = drop_q;
+  assign ing_drop_rsn = drop_rsn_q;
 
-  wire unused_ok = &{1'b0, seq_phase, cell_bytes[CELL_BYTES_W-1:HDR_BYTES_W], EGR_CELLS[0], ITERATIONS[0]};
+  wire unused_ok = &{
+    1'b0,
+    seq_phase,
+    cell_bytes[CELL_BYTES_W-1:HDR_BYTES_W],
+    cell_cnt_wide[LEN_W+ING_CNT_W-1:ING_CNT_W],
+    EGR_CELLS[0],
+    ITERATIONS[0]
+  };
 
 endmodule

@@ -99,6 +99,8 @@ sxb_param_check #(
   wire [RADIX-1:0] voq_ready;
   wire [RADIX-1:0] voq_free_valid;
   wire [RADIX*ING_CELL_W-1:0] voq_free_cell;
+  wire [RADIX-1:0] voq_free_next_valid;
+  wire [RADIX*ING_CELL_W-1:0] voq_free_next_cell;
   wire [RADIX*NUM_CLASSES*ING_CNT_W-1:0] voq_class_cells;
   wire [RADIX-1:0] voq_wr_ready;
 
@@ -249,6 +251,8 @@ sxb_param_check #(
           .voq_ready(voq_ready[port]),
           .voq_free_valid(voq_free_valid[port]),
           .voq_free_cell(voq_free_cell[port*ING_CELL_W+:ING_CELL_W]),
+          .voq_free_next_valid(voq_free_next_valid[port]),
+          .voq_free_next_cell(voq_free_next_cell[port*ING_CELL_W+:ING_CELL_W]),
           .voq_class_cells(voq_class_cells[port*NUM_CLASSES*ING_CNT_W+:NUM_CLASSES*ING_CNT_W]),
           .voq_wr_ready(voq_wr_ready[port]),
           .ing_alloc(ing_alloc[port]),
@@ -307,6 +311,8 @@ sxb_param_check #(
           .voq_ready(voq_ready[port]),
           .voq_free_valid(voq_free_valid[port]),
           .voq_free_cell(voq_free_cell[port*ING_CELL_W+:ING_CELL_W]),
+          .voq_free_next_valid(voq_free_next_valid[port]),
+          .voq_free_next_cell(voq_free_next_cell[port*ING_CELL_W+:ING_CELL_W]),
           .voq_class_cells(voq_class_cells[port*NUM_CLASSES*ING_CNT_W+:NUM_CLASSES*ING_CNT_W]),
           .voq_wr_ready(voq_wr_ready[port]),
           .voq_evt_valid(voq_evt_valid[port]),

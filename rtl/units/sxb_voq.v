@@ -43,6 +43,8 @@ module sxb_voq #(
     output wire voq_ready,
     output wire voq_free_valid,
     output wire [$clog2(ING_CELLS)-1:0] voq_free_cell,
+    output wire voq_free_next_valid,
+    output wire [$clog2(ING_CELLS)-1:0] voq_free_next_cell,
     output wire [NUM_CLASSES * ($clog2(ING_CELLS + 1))-1:0] voq_class_cells,
     output wire voq_wr_ready,
 
@@ -130,8 +132,31 @@ module sxb_voq #(
     end
   end
 
+  // Own phase counter, reset with the block like the sequencer's, so the
+  // broadcast phase drives no logic here. The checker holds them equal.
+  reg [PHASE_W-1:0] phase_q;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      phase_q <= {PHASE_W{1'b0}};
+    end else begin
+      phase_q <= phase_q + 1'b1;
+    end
+  end
+
+  // The ingress takes a word from its queue while this is set, in an even
+  // phase, and presents it in the odd phase after. We encode it there and
+  // write it from a register in the next even phase.
+  reg wr_ready_q;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wr_ready_q <= 1'b0;
+    end else begin
+      wr_ready_q <= phase_q[0];
+    end
+  end
+
   assign voq_ready = ready_q;
-  assign voq_wr_ready = ready_q && !seq_phase[0];
+  assign voq_wr_ready = wr_ready_q;
 
   // A reinitialization empties the buffer in one cycle. Whatever else
   // happens in that cycle is dropped with it.
@@ -195,6 +220,8 @@ module sxb_voq #(
       .ing_abort_keep(ing_abort_keep),
       .free_valid(voq_free_valid),
       .free_cell(voq_free_cell),
+      .free_next_valid(voq_free_next_valid),
+      .free_next_cell(voq_free_next_cell),
       .chain_head(chain_head_now),
       .chain_tail(chain_tail_now),
       .chain_we(chain_we),
@@ -232,7 +259,7 @@ module sxb_voq #(
 
   wire uc_commit = ing_commit && !ing_pkt_mc && !reinit;
   wire [VOQ_W-1:0] deq_voq = {seq_deq_out, seq_deq_class[CLS_IDX_W-1:0]};
-  wire deq_slot = ready_q && (seq_phase == DEQ_PHASE) && seq_deq_valid;
+  wire deq_slot = ready_q && (phase_q == DEQ_PHASE) && seq_deq_valid;
   wire deq_take = deq_slot && !seq_deq_mc;
   wire mc_deq_ok;
   wire mc_take = deq_slot && seq_deq_mc && mc_deq_ok;
@@ -361,7 +388,7 @@ module sxb_voq #(
       dq_voq_q <= {VOQ_W{1'b0}};
       dq_cell_q <= {ING_CELL_W{1'b0}};
       dq_len_q <= {LEN_W{1'b0}};
-    end else if (seq_phase == DEQ_PHASE) begin
+    end else if (phase_q == DEQ_PHASE) begin
       dq_valid_q <= deq_take || mc_take;
       dq_uc_q <= deq_take;
       dq_class_q <= seq_deq_class;
@@ -381,8 +408,7 @@ module sxb_voq #(
   end
 
   // Read-out: words in odd slots from phase 3, beats to the crossbar
-  wire rd_start = dq_valid_q && (seq_phase == READ_PHASE);
-  wire data_wr = ing_wr_valid && voq_wr_ready;
+  wire rd_start = dq_valid_q && (phase_q == READ_PHASE);
   wire rd_now;
   wire [DATA_ADDR_W-1:0] rdata_addr_q;
   wire data_single;
@@ -413,12 +439,12 @@ module sxb_voq #(
   ) u_read (
       .clk(clk),
       .rst_n(rst_n),
-      .seq_phase(seq_phase),
-      .wr_en(data_wr),
+      .seq_phase(phase_q),
+      .wr_en(ing_wr_valid),
       .wr_cell(ing_wr_cell),
       .wr_word(ing_wr_word),
       .wr_data(ing_wr_data),
-      .hdr_we(ing_hdr_we && voq_wr_ready),
+      .hdr_we(ing_hdr_we),
       .hdr_cell(ing_hdr_cell),
       .hdr_data(ing_hdr_data),
       .cmd_start(rd_start),
@@ -548,7 +574,7 @@ module sxb_voq #(
       .retire_tail(mc_retire_tail),
       .retire_cells(mc_retire_cells),
       .retire_class(mc_retire_class),
-      .deq_slot(ready_q && (seq_phase == DEQ_PHASE)),
+      .deq_slot(ready_q && (phase_q == DEQ_PHASE)),
       .deq_take(mc_take),
       .deq_class(seq_deq_class),
       .deq_cnt(seq_deq_cnt),
@@ -583,16 +609,32 @@ module sxb_voq #(
   // queued for it are left out.
   wire [ING_CNT_W-1:0] reinit_cells = in_use - mc_return_cells;
 
+  // The reinitialization count goes out a cycle later than a flush, because
+  // the ingress reports a packet it dropped in the reinitialization cycle
+  // only in the cycle after, and its cells are not to be counted.
+  reg reinit_count_q;
+  reg [ING_CNT_W-1:0] reinit_cells_q;
   reg flush_valid_q;
   reg [ING_CNT_W-1:0] flush_cells_q;
 
+  wire [LEN_W+ING_CNT_W-1:0] late_cells_wide = {{ING_CNT_W{1'b0}}, ing_pkt_cells};
+  wire late_abort = reinit_count_q && ing_abort && !ing_abort_keep;
+  wire [ING_CNT_W-1:0] reinit_report = reinit_cells_q -
+      (late_abort ? late_cells_wide[ING_CNT_W-1:0] : CELL_NONE);
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      flush_valid_q <= 1'b0;
-      flush_cells_q <= CELL_NONE;
+      reinit_count_q <= 1'b0;
+      reinit_cells_q <= CELL_NONE;
+      flush_valid_q  <= 1'b0;
+      flush_cells_q  <= CELL_NONE;
     end else begin
-      flush_valid_q <= reinit ? (reinit_cells != CELL_NONE) : splice_take;
-      flush_cells_q <= reinit ? reinit_cells : splice_cells;
+      reinit_count_q <= reinit;
+      if (reinit) begin
+        reinit_cells_q <= reinit_cells;
+      end
+      flush_valid_q <= reinit_count_q ? (reinit_report != CELL_NONE) : splice_take;
+      flush_cells_q <= reinit_count_q ? reinit_report : splice_cells;
     end
   end
 
@@ -602,6 +644,8 @@ module sxb_voq #(
   wire unused_ok = &{
     1'b0,
     rd_now,
+    seq_phase,
+    late_cells_wide[LEN_W+ING_CNT_W-1:ING_CNT_W],
     flush_busy,
     xpt_row_acc_class,
     ITERATIONS[0],

@@ -28,6 +28,8 @@ module sxb_voq_links #(
     input wire ing_abort_keep,
     output wire free_valid,
     output wire [$clog2(ING_CELLS)-1:0] free_cell,
+    output wire free_next_valid,
+    output wire [$clog2(ING_CELLS)-1:0] free_next_cell,
     output wire [$clog2(ING_CELLS)-1:0] chain_head,
     output wire [$clog2(ING_CELLS)-1:0] chain_tail,
 
@@ -181,6 +183,7 @@ module sxb_voq_links #(
   reg [ING_CNT_W-1:0] never_used_q;
   reg [ING_CELL_W-1:0] chain_head_q;
   reg [ING_CELL_W-1:0] chain_tail_q;
+  reg [ING_CELL_W-1:0] chain_second_q;
   reg [ING_CNT_W-1:0] chain_cells_q;
   reg [CLASS_W-1:0] chain_class_q;
   reg free_pend_q;
@@ -197,18 +200,70 @@ module sxb_voq_links #(
   wire pend_usable = free_pend_q && !broken_q;
   wire never_used_left = (never_used_q != CELLS_ALL);
 
-  // A cell just read out goes straight to the next allocation
-  wire [ING_CELL_W-1:0] alloc_cell = pend_usable ? free_cell_q :
+  // Two cells are offered to the ingress from flops. It decides on offer 0
+  // one cycle before its allocation reaches us, or on offer 1 when its own
+  // allocation of the cycle before is still in flight. An offered cell
+  // changes only when taken, so the ingress always gets the cell it saw.
+  reg offer0_valid_q;
+  reg [ING_CELL_W-1:0] offer0_cell_q;
+  reg offer1_valid_q;
+  reg [ING_CELL_W-1:0] offer1_cell_q;
+
+  assign free_valid = offer0_valid_q;
+  assign free_cell = offer0_cell_q;
+  assign free_next_valid = offer1_valid_q;
+  assign free_next_cell = offer1_cell_q;
+
+  wire alloc_take = ing_alloc && offer0_valid_q;
+  wire [ING_CELL_W-1:0] alloc_cell = offer0_cell_q;
+
+  // Offers after this cycle's allocation, before the refill
+  wire offer0_kept = alloc_take ? offer1_valid_q : offer0_valid_q;
+  wire [ING_CELL_W-1:0] offer0_kept_cell = alloc_take ? offer1_cell_q : offer0_cell_q;
+  wire offer1_kept = offer1_valid_q && !alloc_take;
+
+  // An aborted chain whose first cell offer 0 can take gives it there, and
+  // the rest of the chain goes to the list. The ingress counts on this for
+  // the packet behind the abort. The first cell is ours by the chain
+  // registers, not by a link, so this holds after an uncorrectable error too.
+  wire abort_return = ing_abort && !ing_abort_keep && (chain_cells_q != CELL_NONE);
+  wire head_take = abort_return && !offer0_kept;
+
+  // One refill per cycle into the lowest empty offer. A cell just read out
+  // goes first, then the free-list head, then a never-used cell.
+  wire [ING_CELL_W-1:0] refill_cell = pend_usable ? free_cell_q :
       fl_usable ? fl_head_q : never_used_q[ING_CELL_W-1:0];
-  wire alloc_valid = ready && (pend_usable || fl_usable || never_used_left);
+  wire refill_take = ready && !offer1_kept && (pend_usable || fl_usable || never_used_left);
+  wire refill_first = !offer0_kept && !head_take;
+  wire alloc_from_free = refill_take && pend_usable;
+  wire alloc_from_list = refill_take && !pend_usable && fl_usable;
+  wire alloc_from_new = refill_take && !pend_usable && !fl_usable;
 
-  assign free_valid = alloc_valid;
-  assign free_cell  = alloc_cell;
+  // Reset and reinitialization offer the first two never-used cells
+  localparam [ING_CELL_W-1:0] OFFER0_START = 0;
+  localparam [ING_CELL_W-1:0] OFFER1_START = 1;
+  localparam [ING_CNT_W-1:0] NEVER_USED_START = 2;
 
-  wire alloc_take = ing_alloc && alloc_valid;
-  wire alloc_from_free = alloc_take && pend_usable;
-  wire alloc_from_list = alloc_take && !pend_usable && fl_usable;
-  wire alloc_from_new = alloc_take && !pend_usable && !fl_usable;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      offer0_valid_q <= 1'b1;
+      offer0_cell_q  <= OFFER0_START;
+      offer1_valid_q <= 1'b1;
+      offer1_cell_q  <= OFFER1_START;
+    end else if (reinit) begin
+      offer0_valid_q <= 1'b1;
+      offer0_cell_q  <= OFFER0_START;
+      offer1_valid_q <= 1'b1;
+      offer1_cell_q  <= OFFER1_START;
+    end else begin
+      offer0_valid_q <= offer0_kept || head_take || refill_take;
+      offer0_cell_q  <= offer0_kept ? offer0_kept_cell : head_take ? chain_head_q : refill_cell;
+      offer1_valid_q <= offer1_kept || (!refill_first && refill_take);
+      if (!refill_first && refill_take) begin
+        offer1_cell_q <= refill_cell;
+      end
+    end
+  end
 
   // Chain as it stands after this cycle's allocation
   wire [ING_CELL_W-1:0] chain_head_now = (alloc_take && ing_alloc_first) ? alloc_cell :
@@ -223,9 +278,40 @@ module sxb_voq_links #(
   // the next packet may allocate in the following cycle, and a freed cell
   // goes before the next one is read out. Flushed queues and retired
   // multicast packets take the cycles left.
-  wire abort_return = ing_abort && !ing_abort_keep && (chain_cells_q != CELL_NONE);
+  wire [ING_CNT_W-1:0] abort_rest = chain_cells_q - (head_take ? CELL_ONE : CELL_NONE);
   wire free_push = free_pend_q && !alloc_from_free && !abort_return;
-  wire splice_push = splice_valid && !abort_return && !free_push;
+
+  // A flushed queue is taken into a register first and joins the list from
+  // there, so the queue-state read of the flush ends at a flop.
+  reg splice_pend_q;
+  reg [ING_CELL_W-1:0] splice_head_q;
+  reg [ING_CELL_W-1:0] splice_tail_q;
+  reg [ING_CNT_W-1:0] splice_cells_q;
+  reg [CLASS_W-1:0] splice_class_q;
+
+  wire splice_push = splice_pend_q && !abort_return && !free_push;
+  wire splice_capture = splice_valid && (!splice_pend_q || splice_push) && !reinit;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      splice_pend_q  <= 1'b0;
+      splice_head_q  <= {ING_CELL_W{1'b0}};
+      splice_tail_q  <= {ING_CELL_W{1'b0}};
+      splice_cells_q <= CELL_NONE;
+      splice_class_q <= {CLASS_W{1'b0}};
+    end else if (reinit) begin
+      splice_pend_q <= 1'b0;
+    end else if (splice_capture) begin
+      splice_pend_q  <= 1'b1;
+      splice_head_q  <= splice_head;
+      splice_tail_q  <= splice_tail;
+      splice_cells_q <= splice_cells;
+      splice_class_q <= splice_class;
+    end else if (splice_push) begin
+      splice_pend_q <= 1'b0;
+    end
+  end
+
   wire [LEN_W+ING_CNT_W-1:0] retire_cells_wide = {{ING_CNT_W{1'b0}}, retire_cells};
   wire ret_serve = ret_pend_q && !abort_return && !free_push && !splice_push;
   wire free_taken = alloc_from_free || free_push;
@@ -243,9 +329,10 @@ module sxb_voq_links #(
     push_cells = ret_cells_q;
     push_class = ret_class_q;
     if (abort_return) begin
-      push_head  = chain_head_q;
+      push_valid = (abort_rest != CELL_NONE);
+      push_head  = head_take ? chain_second_q : chain_head_q;
       push_tail  = chain_tail_q;
-      push_cells = chain_cells_q;
+      push_cells = abort_rest;
       push_class = chain_class_q;
     end else if (free_push) begin
       push_head  = free_cell_q;
@@ -253,10 +340,10 @@ module sxb_voq_links #(
       push_cells = CELL_ONE;
       push_class = free_class_q;
     end else if (splice_push) begin
-      push_head  = splice_head;
-      push_tail  = splice_tail;
-      push_cells = splice_cells;
-      push_class = splice_class;
+      push_head  = splice_head_q;
+      push_tail  = splice_tail_q;
+      push_cells = splice_cells_q;
+      push_class = splice_class_q;
     end else if (!ret_serve) begin
       push_valid = 1'b0;
     end
@@ -275,12 +362,12 @@ module sxb_voq_links #(
       fl_head_q <= {ING_CELL_W{1'b0}};
       fl_tail_q <= {ING_CELL_W{1'b0}};
       fl_count_q <= CELL_NONE;
-      never_used_q <= CELL_NONE;
+      never_used_q <= NEVER_USED_START;
     end else if (reinit) begin
       fl_head_q <= {ING_CELL_W{1'b0}};
       fl_tail_q <= {ING_CELL_W{1'b0}};
       fl_count_q <= CELL_NONE;
-      never_used_q <= CELL_NONE;
+      never_used_q <= NEVER_USED_START;
     end else begin
       fl_count_q <= fl_count_q - (alloc_from_list ? CELL_ONE : CELL_NONE) +
           (push_valid ? push_cells : CELL_NONE);
@@ -300,13 +387,17 @@ module sxb_voq_links #(
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      chain_head_q  <= {ING_CELL_W{1'b0}};
-      chain_tail_q  <= {ING_CELL_W{1'b0}};
-      chain_cells_q <= CELL_NONE;
-      chain_class_q <= {CLASS_W{1'b0}};
+      chain_head_q   <= {ING_CELL_W{1'b0}};
+      chain_tail_q   <= {ING_CELL_W{1'b0}};
+      chain_second_q <= {ING_CELL_W{1'b0}};
+      chain_cells_q  <= CELL_NONE;
+      chain_class_q  <= {CLASS_W{1'b0}};
     end else begin
-      chain_head_q  <= chain_head_now;
-      chain_tail_q  <= chain_tail_now;
+      chain_head_q <= chain_head_now;
+      chain_tail_q <= chain_tail_now;
+      if (alloc_take && !ing_alloc_first && (chain_cells_q == CELL_ONE)) begin
+        chain_second_q <= alloc_cell;
+      end
       chain_class_q <= chain_class_now;
       if (ing_commit || ing_abort || reinit) begin
         chain_cells_q <= CELL_NONE;
@@ -391,6 +482,7 @@ module sxb_voq_links #(
         class_cells_q[cls] <= class_cells_q[cls]
             + ((alloc_take && (ing_alloc_class == cls[CLASS_W-1:0])) ? CELL_ONE : CELL_NONE)
             - ((push_valid && (push_class == cls[CLASS_W-1:0])) ? push_cells : CELL_NONE)
+            - ((head_take && (chain_class_q == cls[CLASS_W-1:0])) ? CELL_ONE : CELL_NONE)
             - ((alloc_from_free && (free_class_q == cls[CLASS_W-1:0])) ? CELL_ONE : CELL_NONE);
       end
     end
@@ -421,13 +513,17 @@ module sxb_voq_links #(
 
   // At a reinitialization every cell in use is lost: queued, being read,
   // or allocated to the packet arriving. Cells on their way back to the free
-  // list are not counted.
-  assign in_use = never_used_q - fl_count_q - (free_pend_q ? CELL_ONE : CELL_NONE) -
-      (ret_pend_q ? ret_cells_q : CELL_NONE) - (abort_return ? chain_cells_q : CELL_NONE) -
+  // list and offered cells are not counted.
+  wire [ING_CNT_W-1:0] offered = {{(ING_CNT_W - 1) {1'b0}}, offer0_valid_q} +
+      {{(ING_CNT_W - 1) {1'b0}}, offer1_valid_q};
+
+  assign in_use = never_used_q - fl_count_q - offered - (free_pend_q ? CELL_ONE : CELL_NONE) -
+      (ret_pend_q ? ret_cells_q : CELL_NONE) - (splice_pend_q ? splice_cells_q : CELL_NONE) -
+      (abort_return ? chain_cells_q : CELL_NONE) -
       skipped_q;
 
   assign ret_pend = ret_pend_q;
-  assign splice_take = splice_push && !reinit;
+  assign splice_take = splice_capture;
   assign chain_head = chain_head_now;
   assign chain_tail = chain_tail_now;
 

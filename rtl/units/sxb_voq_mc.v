@@ -95,6 +95,7 @@ module sxb_voq_mc #(
   localparam [ING_CNT_W-1:0] COUNT_ONE = 1;
   localparam [ING_CNT_W-1:0] COUNT_NONE = 0;
   localparam [LEN_W-1:0] LEN_ONE = 1;
+  localparam [LEN_W-1:0] LEN_TWO = 2;
 
   // Record at the first cell: group, length and tail, one SECDED word
   localparam REC_W = GROUP_W + LEN_W + ING_CELL_W;
@@ -390,6 +391,7 @@ module sxb_voq_mc #(
   reg [CLASS_W-1:0] act_class_q[0:NUM_LANES-1];
   reg [LEN_W-1:0] act_len_q[0:NUM_LANES-1];
   reg [LEN_W-1:0] act_sent_q[0:NUM_LANES-1];
+  reg act_last_q[0:NUM_LANES-1];
   reg [PORT_CNT_W-1:0] act_fanout_q[0:NUM_LANES-1];
   reg [PORT_CNT_W-1:0] act_left_q[0:NUM_LANES-1];
   reg [1:0] wait_count_q[0:NUM_LANES-1];
@@ -510,7 +512,8 @@ module sxb_voq_mc #(
       wire [ING_CELL_W-1:0] step_cell = drop_step ? act_link_q[lane] :
           link_stop ? act_cell_q[lane] : hdr_next;
 
-      assign cell_last[lane] = (dead_cells == LEN_ONE);
+      // Kept in a flop, because the lane's next state waits on it
+      assign cell_last[lane] = act_last_q[lane];
 
       wire pkt_end = (adv && cell_last[lane]) || dead || (drop && cell_last[lane]);
       wire act_free = !act_valid_q[lane] || pkt_end;
@@ -584,6 +587,7 @@ module sxb_voq_mc #(
           act_class_q[lane] <= {CLASS_W{1'b0}};
           act_len_q[lane] <= {LEN_W{1'b0}};
           act_sent_q[lane] <= {LEN_W{1'b0}};
+          act_last_q[lane] <= 1'b0;
           act_fanout_q[lane] <= {PORT_CNT_W{1'b0}};
           act_left_q[lane] <= {PORT_CNT_W{1'b0}};
           wait_count_q[lane] <= 2'd0;
@@ -611,6 +615,7 @@ module sxb_voq_mc #(
             act_cell_q[lane]  <= step_cell;
             act_first_q[lane] <= 1'b0;
             act_sent_q[lane]  <= act_sent_q[lane] + LEN_ONE;
+            act_last_q[lane]  <= (dead_cells == LEN_TWO);
             act_left_q[lane]  <= act_fanout_q[lane];
             act_done_q[lane]  <= 1'b0;
           end else if (act_free && (waiting || admit)) begin
@@ -618,6 +623,7 @@ module sxb_voq_mc #(
             act_first_q[lane] <= 1'b1;
             act_done_q[lane] <= 1'b0;
             act_sent_q[lane] <= {LEN_W{1'b0}};
+            act_last_q[lane] <= ((waiting ? wait_len_q[W0] : seq_adm_len) == LEN_ONE);
             act_cell_q[lane] <= waiting ? wait_cell_q[W0] : adm_first;
             act_tail_q[lane] <= waiting ? wait_tail_q[W0] : adm_tail_now;
             act_class_q[lane] <= waiting ? wait_class_q[W0] : adm_take_class;

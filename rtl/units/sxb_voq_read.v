@@ -153,18 +153,6 @@ module sxb_voq_read #(
 
   assign data_wdata[WORD_W-1:0] = wr_data;
 
-  sxb_ram_sp #(
-      .DEPTH(DATA_DEPTH),
-      .WIDTH(DATA_RAM_W)
-  ) u_data_ram (
-      .clk(clk),
-      .en(wr_en || rd_now),
-      .we(wr_en),
-      .addr(wr_en ? {wr_cell, wr_word} : {rd_cell_now, rd_word}),
-      .wdata(data_wdata),
-      .rdata(data_rdata)
-  );
-
   wire [HDR_CHECK_W-1:0] hdr_wcheck;
   wire [  HDR_RAM_W-1:0] hdr_rdata;
   wire [      HDR_W-1:0] hdr_fixed;
@@ -177,15 +165,57 @@ module sxb_voq_read #(
       .check(hdr_wcheck)
   );
 
+  // Write register. Words arrive in odd phases, are encoded on the way in
+  // and written in the even phase after, so a memory write starts at a flop.
+  reg wr_en_q;
+  reg [DATA_ADDR_W-1:0] wr_addr_q;
+  reg [DATA_RAM_W-1:0] wr_wdata_q;
+  reg hdr_we_q;
+  reg [ING_CELL_W-1:0] hdr_cell_q;
+  reg [HDR_RAM_W-1:0] hdr_wdata_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wr_en_q  <= 1'b0;
+      hdr_we_q <= 1'b0;
+    end else begin
+      wr_en_q  <= wr_en;
+      hdr_we_q <= hdr_we;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (wr_en) begin
+      wr_addr_q  <= {wr_cell, wr_word};
+      wr_wdata_q <= data_wdata;
+    end
+    if (hdr_we) begin
+      hdr_cell_q  <= hdr_cell;
+      hdr_wdata_q <= {hdr_wcheck, hdr_data};
+    end
+  end
+
+  sxb_ram_sp #(
+      .DEPTH(DATA_DEPTH),
+      .WIDTH(DATA_RAM_W)
+  ) u_data_ram (
+      .clk(clk),
+      .en(wr_en_q || rd_now),
+      .we(wr_en_q),
+      .addr(wr_en_q ? wr_addr_q : {rd_cell_now, rd_word}),
+      .wdata(wr_wdata_q),
+      .rdata(data_rdata)
+  );
+
   sxb_ram_sp #(
       .DEPTH(ING_CELLS),
       .WIDTH(HDR_RAM_W)
   ) u_hdr_ram (
       .clk(clk),
-      .en(hdr_we || cmd_start),
-      .we(hdr_we),
-      .addr(hdr_we ? hdr_cell : cmd_cell),
-      .wdata({hdr_wcheck, hdr_data}),
+      .en(hdr_we_q || cmd_start),
+      .we(hdr_we_q),
+      .addr(hdr_we_q ? hdr_cell_q : cmd_cell),
+      .wdata(hdr_wdata_q),
       .rdata(hdr_rdata)
   );
 
