@@ -35,6 +35,8 @@ module sxb_csr #(
     output wire [NUM_CLASSES * 8-1:0] csr_weight,
     output wire [NUM_CLASSES * ($clog2(ING_CELLS + 1))-1:0] csr_thresh,
     output wire [255:0] csr_grp_live,
+    output wire [((RADIX + 7) / 8) * RADIX-1:0] csr_port_en_copy,
+    output wire [((RADIX + 7) / 8) * 256-1:0] csr_grp_live_copy,
 
     // Group table read port
     input wire seq_grp_rd,
@@ -372,6 +374,31 @@ module sxb_csr #(
   endgenerate
 
   assign csr_port_en = port_en_active_q;
+
+  // Copies for the ingress ports, one per group of eight, so that no
+  // register drives every port. The enable copies load with the active
+  // enables. The live bits are copied a cycle after the group table sets
+  // them.
+  localparam COPY_PORTS = 8;
+  localparam COPIES = (RADIX + COPY_PORTS - 1) / COPY_PORTS;
+
+  reg [COPIES*RADIX-1:0] port_en_copy_q;
+  reg [COPIES*NUM_GROUPS-1:0] grp_live_copy_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      port_en_copy_q  <= {(COPIES * RADIX) {1'b1}};
+      grp_live_copy_q <= {(COPIES * NUM_GROUPS) {1'b0}};
+    end else begin
+      if (apply_now) begin
+        port_en_copy_q <= {COPIES{port_en_shadow_q}};
+      end
+      grp_live_copy_q <= {COPIES{csr_grp_live}};
+    end
+  end
+
+  assign csr_port_en_copy  = port_en_copy_q;
+  assign csr_grp_live_copy = grp_live_copy_q;
 
   // Group table registers
   reg [GROUP_W-1:0] grp_index_q;

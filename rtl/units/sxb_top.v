@@ -66,6 +66,10 @@ sxb_param_check #(
   // Active configuration and group table
   wire [RADIX-1:0] csr_port_en;
   wire [NUM_GROUPS-1:0] csr_grp_live;
+  localparam CFG_COPY_PORTS = 8;
+  localparam CFG_COPIES = (RADIX + CFG_COPY_PORTS - 1) / CFG_COPY_PORTS;
+  wire [CFG_COPIES*RADIX-1:0] csr_port_en_copy;
+  wire [CFG_COPIES*NUM_GROUPS-1:0] csr_grp_live_copy;
   wire [NUM_CLASSES*ING_CNT_W-1:0] csr_thresh;
   wire [NUM_CLASSES*WEIGHT_W-1:0] csr_weight;
   wire [RADIX-1:0] csr_grp_members;
@@ -245,8 +249,8 @@ sxb_param_check #(
           .s_tlast(s_axis_tlast[port]),
           .s_tdest(s_axis_tdest[port*TDEST_IN_W+:TDEST_IN_W]),
           .s_tuser(s_axis_tuser[port*TUSER_IN_W+:TUSER_IN_W]),
-          .csr_port_en(csr_port_en),
-          .csr_grp_live(csr_grp_live),
+          .csr_port_en(csr_port_en_copy[(port/CFG_COPY_PORTS)*RADIX+:RADIX]),
+          .csr_grp_live(csr_grp_live_copy[(port/CFG_COPY_PORTS)*NUM_GROUPS+:NUM_GROUPS]),
           .csr_thresh(csr_thresh),
           .voq_ready(voq_ready[port]),
           .voq_free_valid(voq_free_valid[port]),
@@ -601,6 +605,8 @@ sxb_param_check #(
       .csr_weight(csr_weight),
       .csr_thresh(csr_thresh),
       .csr_grp_live(csr_grp_live),
+      .csr_port_en_copy(csr_port_en_copy),
+      .csr_grp_live_copy(csr_grp_live_copy),
       .seq_grp_rd(seq_grp_rd),
       .seq_grp_idx(seq_grp_idx),
       .csr_grp_members(csr_grp_members),
