@@ -51,7 +51,8 @@ module sxb_csr_stats #(
   localparam NUM_GROUPS_RD = STAT_WORDS / GROUP_WORDS;
   localparam GROUP_SEL_W = (NUM_GROUPS_RD > 1) ? $clog2(NUM_GROUPS_RD) : 1;
 
-  wire [CNT_W-1:0] cnt_word[0:STAT_WORDS-1];
+  // Counter words with a pending carry on top
+  wire [CNT_W:0] cnt_word[0:STAT_WORDS-1];
 
   // Counters
   genvar port;
@@ -98,23 +99,45 @@ module sxb_csr_stats #(
           assign inc = {{(INC_W - 1) {1'b0}}, stat_egr_discard[port]};
         end
 
-        always @(posedge clk or negedge rst_n) begin
-          if (!rst_n) begin
-            cnt_q <= {CNT_W{1'b0}};
-          end else if (|inc) begin
-            cnt_q <= cnt_q + {{(CNT_W - INC_W) {1'b0}}, inc};
-          end
-        end
+        if (idx == STAT_FLUSH_CELLS) begin : g_split
+          // A whole count is added here, so the carry out of the low bits
+          // reaches the upper bits a cycle later to keep the adder short.
+          // The read adds a pending carry back in.
+          reg carry_q;
+          wire [INC_W:0] low_sum = {1'b0, cnt_q[INC_W-1:0]} + {1'b0, inc};
 
-        assign cnt_word[port*STAT_NUM+idx] = cnt_q;
+          always @(posedge clk or negedge rst_n) begin
+            if (!rst_n) begin
+              cnt_q   <= {CNT_W{1'b0}};
+              carry_q <= 1'b0;
+            end else begin
+              cnt_q[INC_W-1:0] <= low_sum[INC_W-1:0];
+              cnt_q[CNT_W-1:INC_W] <= cnt_q[CNT_W-1:INC_W] +
+                  {{(CNT_W - INC_W - 1) {1'b0}}, carry_q};
+              carry_q <= low_sum[INC_W];
+            end
+          end
+
+          assign cnt_word[port*STAT_NUM+idx] = {carry_q, cnt_q};
+        end else begin : g_whole
+          always @(posedge clk or negedge rst_n) begin
+            if (!rst_n) begin
+              cnt_q <= {CNT_W{1'b0}};
+            end else if (|inc) begin
+              cnt_q <= cnt_q + {{(CNT_W - INC_W) {1'b0}}, inc};
+            end
+          end
+
+          assign cnt_word[port*STAT_NUM+idx] = {1'b0, cnt_q};
+        end
       end
     end
   endgenerate
 
   // Read stage 1, one word of every group
   reg rd_stage1_q;
-  wire [CNT_W-1:0] group_pick;
-  reg [CNT_W-1:0] group_word_q[0:NUM_GROUPS_RD-1];
+  wire [CNT_W:0] group_pick;
+  reg [CNT_W:0] group_word_q[0:NUM_GROUPS_RD-1];
   reg [CNT_W-1:0] rd_data_q;
   wire [SUB_W-1:0] rd_sub;
 
@@ -125,7 +148,7 @@ module sxb_csr_stats #(
     for (group = 0; group < NUM_GROUPS_RD; group = group + 1) begin : g_group
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-          group_word_q[group] <= {CNT_W{1'b0}};
+          group_word_q[group] <= {(CNT_W + 1) {1'b0}};
         end else if (stat_rd_start) begin
           group_word_q[group] <= cnt_word[group*GROUP_WORDS+{{(32-SUB_W) {1'b0}}, rd_sub}];
         end
@@ -157,7 +180,9 @@ module sxb_csr_stats #(
     end else begin
       rd_stage1_q <= stat_rd_start;
       if (rd_stage1_q) begin
-        rd_data_q <= group_pick;
+        rd_data_q[INC_W-1:0] <= group_pick[INC_W-1:0];
+        rd_data_q[CNT_W-1:INC_W] <= group_pick[CNT_W-1:INC_W] +
+            {{(CNT_W - INC_W - 1) {1'b0}}, group_pick[CNT_W]};
       end
     end
   end
