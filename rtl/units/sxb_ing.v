@@ -81,6 +81,9 @@ module sxb_ing #(
   localparam WQ_CNT_W = 3;
   localparam WQ_ENTRY_W = ING_CELL_W + WORD_IDX_W + WORD_W + 1 + HDR_W;
   localparam [WQ_CNT_W-1:0] WQ_READY_MAX = WQ_DEPTH - 2;
+  localparam [WQ_CNT_W-1:0] WQ_FULL = WQ_DEPTH;
+  localparam [31:0] CELLS_32 = ING_CELLS;
+  localparam [ING_CNT_W-1:0] CELLS_ALL = CELLS_32[ING_CNT_W-1:0];
   localparam [BEAT_IDX_W-1:0] LAST_BEAT_IDX = {BEAT_IDX_W{1'b1}};
   localparam [31:0] MAX_BYTES_32 = MAX_PKT_BYTES;
   localparam [31:0] BEAT_BYTES_32 = BEAT_BYTES;
@@ -217,9 +220,25 @@ module sxb_ing #(
   wire class_in_flight = alloc_q && (alloc_class_q == class_idx);
   wire class_returns = abort_returns && (abort_class_q == class_idx);
   wire [ING_CNT_W-1:0] class_held = voq_class_cells[class_idx*ING_CNT_W+:ING_CNT_W];
-  wire [ING_CNT_W-1:0] class_cells = class_held + {{(ING_CNT_W - 1) {1'b0}}, class_in_flight} -
-      (class_returns ? abort_cells_q : {ING_CNT_W{1'b0}});
-  wire [ING_CNT_W-1:0] class_thresh = csr_thresh[class_idx*ING_CNT_W+:ING_CNT_W];
+
+  // Thresholds as they were when the beat was taken, like the enables. We
+  // move our cells in flight to the threshold side, so that the buffer's
+  // count goes straight into the compare: held + in flight - returning
+  // reaches the threshold when held reaches threshold + returning - in flight.
+  reg [NUM_CLASSES*ING_CNT_W-1:0] thresh_q;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      thresh_q <= {NUM_CLASSES{CELLS_ALL}};
+    end else begin
+      thresh_q <= csr_thresh;
+    end
+  end
+
+  wire [ING_CNT_W-1:0] class_thresh = thresh_q[class_idx*ING_CNT_W+:ING_CNT_W];
+  wire [ING_CNT_W:0] limit_up = {1'b0, class_thresh} +
+      {1'b0, class_returns ? abort_cells_q : {ING_CNT_W{1'b0}}};
+  wire limit_none = (limit_up == {(ING_CNT_W + 1) {1'b0}}) && class_in_flight;
+  wire [ING_CNT_W:0] class_limit = limit_up - {{ING_CNT_W{1'b0}}, class_in_flight};
 
   // Drop rules in table order
   wire keep_ok = beat_last_q ?
@@ -230,7 +249,7 @@ module sxb_ing #(
   wire chk_class = beat_first && !class_ok;
   wire chk_keep = !keep_ok;
   wire chk_giant = pkt_bytes > MAX_BYTES;
-  wire chk_thresh = new_cell && (class_cells >= class_thresh);
+  wire chk_thresh = new_cell && (limit_none || ({1'b0, class_held} >= class_limit));
   wire chk_nobuf = new_cell && !cell_offered;
   wire chk_dest_last = beat_last_q && !dest_ok;
   wire chk_runt = beat_last_q && (pkt_bytes < RUNT_LIMIT);
@@ -350,17 +369,27 @@ module sxb_ing #(
   end
 
   always @(posedge clk) begin
-    if (beat_keep && !upper_half) begin
+    if (beat_valid_q && !upper_half) begin
       half_data_q <= beat_data_q;
     end
   end
 
-  // Word queue
+  // Counts after a push or none, chosen by the push last, because the drop
+  // decision behind the push arrives late in the cycle
+  wire [WQ_CNT_W-1:0] wq_count_kept = wq_count_q - {{(WQ_CNT_W - 1) {1'b0}}, wq_pop};
+  wire [WQ_CNT_W-1:0] wq_count_pushed = wq_count_kept + 1'b1;
+
+  // Word queue. The free slot is written every cycle and kept only when the
+  // word is pushed, so that the drop decision drives the pointer alone and
+  // not the enables of the whole entry. A push never finds the queue full,
+  // because tready needs two free slots.
+  wire wq_open = (wq_count_q != WQ_FULL);
+
   assign wq_push = beat_keep && (upper_half || beat_last_q);
   assign wq_pop  = voq_wr_ready && (wq_count_q != {WQ_CNT_W{1'b0}});
 
   always @(posedge clk) begin
-    if (wq_push) begin
+    if (wq_open) begin
       wq_mem[wq_wr_ptr_q] <= {beat_cell, beat_word, word_data, cell_end, hdr_word};
     end
   end
@@ -377,8 +406,7 @@ module sxb_ing #(
       if (wq_pop) begin
         wq_rd_ptr_q <= wq_rd_ptr_q + 1'b1;
       end
-      wq_count_q <= wq_count_q + {{(WQ_CNT_W - 1) {1'b0}}, wq_push} -
-          {{(WQ_CNT_W - 1) {1'b0}}, wq_pop};
+      wq_count_q <= wq_push ? wq_count_pushed : wq_count_kept;
     end
   end
 
