@@ -109,34 +109,59 @@ module sxb_voq_links #(
   wire chain_link_we;
   wire [ING_CELL_W-1:0] chain_link_addr;
   wire [ING_CELL_W-1:0] chain_link_next;
-  wire [LINK_CHECK_W-1:0] chain_link_check;
   wire free_link_we;
   wire [ING_CELL_W-1:0] free_link_addr;
   wire [ING_CELL_W-1:0] free_link_next;
-  wire [LINK_CHECK_W-1:0] free_link_check;
+
+  // Link words are encoded at their sources, which are flops but for the
+  // queue side's link, so the late selects of this cycle's return and
+  // allocation meet no encoder
+  localparam NUM_SOURCES = 6;
+  localparam SRC_OFFER = 0;
+  localparam SRC_CHAIN_HEAD = 1;
+  localparam SRC_CHAIN_SECOND = 2;
+  localparam SRC_FREED = 3;
+  localparam SRC_SPLICE = 4;
+  localparam SRC_RETIRE = 5;
+
+  wire [NUM_SOURCES*ING_CELL_W-1:0] source_cell;
+  wire [NUM_SOURCES*LINK_W-1:0] source_word;
+  wire [LINK_W-1:0] queue_word;
+
+  genvar src;
+  generate
+    for (src = 0; src < NUM_SOURCES; src = src + 1) begin : g_source
+      sxb_secded_enc #(
+          .DATA_W (ING_CELL_W),
+          .CHECK_W(LINK_CHECK_W)
+      ) u_enc (
+          .data (source_cell[src*ING_CELL_W+:ING_CELL_W]),
+          .check(source_word[src*LINK_W+ING_CELL_W+:LINK_CHECK_W])
+      );
+
+      assign source_word[src*LINK_W+:ING_CELL_W] = source_cell[src*ING_CELL_W+:ING_CELL_W];
+    end
+  endgenerate
 
   sxb_secded_enc #(
       .DATA_W (ING_CELL_W),
       .CHECK_W(LINK_CHECK_W)
-  ) u_chain_link_enc (
-      .data (chain_link_next),
-      .check(chain_link_check)
+  ) u_queue_link_enc (
+      .data (chain_next),
+      .check(queue_word[LINK_W-1:ING_CELL_W])
   );
 
-  sxb_secded_enc #(
-      .DATA_W (ING_CELL_W),
-      .CHECK_W(LINK_CHECK_W)
-  ) u_free_link_enc (
-      .data (free_link_next),
-      .check(free_link_check)
-  );
+  assign queue_word[ING_CELL_W-1:0] = chain_next;
+
+  wire [LINK_W-1:0] chain_link_word;
+  wire [LINK_W-1:0] free_link_word;
 
   always @(posedge clk) begin
     if (chain_link_we) begin
-      link_mem[chain_link_addr] <= {chain_link_check, chain_link_next};
+      link_mem[chain_link_addr] <= chain_link_word;
     end
     if (free_link_we) begin
-      link_mem[free_link_addr] <= {free_link_check, free_link_next};
+      link_mem[free_link_addr] <= free_link_word;
     end
   end
 
@@ -223,11 +248,12 @@ module sxb_voq_links #(
   wire offer1_kept = offer1_valid_q && !alloc_take;
 
   // An aborted chain whose first cell offer 0 can take gives it there, and
-  // the rest of the chain goes to the list. The ingress counts on this for
+  // the rest of the chain goes to the list. The ingress never allocates in
+  // the cycle of its abort, so offer 0 is empty only if it was before. The ingress counts on this for
   // the packet behind the abort. The first cell is ours by the chain
   // registers, not by a link, so this holds after an uncorrectable error too.
   wire abort_return = ing_abort && !ing_abort_keep && (chain_cells_q != CELL_NONE);
-  wire head_take = abort_return && !offer0_kept;
+  wire head_take = abort_return && !offer0_valid_q;
 
   // One refill per cycle into the lowest empty offer. A cell just read out
   // goes first, then the free-list head, then a never-used cell.
@@ -278,7 +304,9 @@ module sxb_voq_links #(
   // the next packet may allocate in the following cycle, and a freed cell
   // goes before the next one is read out. Flushed queues and retired
   // multicast packets take the cycles left.
-  wire [ING_CNT_W-1:0] abort_rest = chain_cells_q - (head_take ? CELL_ONE : CELL_NONE);
+  wire [ING_CNT_W-1:0] abort_rest = offer0_valid_q ? chain_cells_q : chain_cells_q - CELL_ONE;
+  wire abort_push = offer0_valid_q ? (chain_cells_q != CELL_NONE) : (chain_cells_q > CELL_ONE);
+  wire [ING_CELL_W-1:0] abort_head = offer0_valid_q ? chain_head_q : chain_second_q;
   wire free_push = free_pend_q && !alloc_from_free && !abort_return;
 
   // A flushed queue is taken into a register first and joins the list from
@@ -329,8 +357,8 @@ module sxb_voq_links #(
     push_cells = ret_cells_q;
     push_class = ret_class_q;
     if (abort_return) begin
-      push_valid = (abort_rest != CELL_NONE);
-      push_head  = head_take ? chain_second_q : chain_head_q;
+      push_valid = abort_push;
+      push_head  = abort_head;
       push_tail  = chain_tail_q;
       push_cells = abort_rest;
       push_class = chain_class_q;
@@ -353,9 +381,25 @@ module sxb_voq_links #(
   // whole list and needs no link
   wire fl_drained = !fl_nonempty || (alloc_from_list && (fl_count_q == CELL_ONE));
 
-  assign free_link_we   = push_valid && !fl_drained;
+  assign free_link_we = push_valid && !fl_drained;
   assign free_link_addr = fl_tail_q;
   assign free_link_next = push_head;
+
+  // Encoded words of the return sources, chosen like the return
+  assign source_cell[SRC_OFFER*ING_CELL_W+:ING_CELL_W] = offer0_cell_q;
+  assign source_cell[SRC_CHAIN_HEAD*ING_CELL_W+:ING_CELL_W] = chain_head_q;
+  assign source_cell[SRC_CHAIN_SECOND*ING_CELL_W+:ING_CELL_W] = chain_second_q;
+  assign source_cell[SRC_FREED*ING_CELL_W+:ING_CELL_W] = free_cell_q;
+  assign source_cell[SRC_SPLICE*ING_CELL_W+:ING_CELL_W] = splice_head_q;
+  assign source_cell[SRC_RETIRE*ING_CELL_W+:ING_CELL_W] = ret_head_q;
+
+  wire [LINK_W-1:0] abort_word = offer0_valid_q ? source_word[SRC_CHAIN_HEAD*LINK_W+:LINK_W] :
+      source_word[SRC_CHAIN_SECOND*LINK_W+:LINK_W];
+
+  assign free_link_word = abort_return ? abort_word :
+      free_push ? source_word[SRC_FREED*LINK_W+:LINK_W] :
+      splice_push ? source_word[SRC_SPLICE*LINK_W+:LINK_W] :
+      source_word[SRC_RETIRE*LINK_W+:LINK_W];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -466,6 +510,32 @@ module sxb_voq_links #(
   // ------------------------------------------------------------------
 
   reg [ING_CNT_W-1:0] class_cells_q[0:NUM_CLASSES-1];
+
+  // Counts after an abort's return and after any other, chosen last,
+  // because the abort arrives late. An abort takes its whole chain out,
+  // the first cell included when it goes to the offers. A freed cell
+  // leaves its class whether it goes to the offers or to the list, except
+  // in the cycle of an abort, which takes the list's port.
+  wire other_free_push = free_pend_q && !alloc_from_free;
+  wire other_splice_push = splice_pend_q && !other_free_push;
+  wire other_ret_serve = ret_pend_q && !other_free_push && !other_splice_push;
+  reg [ING_CNT_W-1:0] class_after_abort[0:NUM_CLASSES-1];
+  reg [ING_CNT_W-1:0] class_after_other[0:NUM_CLASSES-1];
+
+  always @(*) begin
+    for (cls = 0; cls < NUM_CLASSES; cls = cls + 1) begin
+      class_after_abort[cls] = class_cells_q[cls]
+          + ((alloc_take && (ing_alloc_class == cls[CLASS_W-1:0])) ? CELL_ONE : CELL_NONE)
+          - ((chain_class_q == cls[CLASS_W-1:0]) ? chain_cells_q : CELL_NONE)
+          - ((alloc_from_free && (free_class_q == cls[CLASS_W-1:0])) ? CELL_ONE : CELL_NONE);
+      class_after_other[cls] = class_cells_q[cls]
+          + ((alloc_take && (ing_alloc_class == cls[CLASS_W-1:0])) ? CELL_ONE : CELL_NONE)
+          - ((free_pend_q && (free_class_q == cls[CLASS_W-1:0])) ? CELL_ONE : CELL_NONE)
+          - ((other_splice_push && (splice_class_q == cls[CLASS_W-1:0])) ?
+             splice_cells_q : CELL_NONE)
+          - ((other_ret_serve && (ret_class_q == cls[CLASS_W-1:0])) ? ret_cells_q : CELL_NONE);
+    end
+  end
   reg [NUM_CLASSES*ING_CNT_W-1:0] class_cells_flat;
 
   always @(posedge clk or negedge rst_n) begin
@@ -479,11 +549,7 @@ module sxb_voq_links #(
       end
     end else begin
       for (cls = 0; cls < NUM_CLASSES; cls = cls + 1) begin
-        class_cells_q[cls] <= class_cells_q[cls]
-            + ((alloc_take && (ing_alloc_class == cls[CLASS_W-1:0])) ? CELL_ONE : CELL_NONE)
-            - ((push_valid && (push_class == cls[CLASS_W-1:0])) ? push_cells : CELL_NONE)
-            - ((head_take && (chain_class_q == cls[CLASS_W-1:0])) ? CELL_ONE : CELL_NONE)
-            - ((alloc_from_free && (free_class_q == cls[CLASS_W-1:0])) ? CELL_ONE : CELL_NONE);
+        class_cells_q[cls] <= abort_return ? class_after_abort[cls] : class_after_other[cls];
       end
     end
   end
@@ -503,6 +569,7 @@ module sxb_voq_links #(
   assign chain_link_we   = alloc_link || chain_we;
   assign chain_link_addr = alloc_link ? chain_tail_q : chain_addr;
   assign chain_link_next = alloc_link ? alloc_cell : chain_next;
+  assign chain_link_word = alloc_link ? source_word[SRC_OFFER*LINK_W+:LINK_W] : queue_word;
 
   // Free-list check: the link of the last free cell holds no value
   wire fl_link_check = alloc_from_list && (fl_count_q != CELL_ONE);
