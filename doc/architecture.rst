@@ -438,22 +438,73 @@ Input side
 ----------
 
 ``sxb_ing`` checks each packet and writes it beat by beat. It pairs beats
-into two-beat words for the even write slots, allocates a new cell from
-``voq_free_cell`` at the first beat of each cell (``ing_alloc``), writes the
-header of each finished cell (``ing_hdr_*``) and ends the packet with
-``ing_commit`` or ``ing_abort``. The packet's destination, class and length
-come with the commit. Every packet is reported once, in arrival order, by
-``ing_rx_pkt`` or by ``ing_drop`` with its reason. The one exception is a
-packet still arriving when its input is reinitialized (below).
+into two-beat words for the even write slots, allocates a new cell at the
+first beat of each cell (``ing_alloc``), writes the header of each finished
+cell (``ing_hdr_*``) and ends the packet with ``ing_commit`` or
+``ing_abort``. The packet's destination, class and length come with the
+commit. Every packet is reported once, in arrival order, by ``ing_rx_pkt``
+or by ``ing_drop`` with its reason. The one exception is a packet still
+arriving when its input is reinitialized (below).
 
 The checks run on the registered beat, one cycle after it was taken, so
-``sxb_ing`` keeps its own copy of the port enables one cycle behind
-``csr_port_en``. A beat taken at the apply edge is then checked against the
-enables that were in force when it was taken. For example, a first beat taken
+``sxb_ing`` keeps its own copy of the port enables and the class thresholds
+one cycle behind the active configuration. A beat taken at the apply edge is
+then checked against the configuration that was in force when it was taken. For example, a first beat taken
 at the edge that enables the port again is still dropped as
-``DROP_DISABLED``. A disable also drops the packet in progress in the cycle
-it is seen, without waiting for the next beat, so a packet stalled at its
-source across the disable is reported before the input is reinitialized.
+``DROP_DISABLED``. The group vector reaches the ingress through a register in
+``sxb_csr`` and is one cycle old in the same way. A disable also drops the
+packet in progress in the cycle it is seen, without waiting for the next
+beat, so a packet stalled at its source across the disable is reported
+before the input is reinitialized.
+
+Nothing crosses from ``sxb_ing`` to ``sxb_voq`` or ``sxb_csr`` without a
+register. What the ingress decides on the beat of cycle t (allocation,
+commit, abort, the packet fields and the statistics report) is registered
+and presented in t+1, and the buffer acts on it there exactly as it would
+have in t. The ingress still needs the cell number in t, so ``sxb_voq``
+offers two free cells from flops (``voq_free_cell`` and
+``voq_free_next_cell``, each with a valid bit). An allocation takes offer 0
+and offer 1 moves down. An offered cell changes only when it is taken, so the
+buffer always takes the cell the ingress saw.
+
+The ingress accounts for its own decisions still in flight. Two allocations
+can come in consecutive cycles (a last beat that begins a cell, then the next
+packet's first beat), and a one-beat packet is always a runt, so three never
+do. With its allocation of t-1 in flight, the ingress decides in t on
+offer 1 and adds that cell to the class count. With an abort of t-1 in
+flight, it takes the aborted cells out of the class count, and if no cell is
+offered the buffer puts the aborted chain's first cell straight into offer 0,
+so the ingress can use it. The packet right behind a dropped one then sees
+the buffer as it would be after the return. Both corrections are made on the
+threshold side of the compare, so the buffer's count goes into it directly. For example, a giant packet
+that took the whole buffer is dropped at its last beat, and a packet whose
+first beat follows in the next cycle gets the giant's first cell.
+
+Offers are refilled one per cycle into the lowest empty offer, from the cell
+just read out, then the free-list head, then the never-used counter. A cell
+that comes back therefore reaches the drop checks one cycle later than it
+reaches the free list. Reset and reinitialization offer cells 0 and 1 and
+start the never-used counter at 2.
+
+Words leave the ingress from a register too. The word queue is popped while
+``voq_wr_ready`` is set, which ``sxb_voq`` drives from a flop in even
+phases. The word is presented in the odd phase after, encoded (SECDED) into
+the buffer's write register and written in the next even phase, so every
+memory write starts at a flop. A word is written two cycles later than it
+would be without the registers, long before any read of its cell.
+
+``sxb_voq`` runs its own phase counter, reset with the block like
+``seq_phase``, so the broadcast phase drives no logic in the buffer. The bound
+checker holds the two equal. ``sxb_csr`` keeps one copy of the active enables
+and one of the group vector for every eight input ports, so no register
+drives every ingress. The enable copies load at the apply edge with the
+active enables.
+
+The statistics reports of the ingress and the buffer enter ``sxb_csr``
+through its event registers. ``FLUSH_CELLS`` adds a whole count per event, so
+its counter keeps the carry out of the low bits in a flop that the upper
+bits take a cycle later. A read samples the carry with the counter and adds
+it in the second read stage, so it returns the exact count.
 
 ``sxb_voq`` is the buffer manager. It holds the dequeue command and the
 flush count, and it instantiates the cell links with the free list and the
@@ -480,6 +531,12 @@ returned per cycle, in this order:
 #. a flushed queue;
 #. a retired multicast packet, whose lane admissions wait until it is back.
 
+A flushed queue is first taken into a register and joins the list from
+there in a later cycle, so the read of the queue state ends at a flop. The
+next class can be taken in the cycle the register empties, so a flush walks
+its classes as fast as before. A flushed chain leaves its class count when
+it joins the list.
+
 Flush and reinitialization
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -502,10 +559,19 @@ multicast lane. Cells already on their way back to the free list are not
 counted. These are a cell just read out and a multicast chain given up by a
 flush or retired at its admission. A flushed queue not yet spliced is counted
 here instead of at its splice. Whatever else happens in that cycle is dropped
-with the buffer. ``sxb_ing`` consumes a packet still
+with the buffer. That includes the ingress decisions of the cycle before,
+which are presented in it. ``sxb_ing`` consumes a packet still
 arriving up to its last beat without allocating, and ends it with
 ``ing_abort`` and ``ing_abort_keep``, which is neither a commit nor a drop.
 Its cells are part of the count.
+
+What the ingress decides in the reinitialization cycle never reaches the new
+buffer. Its allocation and commit are cleared in the decision register,
+and only the report goes out. A packet it drops in that cycle still sends
+its abort in the next cycle, marked late, with the cells the buffer held for
+it. The buffer sends the count a cycle later than a flush count and leaves
+those cells out, because before the registers the abort would have returned
+them ahead of the reinitialization.
 
 A double-bit error in a cell-link, header, packet-link, packet-length or
 multicast-record word raises ``voq_reinit_req`` for one cycle and sets a
@@ -769,6 +835,9 @@ completion queue             output    256 x about 20                wrapper
 group table                  block     256 x RADIX                   wrapper
 ============================ ========= ============================= ============
 
+Every write of the input data and header memories starts at the buffer's
+write register, which holds the word with its check bits (see Input side).
+
 The layout build (RADIX 8, ING_CELLS 64, EGR_CELLS 128, MAX_PKT_BYTES 8192)
 puts the input data on a 256x256 and a 256x32 fakeram macro and the
 reassembly data on two 256x256 macros. Everything else there is in flops.
@@ -777,9 +846,9 @@ Budgets
 -------
 
 Zero-load latency of a 64-byte packet at the defaults, first ingress beat to
-first egress beat: 4 beats, about 3 cycles to commit and send the enqueue
-event, up to 8 cycles until the next snapshot, 8 cycles of round, 1 cycle to
-hand the matching over, ``DEQ_LAT`` of 5 to the first beat, 3 crossbar
-stages, up to 4 beats of store at the output and about 3 cycles to read and
-present. That is about 39 cycles plus up to 2 of slot alignment, within the
-specification's 56.
+first egress beat: 4 beats, about 4 cycles to commit through the ingress
+decision register and send the enqueue event, up to 8 cycles until the next
+snapshot, 8 cycles of round, 1 cycle to hand the matching over, ``DEQ_LAT``
+of 5 to the first beat, 3 crossbar stages, up to 4 beats of store at the
+output and about 3 cycles to read and present. That is about 40 cycles plus
+up to 2 of slot alignment, 42 at most, within the specification's 56.

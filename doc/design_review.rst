@@ -4,7 +4,9 @@ Design review
 The architecture plan was reviewed before design work by reviewers who had
 no part in it and saw only the requirements and the plan. They worked
 concrete cases through it and reported faults they could show. A second
-reading of the plan and the requirements found DR-14 to DR-18. Every finding
+reading of the plan and the requirements found DR-14 to DR-18, and the
+review of the registered boundaries of the input side found DR-40 to DR-46.
+Every finding
 below changed the plan, and the fix is part of the interface specification
 and the architecture description. The last column names the test or run that covers the
 case.
@@ -173,6 +175,78 @@ case.
      - Class-0 first cells and admissions ignore unreserved holds of other
        classes, and MAX_PKT_CELLS of every output is kept for class 0.
      - ``sched_class0_reserve``
+   * - DR-40
+     - Registered ingress boundary. A reinitialization comes in the cycle a
+       last beat opens a cell, and the next packet's first beat follows. If
+       the ingress kept its allocation of that cycle as in flight, it would
+       choose offer 1 while the buffer, emptied, takes offer 0, and the
+       packet's words would go to a cell its chain does not hold.
+     - high
+     - The allocation and commit decided in the reinitialization cycle are
+       cleared in the decision register, and the same cleared flag picks the
+       offer and adds to the class count. The checker asserts that the
+       buffer gives the cell the ingress chose.
+     - ``a_alloc_cell`` in every test, the reinitialization steps of the
+       voq suite, ``top_ecc_*_r8``, ``top_port_disable_load_r8``
+   * - DR-41
+     - Registered ingress boundary. A packet with 3 cells held is dropped
+       at its 4th cell in the reinitialization cycle. Its abort would come
+       after the buffer was emptied, so FLUSH_CELLS would count 3 cells that
+       are not counted when the abort comes first.
+     - medium
+     - The abort of that cycle still goes out, marked late, with the cells
+       the buffer held, and the buffer sends the reinitialization count one
+       cycle later without them.
+     - ``a_reinit_count`` in every test. No directed test places a drop in
+       the reinitialization cycle.
+   * - DR-42
+     - Group vector copies. A table write gives group 5 its first enabled
+       member, and a multicast first beat to group 5 is checked in the next
+       cycle against a copy that is one cycle old, so it is dropped as
+       DROP_DEST.
+     - medium
+     - The rule is stated in the interface specification: a beat is checked
+       against the vector as it was when the beat was taken, as for the
+       enables. The table's live bits are set inside the group table block,
+       which gives no next value to load the copies from.
+     - ``top_group_rewrite_r8``. No test changes a group's live bit with
+       traffic to the group.
+   * - DR-43
+     - FLUSH_CELLS at 250 takes a report of 10 cells. A read in that cycle
+       must return 250, and if the read added the carry of the next cycle it
+       would return 506.
+     - medium
+     - The first read stage samples the carry with the counter, and the
+       second adds that sample.
+     - ``csr`` suite (every counter through its wrap)
+   * - DR-44
+     - Ingress reports now leave a register, so an acceptance or drop counts
+       one cycle later after its beat than the interface specification
+       implied.
+     - medium
+     - The Statistics section states that an ingress packet's event happens
+       two cycles after the beat that decides it is taken.
+     - ``top_drops_r8``, ``csr`` suite
+   * - DR-45
+     - A giant takes every cell of the buffer and is dropped at its last
+       beat. The next packet's first beat is checked in the next cycle,
+       while the abort is still in flight, and is dropped as DROP_THRESH or
+       DROP_NOBUF although the cells are on their way back.
+     - low
+     - The ingress takes its abort in flight out of the class count, and the
+       buffer puts the aborted chain's first cell straight into offer 0 when
+       no cell is offered. Flushed and retired chains come back within the
+       reference model's bounds.
+     - ``voq_layout``, ``voq_small``, ``top_occupancy_b2b_r8``,
+       ``top_drops_r8``
+   * - DR-46
+     - The zero-load budget quoted the measured latency, not the bound, and
+       the one-beat packet argument left out that its beat is still checked
+       for DROP_THRESH and DROP_NOBUF.
+     - low
+     - The budget gives 42 cycles at most. A one-beat packet is checked with
+       the rule for decisions in flight and never allocates.
+     - ``top_latency``
 
 Not a fault: at CELL_BEATS 16 and DATA_W 64 the zero-load latency is about
 62 cycles. The 56-cycle target applies at the default parameters.

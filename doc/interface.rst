@@ -147,7 +147,9 @@ further reason is counted. The cells held by a class count the cells of
 packets of that class that are queued, still being received, or being
 flushed, at this input. A packet whose count reaches its threshold exactly
 is accepted. The threshold of every class resets to ``ING_CELLS``, so only
-``DROP_NOBUF`` can limit a class after reset.
+``DROP_NOBUF`` can limit a class after reset. A new cell is checked against
+the thresholds in force when its beat was taken, so a beat taken at the edge
+of an apply sees the old ones, as it does for the enables.
 
 Egress stream
 -------------
@@ -749,7 +751,9 @@ an entry is written reads the old entry, and a table write is deferred to the
 next round boundary if the table's read port is busy at that boundary.
 
 The ingress checks a multicast packet against a vector of groups that have
-an enabled member. A table write updates its own group at once. After an
+an enabled member. A table write updates its own group at once, for every
+beat taken after the cycle in which the entry is written, as the enables do
+at an apply. After an
 apply that changes port enables the vector is rebuilt in the background, one
 entry per free cycle of the table's read port, which takes at most 256 cell
 times and 257 cycles on a quiet block. While it is rebuilt, a packet to a
@@ -800,7 +804,8 @@ Port ``p`` has 16 counters at ``0x1000 + 0x40*p + 4*k``. Counters are 32
 bits, wrap, are read-only and reset to zero. A read in the cycle an event
 counts returns the value before it. Events reach the counters, logs and
 ``IRQ_RAW`` one cycle after they happen, so a counter read leaves out events
-of its setup and first access cycles. ``FLUSH_CELLS``, ``ECC_CORR`` and
+of its setup and first access cycles. An ingress packet's acceptance or drop
+happens two cycles after the beat that decides it is taken. ``FLUSH_CELLS``, ``ECC_CORR`` and
 ``ECC_UNCORR`` add the count reported with each event, reports in
 consecutive cycles included, and every other counter adds one.
 

@@ -27,12 +27,26 @@ Targets missed
   904 ps in the default build. The worst path of the default build is the
   sequencer's admission read (``u_adm.read_class_q``, -946 ps), fed by the
   unbuffered ``phase_q`` broadcast, and the credit update misses by 715 ps.
-  The column rooms reach the tile snapshot up to 361 ps late, the ingress
-  allocation and abort run combinationally into the input buffer for about
-  one and a half cycles (-831 ps), the input buffer's write data misses
-  its memory by 403 ps through the SECDED encoder against the port budget,
-  and ``sxb_voq``, ``sxb_seq`` and ``sxb_csr`` miss by 136, 17 and 56 ps
-  between their own registers.
+  The column rooms reach the tile snapshot up to 361 ps late, and
+  ``sxb_seq`` misses by 17 ps between its own registers. The figures of the
+  input side from that run (-831 ps from the ingress into the buffer, 403 ps
+  on the buffer's write data, 136 and 56 ps inside ``sxb_voq`` and
+  ``sxb_csr``) predate the registered boundaries of the input side, and the
+  default build has not been synthesized since.
+* The units of the input side alone, after the registered boundaries
+  (``make synth-sxb_ing``, ``synth-sxb_voq``, ``synth-sxb_csr``, a third of
+  the period outside every port): ``sxb_ing`` meets with 17 ps to spare and
+  ``sxb_csr`` with 23 ps. ``sxb_voq`` meets between its own registers with
+  27 ps and its write data reaches the memory from a register, but paths
+  from its input ports miss the port budget: from ``ing_abort`` and
+  ``ing_alloc`` into the class counts by 216 and 200 ps, from the
+  sequencer's admission and dequeue ports (``seq_adm_lane``,
+  ``seq_deq_out``) into the multicast lanes and the ECC logs by up to
+  187 ps. ``ing_abort`` and ``ing_alloc`` now leave flops in the ingress, so
+  in the default build these paths start a full period before their end,
+  which the unit run does not assume. Synthesis shares the two class-count
+  adders behind the late abort select, so the select sits ahead of the
+  adders.
 * Verilator's lint of the default RADIX 64 build needs about 20 GB and ran
   for more than half an hour without finishing, so CI reads that build with
   slang only. ``make lint-full`` adds the Verilator run and has not
@@ -164,6 +178,12 @@ Weaknesses
   and the first cell of a new packet needs at least a round and the
   dequeue. We have not bounded the two against each other, and no test
   aims at it.
+* The abort that the ingress sends in the cycle after a reinitialization,
+  and the reinitialization count without its cells, are checked by an
+  assertion (``a_reinit_count``) in every test, but no test places a drop
+  in the reinitialization cycle. No test changes a group's live bit while
+  packets to that group arrive, so the one-cycle-old group vector at the
+  ingress is not exercised at its edge.
 * ``sxb_voq`` keeps the per-VOQ queue state in flops, not behind
   ``sxb_ram_sp``. At RADIX 128 with 8 classes that is about 30,000 flops per
   input.

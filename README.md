@@ -90,7 +90,7 @@ specification's.
 
 | Figure | Target | Measured | Measured by |
 | --- | --- | --- | --- |
-| Zero-load latency, 64-byte packet, defaults | at most 56 cycles | 40 cycles worst over 6 phases | `top_latency` |
+| Zero-load latency, 64-byte packet, defaults | at most 56 cycles | 41 cycles worst over 6 phases | `top_latency` |
 | Throughput, RADIX 16, 90% Bernoulli single-cell unicast, 20,000 cell times | every output at least 89.5/90 of its offered cells, no drops | worst output 0.9991 of offered (raw 0.893 to 0.913 cells per cell time), no drops | `top_throughput_r16` |
 | Maximal matchings after 4 iterations, same traffic, measured cell times only | at least 97% | 99.99% (1 to 3 iterations: 0.64%, 53.77%, 97.14%) | `top_throughput_r16` |
 | Fairness window, one output saturated by every input | one cell per input in every window of RADIX | no bad window at RADIX 4, 8, 16 and 64 | `top_fairness_r*` |
