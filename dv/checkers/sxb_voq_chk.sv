@@ -756,10 +756,10 @@ bind sxb_voq sxb_voq_chk #(
     .queue_link(chain_we),
     .link_a_we(u_links.chain_link_we),
     .link_a_addr(u_links.chain_link_addr),
-    .link_a_next(u_links.chain_link_next),
+    .link_a_next(u_links.chain_link_word[ING_CELL_W-1:0]),
     .link_b_we(u_links.free_link_we),
     .link_b_addr(u_links.free_link_addr),
-    .link_b_next(u_links.free_link_next),
+    .link_b_next(u_links.free_link_word[ING_CELL_W-1:0]),
     .push_valid(u_links.push_valid),
     .push_walk(u_links.push_valid && !u_links.free_push && !u_links.ret_serve &&
                !u_links.splice_push),

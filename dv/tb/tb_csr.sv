@@ -65,7 +65,8 @@ module tb_csr #(
   wire [RADIX-1:0] csr_port_en;
   wire [NUM_CLASSES*8-1:0] csr_weight;
   wire [NUM_CLASSES*ING_CNT_W-1:0] csr_thresh;
-  wire [255:0] csr_grp_live;
+  // The group vector itself stays inside the register block
+  wire [255:0] csr_grp_live = dut.csr_grp_live;
   wire [RADIX-1:0] csr_grp_members;
 
   // Events
@@ -115,7 +116,6 @@ module tb_csr #(
       .csr_port_en(csr_port_en),
       .csr_weight(csr_weight),
       .csr_thresh(csr_thresh),
-      .csr_grp_live(csr_grp_live),
       .seq_grp_rd(seq_grp_rd),
       .seq_grp_idx(seq_grp_idx),
       .csr_grp_members(csr_grp_members),

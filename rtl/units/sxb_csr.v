@@ -34,7 +34,6 @@ module sxb_csr #(
     output wire [RADIX-1:0] csr_port_en,
     output wire [NUM_CLASSES * 8-1:0] csr_weight,
     output wire [NUM_CLASSES * ($clog2(ING_CELLS + 1))-1:0] csr_thresh,
-    output wire [255:0] csr_grp_live,
     output wire [((RADIX + 7) / 8) * RADIX-1:0] csr_port_en_copy,
     output wire [((RADIX + 7) / 8) * 256-1:0] csr_grp_live_copy,
 
@@ -382,6 +381,7 @@ module sxb_csr #(
   localparam COPY_PORTS = 8;
   localparam COPIES = (RADIX + COPY_PORTS - 1) / COPY_PORTS;
 
+  wire [NUM_GROUPS-1:0] csr_grp_live;
   reg [COPIES*RADIX-1:0] port_en_copy_q;
   reg [COPIES*NUM_GROUPS-1:0] grp_live_copy_q;
 

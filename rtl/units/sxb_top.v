@@ -64,8 +64,7 @@ sxb_param_check #(
   wire [PHASE_W-1:0] seq_phase;
 
   // Active configuration and group table
-  wire [RADIX-1:0] csr_port_en;
-  wire [NUM_GROUPS-1:0] csr_grp_live;
+  wire [  RADIX-1:0] csr_port_en;
   localparam CFG_COPY_PORTS = 8;
   localparam CFG_COPIES = (RADIX + CFG_COPY_PORTS - 1) / CFG_COPY_PORTS;
   wire [CFG_COPIES*RADIX-1:0] csr_port_en_copy;
@@ -604,7 +603,6 @@ sxb_param_check #(
       .csr_port_en(csr_port_en),
       .csr_weight(csr_weight),
       .csr_thresh(csr_thresh),
-      .csr_grp_live(csr_grp_live),
       .csr_port_en_copy(csr_port_en_copy),
       .csr_grp_live_copy(csr_grp_live_copy),
       .seq_grp_rd(seq_grp_rd),

@@ -108,10 +108,8 @@ module sxb_voq_links #(
   reg [LINK_W-1:0] link_mem[0:ING_CELLS-1];
   wire chain_link_we;
   wire [ING_CELL_W-1:0] chain_link_addr;
-  wire [ING_CELL_W-1:0] chain_link_next;
   wire free_link_we;
   wire [ING_CELL_W-1:0] free_link_addr;
-  wire [ING_CELL_W-1:0] free_link_next;
 
   // Link words are encoded at their sources, which are flops but for the
   // queue side's link, so the late selects of this cycle's return and
@@ -348,30 +346,25 @@ module sxb_voq_links #(
   reg [ING_CELL_W-1:0] push_head;
   reg [ING_CELL_W-1:0] push_tail;
   reg [ING_CNT_W-1:0] push_cells;
-  reg [CLASS_W-1:0] push_class;
 
   always @(*) begin
     push_valid = 1'b1;
     push_head  = ret_head_q;
     push_tail  = ret_tail_q;
     push_cells = ret_cells_q;
-    push_class = ret_class_q;
     if (abort_return) begin
       push_valid = abort_push;
       push_head  = abort_head;
       push_tail  = chain_tail_q;
       push_cells = abort_rest;
-      push_class = chain_class_q;
     end else if (free_push) begin
       push_head  = free_cell_q;
       push_tail  = free_cell_q;
       push_cells = CELL_ONE;
-      push_class = free_class_q;
     end else if (splice_push) begin
       push_head  = splice_head_q;
       push_tail  = splice_tail_q;
       push_cells = splice_cells_q;
-      push_class = splice_class_q;
     end else if (!ret_serve) begin
       push_valid = 1'b0;
     end
@@ -383,8 +376,6 @@ module sxb_voq_links #(
 
   assign free_link_we = push_valid && !fl_drained;
   assign free_link_addr = fl_tail_q;
-  assign free_link_next = push_head;
-
   // Encoded words of the return sources, chosen like the return
   assign source_cell[SRC_OFFER*ING_CELL_W+:ING_CELL_W] = offer0_cell_q;
   assign source_cell[SRC_CHAIN_HEAD*ING_CELL_W+:ING_CELL_W] = chain_head_q;
@@ -568,7 +559,6 @@ module sxb_voq_links #(
 
   assign chain_link_we   = alloc_link || chain_we;
   assign chain_link_addr = alloc_link ? chain_tail_q : chain_addr;
-  assign chain_link_next = alloc_link ? alloc_cell : chain_next;
   assign chain_link_word = alloc_link ? source_word[SRC_OFFER*LINK_W+:LINK_W] : queue_word;
 
   // Free-list check: the link of the last free cell holds no value
