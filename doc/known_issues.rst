@@ -10,6 +10,27 @@ Failing tests
 
 No test of the suites fails at present.
 
+Three proofs of the input buffer fail in ``make formal``:
+``voq_conserve`` and ``voq_conserve_uc`` at step 2 on ``a_conserve``, and
+``voq_cover`` on ``c_reuse_read``, which asks for a cell to be allocated in
+the cycle right after its read. A cell just read now goes to an offer first
+and is allocated a cycle later at the earliest. The
+harness counts the free cells as the free list, the never-used cells and
+the returns on their way, and does not yet count the two cells the buffer
+offers to the ingress (``offer0_valid_q``, ``offer1_valid_q`` in
+``sxb_voq_links``) or a flushed chain held in the splice register
+(``splice_pend_q``, ``splice_cells_q``). After reset and after a
+reinitialization the never-used counter starts at 2 with cells 0 and 1
+offered. The harness's ingress model also presents a header write for
+several cycles and in any phase, while the buffer now takes a word in the
+odd phase after a write slot (``voq_wr_ready``) and writes it from its write
+register in the next even phase, and the reinitialization count
+(``voq_flush_valid``) comes two cycles after ``seq_reinit``. The bound
+checker of the buffer (``sxb_voq_chk``) has these terms and passes in every
+test. ``voq_alloc``, ``voq_invariants``, ``voq_order`` and
+``voq_mc_order`` pass. The harness is to be brought up to the new
+boundary.
+
 Targets missed
 --------------
 
@@ -35,8 +56,10 @@ Targets missed
   default build has not been synthesized since.
 * The units of the input side alone, after the registered boundaries
   (``make synth-sxb_ing``, ``synth-sxb_voq``, ``synth-sxb_csr``, a third of
-  the period outside every port): ``sxb_ing`` meets with 17 ps to spare and
-  ``sxb_csr`` with 23 ps. ``sxb_voq`` meets between its own registers with
+  the period outside every port): ``sxb_ing`` meets with 17 ps to spare.
+  ``sxb_csr`` meets between its own registers with 5 ps, and the
+  sequencer's table read request (``seq_grp_rd``) misses the port budget
+  into the group table block by 168 ps. ``sxb_voq`` meets between its own registers with
   27 ps and its write data reaches the memory from a register, but paths
   from its input ports miss the port budget: from ``ing_abort`` and
   ``ing_alloc`` into the class counts by 216 and 200 ps, from the
