@@ -10,6 +10,27 @@ Failing tests
 
 No test of the suites fails at present.
 
+Three proofs of the input buffer fail in ``make formal``:
+``voq_conserve`` and ``voq_conserve_uc`` at step 2 on ``a_conserve``, and
+``voq_cover`` on ``c_reuse_read``, which asks for a cell to be allocated in
+the cycle right after its read. A cell just read now goes to an offer first
+and is allocated a cycle later at the earliest. The
+harness counts the free cells as the free list, the never-used cells and
+the returns on their way, and does not yet count the two cells the buffer
+offers to the ingress (``offer0_valid_q``, ``offer1_valid_q`` in
+``sxb_voq_links``) or a flushed chain held in the splice register
+(``splice_pend_q``, ``splice_cells_q``). After reset and after a
+reinitialization the never-used counter starts at 2 with cells 0 and 1
+offered. The harness's ingress model also presents a header write for
+several cycles and in any phase, while the buffer now takes a word in the
+odd phase after a write slot (``voq_wr_ready``) and writes it from its write
+register in the next even phase, and the reinitialization count
+(``voq_flush_valid``) comes two cycles after ``seq_reinit``. The bound
+checker of the buffer (``sxb_voq_chk``) has these terms and passes in every
+test. ``voq_alloc``, ``voq_invariants``, ``voq_order`` and
+``voq_mc_order`` pass. The harness is to be brought up to the new
+boundary.
+
 Targets missed
 --------------
 
@@ -27,12 +48,28 @@ Targets missed
   904 ps in the default build. The worst path of the default build is the
   sequencer's admission read (``u_adm.read_class_q``, -946 ps), fed by the
   unbuffered ``phase_q`` broadcast, and the credit update misses by 715 ps.
-  The column rooms reach the tile snapshot up to 361 ps late, the ingress
-  allocation and abort run combinationally into the input buffer for about
-  one and a half cycles (-831 ps), the input buffer's write data misses
-  its memory by 403 ps through the SECDED encoder against the port budget,
-  and ``sxb_voq``, ``sxb_seq`` and ``sxb_csr`` miss by 136, 17 and 56 ps
-  between their own registers.
+  The column rooms reach the tile snapshot up to 361 ps late, and
+  ``sxb_seq`` misses by 17 ps between its own registers. The figures of the
+  input side from that run (-831 ps from the ingress into the buffer, 403 ps
+  on the buffer's write data, 136 and 56 ps inside ``sxb_voq`` and
+  ``sxb_csr``) predate the registered boundaries of the input side, and the
+  default build has not been synthesized since.
+* The units of the input side alone, after the registered boundaries
+  (``make synth-sxb_ing``, ``synth-sxb_voq``, ``synth-sxb_csr``, a third of
+  the period outside every port): ``sxb_ing`` meets with 17 ps to spare.
+  ``sxb_csr`` meets between its own registers with 5 ps, and the
+  sequencer's table read request (``seq_grp_rd``) misses the port budget
+  into the group table block by 168 ps. ``sxb_voq`` meets between its own registers with
+  27 ps and its write data reaches the memory from a register, but paths
+  from its input ports miss the port budget: from ``ing_abort`` and
+  ``ing_alloc`` into the class counts by 216 and 200 ps, from the
+  sequencer's admission and dequeue ports (``seq_adm_lane``,
+  ``seq_deq_out``) into the multicast lanes and the ECC logs by up to
+  187 ps. ``ing_abort`` and ``ing_alloc`` now leave flops in the ingress, so
+  in the default build these paths start a full period before their end,
+  which the unit run does not assume. Synthesis shares the two class-count
+  adders behind the late abort select, so the select sits ahead of the
+  adders.
 * Verilator's lint of the default RADIX 64 build needs about 20 GB and ran
   for more than half an hour without finishing, so CI reads that build with
   slang only. ``make lint-full`` adds the Verilator run and has not
@@ -172,6 +209,12 @@ Weaknesses
   to ``4 + 7 * M`` cycles more (Passes, in the interface specification), so
   the check can fail on a legal run. It has not failed in the tests run so
   far.
+* The abort that the ingress sends in the cycle after a reinitialization,
+  and the reinitialization count without its cells, are checked by an
+  assertion (``a_reinit_count``) in every test, but no test places a drop
+  in the reinitialization cycle. No test changes a group's live bit while
+  packets to that group arrive, so the one-cycle-old group vector at the
+  ingress is not exercised at its edge.
 * ``sxb_voq`` keeps the per-VOQ queue state in flops, not behind
   ``sxb_ram_sp``. At RADIX 128 with 8 classes that is about 30,000 flops per
   input.

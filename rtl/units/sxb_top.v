@@ -64,8 +64,11 @@ sxb_param_check #(
   wire [PHASE_W-1:0] seq_phase;
 
   // Active configuration and group table
-  wire [RADIX-1:0] csr_port_en;
-  wire [NUM_GROUPS-1:0] csr_grp_live;
+  wire [  RADIX-1:0] csr_port_en;
+  localparam CFG_COPY_PORTS = 8;
+  localparam CFG_COPIES = (RADIX + CFG_COPY_PORTS - 1) / CFG_COPY_PORTS;
+  wire [CFG_COPIES*RADIX-1:0] csr_port_en_copy;
+  wire [CFG_COPIES*NUM_GROUPS-1:0] csr_grp_live_copy;
   wire [NUM_CLASSES*ING_CNT_W-1:0] csr_thresh;
   wire [NUM_CLASSES*WEIGHT_W-1:0] csr_weight;
   wire [RADIX-1:0] csr_grp_members;
@@ -99,6 +102,8 @@ sxb_param_check #(
   wire [RADIX-1:0] voq_ready;
   wire [RADIX-1:0] voq_free_valid;
   wire [RADIX*ING_CELL_W-1:0] voq_free_cell;
+  wire [RADIX-1:0] voq_free_next_valid;
+  wire [RADIX*ING_CELL_W-1:0] voq_free_next_cell;
   wire [RADIX*NUM_CLASSES*ING_CNT_W-1:0] voq_class_cells;
   wire [RADIX-1:0] voq_wr_ready;
 
@@ -243,12 +248,14 @@ sxb_param_check #(
           .s_tlast(s_axis_tlast[port]),
           .s_tdest(s_axis_tdest[port*TDEST_IN_W+:TDEST_IN_W]),
           .s_tuser(s_axis_tuser[port*TUSER_IN_W+:TUSER_IN_W]),
-          .csr_port_en(csr_port_en),
-          .csr_grp_live(csr_grp_live),
+          .csr_port_en(csr_port_en_copy[(port/CFG_COPY_PORTS)*RADIX+:RADIX]),
+          .csr_grp_live(csr_grp_live_copy[(port/CFG_COPY_PORTS)*NUM_GROUPS+:NUM_GROUPS]),
           .csr_thresh(csr_thresh),
           .voq_ready(voq_ready[port]),
           .voq_free_valid(voq_free_valid[port]),
           .voq_free_cell(voq_free_cell[port*ING_CELL_W+:ING_CELL_W]),
+          .voq_free_next_valid(voq_free_next_valid[port]),
+          .voq_free_next_cell(voq_free_next_cell[port*ING_CELL_W+:ING_CELL_W]),
           .voq_class_cells(voq_class_cells[port*NUM_CLASSES*ING_CNT_W+:NUM_CLASSES*ING_CNT_W]),
           .voq_wr_ready(voq_wr_ready[port]),
           .ing_alloc(ing_alloc[port]),
@@ -307,6 +314,8 @@ sxb_param_check #(
           .voq_ready(voq_ready[port]),
           .voq_free_valid(voq_free_valid[port]),
           .voq_free_cell(voq_free_cell[port*ING_CELL_W+:ING_CELL_W]),
+          .voq_free_next_valid(voq_free_next_valid[port]),
+          .voq_free_next_cell(voq_free_next_cell[port*ING_CELL_W+:ING_CELL_W]),
           .voq_class_cells(voq_class_cells[port*NUM_CLASSES*ING_CNT_W+:NUM_CLASSES*ING_CNT_W]),
           .voq_wr_ready(voq_wr_ready[port]),
           .voq_evt_valid(voq_evt_valid[port]),
@@ -594,7 +603,8 @@ sxb_param_check #(
       .csr_port_en(csr_port_en),
       .csr_weight(csr_weight),
       .csr_thresh(csr_thresh),
-      .csr_grp_live(csr_grp_live),
+      .csr_port_en_copy(csr_port_en_copy),
+      .csr_grp_live_copy(csr_grp_live_copy),
       .seq_grp_rd(seq_grp_rd),
       .seq_grp_idx(seq_grp_idx),
       .csr_grp_members(csr_grp_members),
