@@ -1,4 +1,4 @@
-# Sullana-XBAR build: lint, elaboration, tests, formatting and synthesis
+# Sullana-XBAR build: lint, elaboration, tests, coverage, proofs, synthesis and layout
 
 SHELL := /bin/bash
 .SHELLFLAGS := -o pipefail -c
@@ -6,12 +6,11 @@ SHELL := /bin/bash
 
 BUILD := build
 JOBS ?= $(shell nproc)
-
+STEP_TIMEOUT ?= 3600
 # A lint or elaboration of the whole design can take 4 GB, so these run at
 # most one job per 4 GB available
 MEM_JOBS := $(shell awk '/MemAvailable/ { n = int($$2 / 4194304); print (n < 1) ? 1 : n }' /proc/meminfo)
 LINT_JOBS ?= $(shell j=$(JOBS); m=$(MEM_JOBS); echo $$(( j < m ? j : m )))
-STEP_TIMEOUT ?= 3600
 # Memory in GB that the tests of make test may hold at once, by the +mem_gb
 # of their suite lines (0.5 GB where none is given). Empty takes what the
 # machine has available at the start, less 1 GB.
@@ -22,15 +21,15 @@ SIM ?=
 
 RTL_F := rtl/sxb.f
 SCHED_F := rtl/sxb_sched.f
+RTL_FILES = $(shell grep -hv '^\s*[-+\#]' $(RTL_F) $(SCHED_F) | grep -v '^\s*$$')
 MACRO_STUBS := syn/fakeram7_blackbox.v
-LINT_WAIVERS := rtl/lint_waivers.vlt
-RAM_SOURCES := rtl/common/sxb_ram_sp.v
 MACROS := fakeram7_128x64 fakeram7_2048x39 fakeram7_256x256 fakeram7_256x32 \
   fakeram7_256x34 fakeram7_64x21 fakeram7_64x25 fakeram7_64x256 fakeram7_64x28
 
 include tools/tools.mk
 
 comma := ,
+space := $(subst ,, )
 
 # Builds that ship, as comma-separated top parameters ("default" for none).
 # Every configuration a test runs must be listed here.
@@ -52,127 +51,102 @@ LINT_CONFIGS := \
   RADIX=8,NUM_CLASSES=8 \
   RADIX=8,ING_CELLS=64,EGR_CELLS=128,MAX_PKT_BYTES=8192
 
-# The default build (RADIX 64) is read by slang in every lint. Verilator needs
-# about 20 GB and more than half an hour for its 4,096 tiles, so its run of the
-# default build is in lint-full, outside CI. Every unit is linted by Verilator
-# at the default parameters but RADIX in the RADIX=16 build above.
-TOP_SLANG_CONFIGS := default
-FULL_CONFIGS := default
+# The tile array alone. Verilator runs out of 10 GB within three minutes on
+# the array at RADIX 64 and would take hours at RADIX 128, so slang alone
+# reads those two in make lint, and lint-full adds Verilator at RADIX 64.
+XPT_CONFIGS := RADIX=16
+XPT_SLANG_CONFIGS := default RADIX=128
 
-# Scheduler array alone
-SCHED_TOP := sxb_xpt
-SCHED_CONFIGS := RADIX=16
-
-# The array at RADIX 128 is read by slang only. Verilator spends about a third
-# of a CPU second per tile, so its lint of 16,384 tiles would take hours.
-SCHED_SLANG_CONFIGS := RADIX=128
+# Every other module of the file lists is linted alone at its default
+# parameters, and the whole default build (RADIX 64) by slang. Verilator
+# needs about 20 GB for it, so it runs in lint-full only.
+UNITS = $(filter-out sxb_top sxb_xpt,$(basename $(notdir $(RTL_FILES))))
 
 # Whole-design elaboration: default and layout builds
 ELAB_CONFIGS := default RADIX=8,ING_CELLS=64,EGR_CELLS=128,MAX_PKT_BYTES=8192
 
-# RAM wrapper shapes that the parameter ranges produce, as DEPTH,WIDTH
-RAM_SHAPES := 32,144 256,288 512,288 2048,576 64,128 512,256 1024,256 4096,512 256,13
-
-# SECDED data widths. Both units include the code layout from rtl/include.
-SECDED_WIDTHS := 8 64 128 256
-SECDED_UNITS := sxb_secded_enc sxb_secded_dec
-SECDED_INCDIR := +incdir+rtl/include
+# RAM wrapper shapes that the parameter ranges produce, and the SECDED data
+# widths. Both coders include the code layout from rtl/include.
+RAM_CONFIGS := DEPTH=32,WIDTH=144 DEPTH=256,WIDTH=288 DEPTH=512,WIDTH=288 DEPTH=2048,WIDTH=576 \
+  DEPTH=64,WIDTH=128 DEPTH=512,WIDTH=256 DEPTH=1024,WIDTH=256 DEPTH=4096,WIDTH=512 DEPTH=256,WIDTH=13
+SECDED_CONFIGS := DATA_W=8 DATA_W=64 DATA_W=128 DATA_W=256
+SECDED_SOURCES = +incdir+rtl/include rtl/common/$(1).v
 
 config_name = $(if $(filter default,$(1)),default,$(subst $(comma),-,$(subst =,,$(1))))
 config_params = $(if $(filter default,$(1)),,$(addprefix -G,$(subst $(comma), ,$(1))))
 
-VERILATOR_LINT = timeout $(STEP_TIMEOUT) verilator --lint-only -Wall $(LINT_WAIVERS)
-SLANG_LINT = timeout $(STEP_TIMEOUT) slang -q --error-limit=50 -Werror
+# Lint and elaboration checks. Each kind has a command, given the top, its
+# parameters and its sources, and the lines of its log shown on a failure.
+CHECK_CMD_verilator = verilator --lint-only -Wall rtl/lint_waivers.vlt --top-module $(1) $(2) $(3) $(MACRO_STUBS)
+CHECK_CMD_slang = slang -q --error-limit=50 -Werror --top $(1) $(subst -G,-G ,$(2)) $(3) $(MACRO_STUBS)
+CHECK_CMD_elab = $(ELAB_CMD) --top $(1) $(2) $(3) $(MACRO_STUBS)
+CHECK_SHOW_verilator := ^%
+CHECK_SHOW_slang := error|warning
+CHECK_SHOW_elab := ERROR|Warning
 
-FORMAT_FILES = $(sort $(wildcard rtl/*/*.v rtl/*/*/*.v dv/checkers/*.sv dv/checkers/*.v dv/checkers/*/*.sv))
+# $(call check_rule,group,kind,top,config,sources) adds one check to the group
+define check_rule
+.PHONY: $(1)-checks
+$(1)-checks: $(BUILD)/$(1)/$(3).$(call config_name,$(4)).$(2).ok
+$(BUILD)/$(1)/$(3).$(call config_name,$(4)).$(2).ok:
+	@mkdir -p $$(@D)
+	@if timeout $(STEP_TIMEOUT) $(call CHECK_CMD_$(2),$(3),$(call config_params,$(4)),$(5)) > $$(@:.ok=.log) 2>&1; then \
+	  echo "PASS $(2) $(3) $(call config_name,$(4))"; touch $$@; \
+	else \
+	  echo "FAIL $(2) $(3) $(call config_name,$(4)), see $$(@:.ok=.log)"; \
+	  grep -m 20 -E '$(CHECK_SHOW_$(2))' $$(@:.ok=.log); exit 1; \
+	fi
+endef
 
-# Tests
+# $(call checks,group,kinds,top,configs,sources)
+checks = $(foreach k,$(2),$(foreach c,$(4),$(eval $(call check_rule,$(1),$(k),$(3),$(c),$(5)))))
+
 SIM_NAME := $(if $(SIM),$(SIM),$(SIM_DEFAULT))
-SIM_CONFIG_verilator :=
-# C++ optimization of the Verilator builds, for example VERILATOR_CXX_OPT=-O0.
-# Empty keeps Verilator's own (-Os).
+# C++ optimization of the Verilator builds of make test, for example
+# VERILATOR_CXX_OPT=-O0. Empty keeps Verilator's own (-Os).
 VERILATOR_CXX_OPT ?=
-VERILATOR_CXX_FLAGS = $(if $(VERILATOR_CXX_OPT),$(foreach v,OPT_FAST OPT_SLOW OPT_GLOBAL,-MAKEFLAGS $(v)=$(VERILATOR_CXX_OPT)))
-SIM_BUILD_verilator = verilator --binary --timing --assert -Wno-fatal -j {build_jobs} \
-  $(SIM_CONFIG_verilator) $(VERILATOR_CXX_FLAGS) -f {filelist} --top-module {top} {params} -Mdir {workdir}/obj
+verilator_build = verilator --binary --timing --assert -Wno-fatal -j {build_jobs} $(1) \
+  -f {filelist} --top-module {top} {params} -Mdir {workdir}/obj $(2)
+SIM_BUILD_verilator = $(call verilator_build,$(if $(VERILATOR_CXX_OPT),$(call cxx_opt,$(VERILATOR_CXX_OPT))))
 SIM_RUN_verilator := {workdir}/obj/V{top} +verilator+seed+{seed} {plusargs}
 SIM_PARAM_verilator := -G{name}={value}
+cxx_opt = $(foreach v,OPT_FAST OPT_SLOW OPT_GLOBAL,-MAKEFLAGS $(v)=$(1))
+# $(call run_tests,suites,selection,output folder,build command,run command,more options)
+run_tests = python3 dv/run_tests.py --suites $(1) --select '$(2)' --jobs $(JOBS) --outdir $(3) \
+  --sim-name $(SIM_NAME) --build-cmd='$(4)' --run-cmd='$(5)' --param-format='$(SIM_PARAM_$(SIM_NAME))' $(6)
 SUITES := dv/tests/suite_*.txt
 KNOWN_FAIL := dv/tests/known_fail.txt
 
-.PHONY: all lint lint-verilator lint-slang format format-check elab test coverage formal synth pnr versions clean
+.PHONY: all lint lint-full format format-check filelist-check elab test test-long coverage formal mutants \
+  synth pnr versions clean
 
 all: lint elab test
 
 # Lint
 
-LINT_TOP_STAMPS := $(foreach c,$(LINT_CONFIGS),$(BUILD)/lint/sxb_top.$(call config_name,$(c)))
-LINT_SCHED_STAMPS := $(foreach c,$(SCHED_CONFIGS),$(BUILD)/lint/$(SCHED_TOP).$(call config_name,$(c)))
-LINT_RAM_STAMPS := $(foreach s,$(RAM_SHAPES),$(BUILD)/lint/sxb_ram_sp.$(subst $(comma),x,$(s)))
-LINT_SECDED_STAMPS := $(foreach u,$(SECDED_UNITS),$(foreach w,$(SECDED_WIDTHS),$(BUILD)/lint/$(u).$(w)))
+$(call checks,lint,verilator slang,sxb_top,$(LINT_CONFIGS),-f $(RTL_F))
+$(call checks,lint,slang,sxb_top,default,-f $(RTL_F))
+$(call checks,lint,verilator slang,sxb_xpt,$(XPT_CONFIGS),-f $(SCHED_F))
+$(call checks,lint,slang,sxb_xpt,$(XPT_SLANG_CONFIGS),-f $(SCHED_F))
+$(foreach u,$(UNITS),$(call checks,lint,verilator slang,$(u),default,-f $(RTL_F)))
+$(call checks,lint,verilator slang,sxb_ram_sp,$(RAM_CONFIGS),rtl/common/sxb_ram_sp.v)
+$(foreach u,sxb_secded_enc sxb_secded_dec,$(call checks,lint,verilator slang,$(u),$(SECDED_CONFIGS),$(call SECDED_SOURCES,$(u))))
+$(call checks,lint-full,verilator,sxb_top,default,-f $(RTL_F))
+$(call checks,lint-full,verilator,sxb_xpt,default,-f $(SCHED_F))
 
 lint:
 	@rm -f $(BUILD)/lint/*.ok
-	@$(MAKE) --no-print-directory -k -j $(LINT_JOBS) format-check filelist-check lint-all
+	@$(MAKE) --no-print-directory -k -j $(LINT_JOBS) format-check filelist-check lint-checks
 	@echo "lint passed"
 
-.PHONY: lint-all
-lint-all: $(addsuffix .ok,$(LINT_TOP_STAMPS) $(LINT_SCHED_STAMPS) $(LINT_RAM_STAMPS) $(LINT_SECDED_STAMPS)) \
-  $(foreach c,$(SCHED_SLANG_CONFIGS),$(BUILD)/lint/$(SCHED_TOP).$(call config_name,$(c)).slang.ok) \
-  $(foreach c,$(TOP_SLANG_CONFIGS),$(BUILD)/lint/sxb_top.$(call config_name,$(c)).slang.ok)
-
-# Lint with Verilator and slang of the builds too large for CI
-.PHONY: lint-full
 lint-full: lint
-	@$(MAKE) --no-print-directory -k $(foreach c,$(FULL_CONFIGS),$(BUILD)/lint/sxb_top.$(call config_name,$(c)).ok)
+	@rm -f $(BUILD)/lint-full/*.ok
+	@$(MAKE) --no-print-directory -k lint-full-checks
 	@echo "lint-full passed"
 
-define slang_rule
-$(BUILD)/lint/$(1).$(2).slang.ok:
-	@mkdir -p $(BUILD)/lint
-	@if $(SLANG_LINT) --top $(1) $(subst -G,-G ,$(3)) $(4) $(MACRO_STUBS) \
-	  > $(BUILD)/lint/$(1).$(2).slang.log 2>&1; then \
-	  echo "PASS slang $(1) $(2)"; touch $$@; \
-	else \
-	  echo "FAIL slang $(1) $(2), see $(BUILD)/lint/$(1).$(2).slang.log"; \
-	  grep -m 10 'error\|warning' $(BUILD)/lint/$(1).$(2).slang.log; exit 1; \
-	fi
-endef
-
-$(foreach c,$(SCHED_SLANG_CONFIGS),$(eval $(call slang_rule,$(SCHED_TOP),$(call config_name,$(c)),$(call config_params,$(c)),-f $(SCHED_F))))
-$(foreach c,$(TOP_SLANG_CONFIGS),$(eval $(call slang_rule,sxb_top,$(call config_name,$(c)),$(call config_params,$(c)),-f $(RTL_F))))
-
-define lint_rule
-$(BUILD)/lint/$(1).$(2).ok:
-	@mkdir -p $(BUILD)/lint
-	@status=0; \
-	$(VERILATOR_LINT) --top-module $(1) $(3) $(4) $(MACRO_STUBS) \
-	  > $(BUILD)/lint/$(1).$(2).verilator.log 2>&1 || status=1; \
-	$(SLANG_LINT) --top $(1) $(subst -G,-G ,$(3)) $(4) $(MACRO_STUBS) \
-	  > $(BUILD)/lint/$(1).$(2).slang.log 2>&1 || status=$$$$((status + 2)); \
-	if [ $$$$status -eq 0 ]; then echo "PASS lint $(1) $(2)"; touch $$@; exit 0; fi; \
-	if [ $$$$((status & 1)) -ne 0 ]; then \
-	  echo "FAIL verilator lint $(1) $(2), see $(BUILD)/lint/$(1).$(2).verilator.log"; \
-	  grep -o '^%[A-Za-z]*-[A-Z0-9_]*' $(BUILD)/lint/$(1).$(2).verilator.log | sort | uniq -c; \
-	  grep -m 10 '^%' $(BUILD)/lint/$(1).$(2).verilator.log; \
-	fi; \
-	if [ $$$$((status & 2)) -ne 0 ]; then \
-	  echo "FAIL slang $(1) $(2), see $(BUILD)/lint/$(1).$(2).slang.log"; \
-	  grep -m 10 'error\|warning' $(BUILD)/lint/$(1).$(2).slang.log; \
-	fi; \
-	exit 1
-endef
-
-$(foreach c,$(LINT_CONFIGS),$(eval $(call lint_rule,sxb_top,$(call config_name,$(c)),$(call config_params,$(c)),-f $(RTL_F))))
-$(foreach c,$(SCHED_CONFIGS),$(eval $(call lint_rule,$(SCHED_TOP),$(call config_name,$(c)),$(call config_params,$(c)),-f $(SCHED_F))))
-$(foreach s,$(RAM_SHAPES),$(eval $(call lint_rule,sxb_ram_sp,$(subst $(comma),x,$(s)),-GDEPTH=$(word 1,$(subst $(comma), ,$(s))) -GWIDTH=$(word 2,$(subst $(comma), ,$(s))),$(RAM_SOURCES))))
-$(foreach u,$(SECDED_UNITS),$(foreach w,$(SECDED_WIDTHS),$(eval $(call lint_rule,$(u),$(w),-GDATA_W=$(w),$(SECDED_INCDIR) rtl/common/$(u).v))))
-$(foreach c,$(FULL_CONFIGS),$(eval $(call lint_rule,sxb_top,$(call config_name,$(c)),$(call config_params,$(c)),-f $(RTL_F))))
-
 # Every RTL file is listed once, and every listed file exists
-.PHONY: filelist-check
 filelist-check:
-	@listed=$$(cat $(RTL_F) $(SCHED_F) | grep -v '^\s*[-+#]' | grep -v '^\s*$$' | sort); \
+	@listed=$$(echo $(RTL_FILES) | tr ' ' '\n' | sort); \
 	present=$$(ls rtl/common/*.v rtl/units/*.v | sort); \
 	missing=$$(comm -13 <(echo "$$listed" | sort -u) <(echo "$$present")); \
 	absent=$$(comm -23 <(echo "$$listed" | sort -u) <(echo "$$present")); \
@@ -184,6 +158,8 @@ filelist-check:
 	echo "filelist-check passed"
 
 # Formatting
+
+FORMAT_FILES = $(sort $(wildcard rtl/*/*.v rtl/*/*/*.v dv/checkers/*.sv dv/checkers/*.v dv/checkers/*/*.sv))
 
 format:
 	@for f in $(FORMAT_FILES); do verible-verilog-format --inplace $$f || exit 1; done
@@ -197,43 +173,24 @@ format-check:
 
 # Elaboration by synthesis
 
-ELAB_STAMPS := $(foreach c,$(ELAB_CONFIGS),$(BUILD)/elab/sxb_top.$(call config_name,$(c))) \
-  $(foreach s,$(RAM_SHAPES),$(BUILD)/elab/sxb_ram_sp.$(subst $(comma),x,$(s))) \
-  $(foreach u,$(SECDED_UNITS),$(foreach w,$(SECDED_WIDTHS),$(BUILD)/elab/$(u).$(w)))
+$(call checks,elab,elab,sxb_top,$(ELAB_CONFIGS),-f $(RTL_F))
+$(call checks,elab,elab,sxb_ram_sp,$(RAM_CONFIGS),rtl/common/sxb_ram_sp.v)
+$(foreach u,sxb_secded_enc sxb_secded_dec,$(call checks,elab,elab,$(u),$(SECDED_CONFIGS),$(call SECDED_SOURCES,$(u))))
 
 elab:
 	@rm -f $(BUILD)/elab/*.ok
-	@$(MAKE) --no-print-directory -k -j $(LINT_JOBS) elab-all
+	@$(MAKE) --no-print-directory -k -j $(LINT_JOBS) elab-checks
 	@echo "elab passed"
-
-.PHONY: elab-all
-elab-all: $(addsuffix .ok,$(ELAB_STAMPS))
-
-define elab_rule
-$(BUILD)/elab/$(1).$(2).ok:
-	@mkdir -p $(BUILD)/elab
-	@if timeout $(STEP_TIMEOUT) $(ELAB_CMD) --top $(1) $(3) $(4) $(MACRO_STUBS) > $(BUILD)/elab/$(1).$(2).log 2>&1; then \
-	  echo "PASS elab $(1) $(2)"; touch $$@; \
-	else \
-	  echo "FAIL elab $(1) $(2), see $(BUILD)/elab/$(1).$(2).log"; \
-	  grep -m 20 'ERROR\|Warning' $(BUILD)/elab/$(1).$(2).log; exit 1; \
-	fi
-endef
-
-$(foreach c,$(ELAB_CONFIGS),$(eval $(call elab_rule,sxb_top,$(call config_name,$(c)),$(call config_params,$(c)),-f $(RTL_F))))
-$(foreach s,$(RAM_SHAPES),$(eval $(call elab_rule,sxb_ram_sp,$(subst $(comma),x,$(s)),-GDEPTH=$(word 1,$(subst $(comma), ,$(s))) -GWIDTH=$(word 2,$(subst $(comma), ,$(s))),$(RAM_SOURCES))))
-$(foreach u,$(SECDED_UNITS),$(foreach w,$(SECDED_WIDTHS),$(eval $(call elab_rule,$(u),$(w),-GDATA_W=$(w),$(SECDED_INCDIR) rtl/common/$(u).v))))
 
 # Tests
 
 test:
-	@python3 dv/run_tests.py --suites $(SUITES) --known $(KNOWN_FAIL) \
-	  --select '$(T)' $(if $(SEED),--seed $(SEED)) --jobs $(JOBS) --outdir $(BUILD)/test \
-	  $(if $(MEM_GB),--mem-gb $(MEM_GB)) \
-	  --sim-name $(SIM_NAME) \
-	  --build-cmd='$(SIM_BUILD_$(SIM_NAME))' \
-	  --run-cmd='$(SIM_RUN_$(SIM_NAME))' \
-	  --param-format='$(SIM_PARAM_$(SIM_NAME))'
+	@$(call run_tests,$(SUITES),$(T),$(BUILD)/test,$(SIM_BUILD_$(SIM_NAME)),$(SIM_RUN_$(SIM_NAME)),\
+	  --known $(KNOWN_FAIL) $(if $(SEED),--seed $(SEED)) $(if $(MEM_GB),--mem-gb $(MEM_GB)))
+
+# Long runs, not part of CI
+test-long:
+	@$(MAKE) --no-print-directory test SUITES='dv/tests/long_*.txt'
 
 # Line, branch and cover point coverage on Verilator. The tests named in
 # COV_TESTS run from their suite lines, each build made once with its own time
@@ -250,13 +207,10 @@ COV_BUILD_TIMEOUT ?= 3600
 # The C++ is compiled without optimization. The test sequence of tb_top becomes
 # one coroutine of about 150,000 lines, which takes more than five CPU
 # minutes at -Os and under one at -O0.
-COV_OPT := -MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O0
-COV_BUILD = $(SIM_BUILD_verilator) $(COV_OPT) --coverage-line --coverage-user $(COV_POINTS)
+COV_OPT := $(call cxx_opt,-O0)
+COV_BUILD = $(call verilator_build,$(COV_CONFIG),$(COV_OPT) --coverage-line --coverage-user $(COV_POINTS))
 COV_RUN := {workdir}/obj/V{top} +verilator+seed+{seed} +verilator+coverage+file+{outdir}/{test}.dat {plusargs}
-COV_UNITS = $(shell cat $(RTL_F) $(SCHED_F) | grep -v '^\s*[-+\#]' | grep -v '^\s*$$')
 
-# Verilator reads a configuration file before the sources it applies to
-coverage: SIM_CONFIG_verilator := $(COV_CONFIG)
 coverage:
 	@rm -rf $(COV_DIR)/test/*.dat $(COV_DIR)/test/*.log $(COV_DIR)/merged.dat
 	@mkdir -p $(COV_DIR)/test
@@ -276,7 +230,7 @@ coverage:
 	verilator_coverage --write $(COV_DIR)/merged.dat $$data > $(COV_DIR)/merge.log 2>&1 \
 	  || { cat $(COV_DIR)/merge.log; echo "FAIL coverage: merge failed"; exit 1; }; \
 	python3 dv/coverage/report.py --data $(COV_DIR)/merged.dat --exclusions $(COV_EXCLUSIONS) \
-	  --covers $(COV_POINTS) --units $(COV_UNITS) --target $(COV_TARGET) \
+	  --covers $(COV_POINTS) --units $(RTL_FILES) --target $(COV_TARGET) \
 	  --uncovered $(COV_DIR)/uncovered.txt --test-data $$data | tee $(COV_DIR)/summary.txt || status=1; \
 	echo "coverage took $$(( $$(date +%s) - start )) s with $(JOBS) jobs"; \
 	if [ -n "$$lost" ]; then \
@@ -337,13 +291,6 @@ formal-$(call formal_name,$(1)):
 endef
 
 $(foreach f,$(FORMAL_SBY),$(eval $(call formal_rule,$(f))))
-
-# Long runs, not part of CI
-LONG_SUITES := dv/tests/long_*.txt
-
-.PHONY: test-long
-test-long:
-	@$(MAKE) --no-print-directory test SUITES='$(LONG_SUITES)'
 
 # Synthesis, not part of CI
 
@@ -509,6 +456,7 @@ pnr-$(1).$(2):
 endef
 
 $(foreach c,$(PNR_CONFIGS),$(foreach u,$(PNR_UNITS_$(c)),$(eval $(call pnr_rule,$(c),$(u)))))
+
 
 versions:
 	@$(TOOL_VERSIONS); verilator --version; slang --version; verible-verilog-format --version | head -1; sby --version; yosys -V
