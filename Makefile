@@ -192,51 +192,53 @@ test:
 test-long:
 	@$(MAKE) --no-print-directory test SUITES='dv/tests/long_*.txt'
 
-# Line, branch and cover point coverage on Verilator. The tests named in
-# COV_TESTS run from their suite lines, each build made once with its own time
-# limit, and their data are merged into $(COV_DIR)/merged.dat. A test that
-# fails is left out of the figures, which are still printed, and fails the
-# target.
+# Coverage on Verilator. The tests of COV_TESTS run from their suite lines
+# on builds that count lines, branches and the cover points of COV_POINTS, and
+# the tests of COV_TOGGLE_TESTS on builds that count toggles of COV_TOGGLE_UNITS
+# alone. The toggle run is short and goes beside the line run, mostly while
+# that one compiles. A test that fails is left out of the figures, which are
+# still printed, and fails the target.
 COV_DIR := $(BUILD)/coverage
 COV_TESTS := dv/coverage/tests.txt
+COV_TOGGLE_TESTS := dv/coverage/toggle_tests.txt
+COV_TOGGLE_UNITS := rtl/units/sxb_top.v rtl/units/sxb_bk_prefix.v rtl/common/sxb_secded_enc.v \
+  rtl/common/sxb_secded_dec.v
 COV_EXCLUSIONS := dv/coverage/exclusions.txt
 COV_POINTS := dv/coverage/sxb_cover.sv
-COV_CONFIG := dv/coverage/coverage.vlt
 COV_TARGET ?= 90
 COV_BUILD_TIMEOUT ?= 3600
 # The C++ is compiled without optimization. The test sequence of tb_top becomes
 # one coroutine of about 150,000 lines, which takes more than five CPU
 # minutes at -Os and under one at -O0.
-COV_OPT := $(call cxx_opt,-O0)
-COV_BUILD = $(call verilator_build,$(COV_CONFIG),$(COV_OPT) --coverage-line --coverage-user $(COV_POINTS))
+COV_BUILD_line = $(call verilator_build,dv/coverage/coverage.vlt,$(call cxx_opt,-O0) --coverage-line \
+  --coverage-user $(COV_POINTS))
+# Toggles are counted on every bit of a signal up to 4,096 bits wide, so the
+# flattened port buses of the top are counted too.
+COV_BUILD_toggle = $(call verilator_build,$(COV_DIR)/toggle.vlt,$(call cxx_opt,-O0) --coverage-toggle \
+  --coverage-max-width 4096)
 COV_RUN := {workdir}/obj/V{top} +verilator+seed+{seed} +verilator+coverage+file+{outdir}/{test}.dat {plusargs}
+cov_tests = $(subst $(space),$(comma),$(strip $(shell sed 's/\#.*//' $(1) | awk 'NF { print $$1 }')))
+# $(call cov_run,kind,test list) runs the tests of one kind into $(COV_DIR)/kind
+cov_run = $(call run_tests,$(SUITES),$(call cov_tests,$(2)),$(COV_DIR)/$(1),$(COV_BUILD_$(1)),$(COV_RUN),\
+  --build-timeout $(COV_BUILD_TIMEOUT)) | tee $(COV_DIR)/$(1)/run.log
 
+coverage: SIM_NAME := verilator
 coverage:
-	@rm -rf $(COV_DIR)/test/*.dat $(COV_DIR)/test/*.log $(COV_DIR)/merged.dat
-	@mkdir -p $(COV_DIR)/test
+	@rm -rf $(COV_DIR)/*/*.dat $(COV_DIR)/*/*.log $(COV_DIR)/merged.dat
+	@mkdir -p $(COV_DIR)/line $(COV_DIR)/toggle
+	@{ echo '`verilator_config'; \
+	  for f in 'dv/*' 'rtl/include/*' $(filter-out $(COV_TOGGLE_UNITS),$(RTL_FILES)); do \
+	    echo "coverage_off -file \"$$f\""; done; } > $(COV_DIR)/toggle.vlt.new
+	@cmp -s $(COV_DIR)/toggle.vlt.new $(COV_DIR)/toggle.vlt || mv $(COV_DIR)/toggle.vlt.new $(COV_DIR)/toggle.vlt
 	@start=$$(date +%s); status=0; \
-	tests=$$(sed 's/#.*//' $(COV_TESTS) | awk 'NF { print $$1 }'); \
-	[ -n "$$tests" ] || { echo "FAIL coverage: no test in $(COV_TESTS)"; exit 1; }; \
-	python3 dv/run_tests.py --suites $(SUITES) --select "$$(echo $$tests | tr ' ' ,)" \
-	  --jobs $(JOBS) --outdir $(COV_DIR)/test --sim-name verilator \
-	  --build-cmd='$(COV_BUILD)' --build-timeout $(COV_BUILD_TIMEOUT) \
-	  --run-cmd='$(COV_RUN)' --param-format='$(SIM_PARAM_verilator)' \
-	  | tee $(COV_DIR)/run.log || status=1; \
-	data=; lost=; for t in $$tests; do \
-	  if grep -q "^PASS $$t " $(COV_DIR)/run.log && [ -s $(COV_DIR)/test/$$t.dat ]; then \
-	    data="$$data $(COV_DIR)/test/$$t.dat"; else lost="$$lost $$t"; fi; \
-	done; \
-	[ -n "$$data" ] || { echo "FAIL coverage: no test left coverage data"; exit 1; }; \
-	verilator_coverage --write $(COV_DIR)/merged.dat $$data > $(COV_DIR)/merge.log 2>&1 \
-	  || { cat $(COV_DIR)/merge.log; echo "FAIL coverage: merge failed"; exit 1; }; \
-	python3 dv/coverage/report.py --data $(COV_DIR)/merged.dat --exclusions $(COV_EXCLUSIONS) \
-	  --covers $(COV_POINTS) --units $(RTL_FILES) --target $(COV_TARGET) \
-	  --uncovered $(COV_DIR)/uncovered.txt --test-data $$data | tee $(COV_DIR)/summary.txt || status=1; \
+	{ $(call cov_run,toggle,$(COV_TOGGLE_TESTS)); } & toggle=$$!; \
+	$(call cov_run,line,$(COV_TESTS)) || status=1; \
+	wait $$toggle || status=1; \
+	python3 dv/coverage/report.py --runs $(COV_DIR)/line=$(COV_TESTS) $(COV_DIR)/toggle=$(COV_TOGGLE_TESTS) \
+	  --merged $(COV_DIR)/merged.dat --exclusions $(COV_EXCLUSIONS) --covers $(COV_POINTS) \
+	  --units $(RTL_FILES) --toggle-units $(COV_TOGGLE_UNITS) --target $(COV_TARGET) \
+	  --uncovered $(COV_DIR)/uncovered.txt | tee $(COV_DIR)/summary.txt || status=1; \
 	echo "coverage took $$(( $$(date +%s) - start )) s with $(JOBS) jobs"; \
-	if [ -n "$$lost" ]; then \
-	  echo "FAIL coverage: the figures leave out these tests, which failed or left no data:$$lost"; \
-	  status=1; \
-	fi; \
 	exit $$status
 
 # Formal proofs: every dv/formal/*/*.sby runs from its own folder into

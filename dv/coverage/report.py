@@ -1,12 +1,13 @@
 #!/usr/bin/env python3
-"""Line, branch and cover point figures from merged Verilator coverage data."""
+"""Line, branch, toggle and cover point figures of the coverage runs."""
 
 import argparse
 import os
 import re
+import subprocess
 import sys
 
-KINDS = ("line", "branch", "all")
+KINDS = ("line", "branch", "toggle", "all")
 COVER_LABEL = re.compile(r"\b(c_\w+)\s*:\s*cover\s+property")
 
 
@@ -117,23 +118,52 @@ def runs(lines):
     return result
 
 
+def collect(runs):
+    # The data of every test of a run that passed, and the tests left out
+    data, lost = [], []
+    for run in runs:
+        folder, _, listing = run.partition("=")
+        with open(listing) as handle:
+            tests = [line.split("#", 1)[0].split()[0] for line in handle
+                     if line.split("#", 1)[0].strip()]
+        if not tests:
+            raise Problem(f"no test in {listing}")
+        log = os.path.join(folder, "run.log")
+        passed = set()
+        if os.path.isfile(log):
+            with open(log, errors="replace") as handle:
+                passed = {line.split()[1] for line in handle if line.startswith("PASS ")}
+        for test in tests:
+            path = os.path.join(folder, f"{test}.dat")
+            if test in passed and os.path.isfile(path) and os.path.getsize(path):
+                data.append(path)
+            else:
+                lost.append(f"{os.path.basename(folder)} {test}")
+    return data, lost
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("--data", required=True)
+    parser.add_argument("--runs", required=True, nargs="+", help="FOLDER=TEST_LIST of each run")
+    parser.add_argument("--merged", required=True)
     parser.add_argument("--exclusions", required=True)
     parser.add_argument("--covers", required=True, nargs="+")
     parser.add_argument("--units", required=True, nargs="+", help="RTL files to report")
+    parser.add_argument("--toggle-units", default=[], nargs="*", help="RTL files with toggle figures")
     parser.add_argument("--prefix", default="rtl/", help="other files with points to report")
     parser.add_argument("--target", type=float, default=90.0)
     parser.add_argument("--uncovered", default="")
-    parser.add_argument("--test-data", nargs="*", default=[],
-                        help="data of each test, to name the tests that hit a cover point")
     args = parser.parse_args()
 
     try:
-        if not os.path.isfile(args.data):
-            raise Problem(f"no coverage data {args.data}")
-        points = read_points(args.data)
+        data, lost = collect(args.runs)
+        if not data:
+            raise Problem("no test left coverage data")
+        merge = subprocess.run(["verilator_coverage", "--write", args.merged] + data,
+                               capture_output=True, text=True)
+        if merge.returncode != 0:
+            raise Problem(f"merge failed: {(merge.stdout + merge.stderr).strip()[-400:]}")
+        points = read_points(args.merged)
         rules = read_exclusions(args.exclusions)
         labels = []
         for path in args.covers:
@@ -145,9 +175,11 @@ def main():
         print(f"FAIL coverage: {error}")
         return 1
 
-    # Points of every instance and build are merged by place and kind
+    # Points of every instance and build are merged by place and kind, and a
+    # toggle point by its signal bit and direction
     lines = {}
     branches = {}
+    toggles = {}
     covers = {}
     for point in points:
         name = point["f"]
@@ -155,6 +187,12 @@ def main():
         if kind == "user":
             label = point.get("o", "")
             covers[label] = covers.get(label, 0) + point["count"]
+            continue
+        if kind == "toggle":
+            if name in args.toggle_units:
+                key = (int(point["l"]), point.get("o", ""))
+                bits = toggles.setdefault(name, {})
+                bits[key] = bits.get(key, 0) + point["count"]
             continue
         if kind not in ("line", "branch"):
             print(f"FAIL coverage: point of unknown kind '{kind}' in {name}")
@@ -173,10 +211,9 @@ def main():
     for rule in rules:
         if rule["lines"] is None and rule["kind"] == "all":
             rule["used"] += 1
-    missing = [u for u in units if u not in lines and u not in whole]
     rows = []
     uncovered = []
-    missed_arms = []
+    missed = []
     for name in units:
         if name in whole:
             continue
@@ -184,60 +221,66 @@ def main():
                       if not excluded(rules, name, l, "line")}
         unit_arms = {k: c for k, c in branches.get(name, {}).items()
                      if not excluded(rules, name, k[0], "branch")}
-        line_hit = sum(1 for c in unit_lines.values() if c)
-        arm_hit = sum(1 for c in unit_arms.values() if c)
-        rows.append((name, line_hit, len(unit_lines), arm_hit, len(unit_arms)))
+        unit_bits = {k: c for k, c in toggles.get(name, {}).items()
+                     if not excluded(rules, name, k[0], "toggle")}
+        row = {"name": name}
+        if name in lines:
+            row["lines"] = (sum(1 for c in unit_lines.values() if c), len(unit_lines))
+            row["branches"] = (sum(1 for c in unit_arms.values() if c), len(unit_arms))
+        if name in args.toggle_units:
+            row["toggles"] = (sum(1 for c in unit_bits.values() if c), len(unit_bits))
+        rows.append(row)
         for first, last in runs(l for l, c in unit_lines.items() if not c):
             uncovered.append((last - first + 1, name, first, last))
         for (line, _, arm), count in sorted(unit_arms.items()):
             if not count:
-                missed_arms.append((name, line, arm))
+                missed.append(f"branch {arm:<9}  {name}:{line}")
+        for (line, bit), count in sorted(unit_bits.items()):
+            if not count:
+                missed.append(f"toggle {bit}  {name}:{line}")
     stale = [r for r in rules if not r["used"]]
 
+    # Lines and branches are also aimed at in total, toggles per file only
     width = max(len(u) for u in units)
-    print(f"{'unit':<{width}}  {'lines':>15}  {'branches':>15}")
+    print(f"{'unit':<{width}}  {'lines':>15}  {'branches':>15}  {'toggles':>17}")
     misses = []
-    for name, line_hit, line_total, arm_hit, arm_total in rows:
-        if name in missing:
-            print(f"{name:<{width}}  {'no points':>15}  {'no points':>15}  miss")
+    failures = []
+    for row in rows:
+        name = row["name"]
+        cells = []
+        notes = []
+        for kind in ("lines", "branches", "toggles"):
+            if kind not in row:
+                cells.append(f"{'-':>15}" if kind != "toggles" else "")
+                continue
+            hit, total = row[kind]
+            cells.append(f"{hit:>5}/{total:<5} {percent(hit, total):5.1f}%"
+                         if kind != "toggles" else f"{hit:>6}/{total:<6} {percent(hit, total):5.1f}%")
+            if percent(hit, total) < args.target:
+                notes.append(kind)
+                miss = f"{name} {kind} {percent(hit, total):.1f}%"
+                (failures if kind == "toggles" else misses).append(miss)
+        if "lines" not in row and "toggles" not in row:
+            notes.append("no points")
             misses.append(f"{name} has no coverage points")
-            continue
-        line_pct = percent(line_hit, line_total)
-        arm_pct = percent(arm_hit, arm_total)
-        mark = []
-        if line_pct < args.target:
-            mark.append("lines")
-        if arm_pct < args.target:
-            mark.append("branches")
-        note = f"  miss ({' and '.join(mark)})" if mark else ""
-        print(f"{name:<{width}}  {line_hit:>5}/{line_total:<5} {line_pct:5.1f}%"
-              f"  {arm_hit:>5}/{arm_total:<5} {arm_pct:5.1f}%{note}")
-    line_hit = sum(r[1] for r in rows)
-    line_total = sum(r[2] for r in rows)
-    arm_hit = sum(r[3] for r in rows)
-    arm_total = sum(r[4] for r in rows)
-    total_line = percent(line_hit, line_total)
-    total_arm = percent(arm_hit, arm_total)
-    print(f"{'total':<{width}}  {line_hit:>5}/{line_total:<5} {total_line:5.1f}%"
-          f"  {arm_hit:>5}/{arm_total:<5} {total_arm:5.1f}%")
-    if total_line < args.target:
-        misses.append(f"total lines {total_line:.1f}% below {args.target:.0f}%")
-    if total_arm < args.target:
-        misses.append(f"total branches {total_arm:.1f}% below {args.target:.0f}%")
-    for name, line_hit_u, line_total_u, arm_hit_u, arm_total_u in rows:
-        if name in missing:
-            continue
-        if percent(line_hit_u, line_total_u) < args.target:
-            misses.append(f"{name} lines {percent(line_hit_u, line_total_u):.1f}%")
-        if percent(arm_hit_u, arm_total_u) < args.target:
-            misses.append(f"{name} branches {percent(arm_hit_u, arm_total_u):.1f}%")
-
+        elif "toggles" in row and not row["toggles"][1]:
+            failures.append(f"{name} has no toggle points")
+        note = f"  miss ({' and '.join(notes)})" if notes else ""
+        print(f"{name:<{width}}  {'  '.join(cells)}{note}".rstrip())
+    totals = []
+    for kind in ("lines", "branches"):
+        hit = sum(row[kind][0] for row in rows if kind in row)
+        total = sum(row[kind][1] for row in rows if kind in row)
+        totals.append(f"{hit:>5}/{total:<5} {percent(hit, total):5.1f}%")
+        if percent(hit, total) < args.target:
+            misses.append(f"total {kind} {percent(hit, total):.1f}% below {args.target:.0f}%")
+    print(f"{'total':<{width}}  {'  '.join(totals)}")
     for name in sorted(whole):
         print(f"{name:<{width}}  {'excluded':>15}  {'excluded':>15}")
     print(f"\n{len(rules)} exclusions in {args.exclusions}, {len(whole)} of them whole files")
 
     hit_by = {}
-    for path in args.test_data:
+    for path in data:
         test = os.path.splitext(os.path.basename(path))[0]
         try:
             for point in read_points(path):
@@ -259,28 +302,36 @@ def main():
             tests = sorted(hit_by.get(label, []))
             named = f" by {', '.join(tests[:4])}{' and others' if len(tests) > 4 else ''}" if tests else ""
             print(f"{label:<26} {covers[label]:>6}  hit{named}")
-    unknown = sorted(set(covers) - set(labels))
-    for label in unknown:
+    for label in sorted(set(covers) - set(labels)):
         print(f"{label:<26} {covers[label]:>6}  not a cover point of the plan")
 
     if args.uncovered:
         with open(args.uncovered, "w") as handle:
             for size, name, first, last in sorted(uncovered, key=lambda u: (-u[0], u[1], u[2])):
                 handle.write(f"lines {size:5d}  {name}:{first}-{last}\n")
-            for name, line, arm in missed_arms:
-                handle.write(f"branch {arm:<9}  {name}:{line}\n")
-        print(f"\nuncovered lines by block: {args.uncovered}")
+            for line in missed:
+                handle.write(f"{line}\n")
+        print(f"\nuncovered lines, branches and toggles: {args.uncovered}")
 
+    # A figure of lines or branches below the target is listed, while a
+    # toggle figure below it, stale exclusion or lost test fails the run
     status = 0
     for rule in stale:
         print(f"FAIL coverage: exclusion at {rule['where']} matches no point")
         status = 1
-    if misses:
+    if misses or failures:
         print(f"\ncoverage target of {args.target:.0f}% missed:")
         for miss in misses:
             print(f"  MISS {miss}")
+        for failure in failures:
+            print(f"  FAIL {failure}")
+            status = 1
     else:
         print(f"\ncoverage target of {args.target:.0f}% met")
+    if lost:
+        print(f"FAIL coverage: the figures leave out these tests, which failed or left no data: "
+              f"{', '.join(lost)}")
+        status = 1
     return status
 
 
