@@ -33,11 +33,15 @@ Targets missed
   its memory by 403 ps through the SECDED encoder against the port budget,
   and ``sxb_voq``, ``sxb_seq`` and ``sxb_csr`` miss by 136, 17 and 56 ps
   between their own registers.
-* Verilator's lint of the default RADIX 64 build needs about 20 GB and ran
-  for more than half an hour without finishing, so CI reads that build with
-  slang only. ``make lint-full`` adds the Verilator run and has not
-  completed here. Verilator does not lint ``sxb_xpt`` at RADIX 128 (slang
-  does), and the array's RADIX 128 test runs on the simulator only.
+* Verilator does not lint the default build or the tile array at RADIX 64
+  in CI. Run alone under a limit of 10 GB, its lint of the array at RADIX
+  64 reached the limit after 2.8 minutes and was stopped. The lint of the
+  default build needed about 20 GB and ran for more than half an hour
+  without finishing. ``make lint`` reads both with
+  slang only, and ``make lint-full`` (not in CI) adds the two Verilator
+  runs, which have not completed here. Verilator does not lint ``sxb_xpt``
+  at RADIX 128 (slang does), and the array's RADIX 128 test runs on the
+  simulator only.
 * The scheduler's permutation proof and both pointer proofs are unbounded,
   by k-induction, and run with port disable, flushes and reinitialization
   (verification plan, Formal). The proof that every accept is of a queued
@@ -255,5 +259,8 @@ Weaknesses
   ``top_ecc_link_drain_whole_r4`` and ``_r8``, where it is dropped at its
   output as required. In the other memory tests those copies are partial.
 * Verilator's line coverage places no point on a continuous assignment
-  without ``?:``, so much of the datapath, the whole of ``sxb_top.v`` and
-  the SECDED coders are in no coverage figure.
+  without ``?:``, so much of the datapath is in no line figure. ``make
+  coverage`` counts toggles instead for ``sxb_top.v``, ``sxb_bk_prefix.v``
+  and the SECDED coders only, on the RADIX 8 build and the coder widths of
+  tb_ram_secded. The continuous assignments of the other files are in no
+  figure.

@@ -1556,9 +1556,10 @@ swap.
 Coverage
 --------
 
-``make coverage`` measures line and branch coverage of the RTL, and the hits
+``make coverage`` measures line and branch coverage of the RTL, toggle
+coverage of the modules that hold only continuous assignments, and the hits
 of the cover points, on Verilator 5.052, because the simulator counts
-neither. It builds every testbench that the chosen tests need with
+none of them. It builds every testbench that the chosen tests need with
 ``--coverage-line --coverage-user`` through the runner's build step, runs the
 tests named in dv/coverage/tests.txt from their suite lines (so on their
 fixed seeds), merges the data of every test with ``verilator_coverage`` into
@@ -1579,8 +1580,20 @@ counts as hit when any instance hit it in any test. The figures are then:
   line, not as a branch.
 
 A continuous assignment without ``?:`` carries no point, so it is in neither
-figure. The run writes the uncovered lines, largest block first, to
-``build/coverage/uncovered.txt``.
+figure. That leaves out the whole of ``sxb_top.v``, the Brent-Kung prefix
+(``sxb_bk_prefix.v``) and the SECDED coders (``sxb_secded_enc.v``,
+``sxb_secded_dec.v``), so we count toggles of those four files instead. A
+second set of builds runs the tests of dv/coverage/toggle_tests.txt with
+``--coverage-toggle``, and make writes ``build/coverage/toggle.vlt`` to turn
+coverage off in every other file, so the rest of the design adds no points
+and little time. Verilator places two points on each bit of each signal up
+to 4,096 bits wide (wider than its default of 256, so the flattened port
+buses of the top count too), one for a rise and one for a fall. We merge
+them by declaration, bit and direction over all instances and builds. Each
+of the four files must reach 90% of its toggle points on its own.
+
+The run writes the uncovered lines, branch arms and toggle points to
+``build/coverage/uncovered.txt``, largest block of lines first.
 
 A subset runs from a list of its own in the same form, for example
 ``make coverage COV_TESTS=build/voq_tests.txt COV_DIR=build/coverage_voq``
@@ -1589,10 +1602,11 @@ tests reach, and the files that no test of the subset builds are printed as
 misses.
 
 ``make coverage`` fails when a build or a test fails, a test leaves no data,
-the merge fails, a line of the data or of the exclusions cannot be read, or
-an exclusion no longer holds its text or matches no point. The data of a
-failed test is left out, and the figures of the others are printed before
-the target fails. A figure below 90% or a missed cover point is printed as a
+the merge fails, a line of the data or of the exclusions cannot be read,
+an exclusion no longer holds its text or matches no point, or a toggle
+figure is below 90% or has no points. The data of a failed test is left
+out, and the figures of the others are printed before the target fails. A
+line or branch figure below 90% or a missed cover point is printed as a
 ``MISS`` line and does not fail the target. Each such miss is listed in the
 known issues.
 
@@ -1627,15 +1641,26 @@ tb_top         RADIX 8    34 tests: random traffic, drops and occupancy,
                           reset and random start, and registers
 ============== ========== ====================================================
 
+The toggle run makes two more builds, one of tb_ram_secded, which holds
+the coders at eight widths from 8 to 256 bits, and one of tb_top at RADIX 8.
+Its 14 tests are ``ram_secded`` and ``ram_secded_no_hold`` and twelve tests of
+tb_top that between them send random and multicast traffic, rewrite
+groups, drop, disable a port under load, reset in mid-traffic, access the
+registers and inject memory errors. Each of the twelve adds toggles of the
+top that the others miss.
+
 Results
 ~~~~~~~
 
-The figures below come from a run of ``make coverage`` with six jobs on
-the shared machine, on the RTL with the held first cell of the lane 1
-admission candidate. It made every build and took 602 s, and all 52 tests
-passed. The cover points below come from the same step of a rehearsal of
-CI just before that change, which measured the same totals less three
-lines and two branches of ``sxb_voq_mc.v``.
+The line, branch and cover point figures below come from a run of ``make
+coverage`` with two jobs on the loaded shared machine, on the RTL of commit
+``f76b8d1``. It made every build, all 52 tests of the line run passed, and
+every figure and hit count came out equal to the run before it (six jobs,
+602 s, on the RTL with the held first cell of the lane 1 admission
+candidate). The run took 1,771 s, with the toggle run made after the line
+run. Its toggle list was shorter than the one above and left ``sxb_top.v``
+at 89.7%, so the target failed. The toggle figures below come from the
+tests of the list as it now stands, run from the same toggle builds.
 
 ========================= ================= ===============
 RTL file                  Lines             Branches
@@ -1671,25 +1696,41 @@ branch not reached is the ``else`` of an APB access in ``sxb_csr.v``
 (line 277) that is neither starting, waiting for a statistics read nor
 done.
 
+The toggle figures of the four files, counted as described above, are:
+
+========================= =================
+RTL file                  Toggle points
+========================= =================
+sxb_top.v                 19966/21894 91.2%
+sxb_bk_prefix.v           2624/2624 100.0%
+sxb_secded_enc.v          550/550 100.0%
+sxb_secded_dec.v          1582/1582 100.0%
+========================= =================
+
+Every file meets the target of 90%. The toggles of ``sxb_top.v`` that no
+test reaches are mostly high bits of fields that the tests keep small.
+They are the live flags of most of the 256 groups (368 points), the
+addresses of the memory error logs (259), the groups and classes of
+multicast admissions (184), the upper bits of ``m_axis_tdest`` (80), the
+flush adjustments of the rows (74), and the class weights and thresholds
+(117). ``top_port_disable_load_r8`` alone reaches 88.1% of the points.
+
 Exclusions
 ~~~~~~~~~~
 
 dv/coverage/exclusions.txt holds every exclusion with its reason. Each names
 a file and optionally a range of lines with the text expected on the first,
-so an exclusion cannot move onto other code. There are eight:
+so an exclusion cannot move onto other code. There are four, and none of
+them is a toggle:
 
 ================================== ==========================================
 Excluded                           Reason
 ================================== ==========================================
-sxb_top.v                          instances and continuous assignments only,
-                                   so Verilator places no point
-sxb_bk_prefix.v,                   continuous assignments only
-sxb_secded_enc.v, sxb_secded_dec.v
 sxb_secded_fn.vh                   constant functions that size the SECDED
                                    masks at elaboration
 sxb_param_check.v                  parameter check at elaboration
 sxb_seq_adm.v, lines 107 to 112    constant function that sets a localparam
-sxb_voq_mc.v, lines 562 and 563    the one-cell arms of the second slot of a
+sxb_voq_mc.v, lines 569 and 570    the one-cell arms of the second slot of a
                                    lane's queue of chains to free, which only
                                    a packet that lost its last output reaches
 ================================== ==========================================
@@ -1748,9 +1789,10 @@ top only in ``top_port_disable_r8``.
 Not measured
 ~~~~~~~~~~~~
 
-* Toggle, expression and state machine coverage. Verilator offers toggle
-  coverage, which we have not run.
-* Continuous assignments without ``?:``, which carry no point.
+* Expression and state machine coverage, and toggles outside the four files
+  named above.
+* Continuous assignments without ``?:`` in every other file, which carry no
+  point.
 * The builds that the run does not make: RADIX 16 and 64, DATA_W 64 and 256,
   CELL_BEATS 4 and 16, one and eight classes, and one or two iterations.
   Code inside a ``generate`` branch that only those build is in no figure.

@@ -66,15 +66,26 @@ open point. No test of the suites fails at present.
 ## Build and test
 
 ```
-make lint      # Verible format check, Verilator -Wall and slang on the shipped builds (see doc/known_issues.rst)
+make lint      # Verible format check, file lists, Verilator -Wall and slang on the shipped builds and on every module alone
 make elab      # synthesis read of the whole design: no latch, loop, undriven or multiply driven net
 make test      # every test suite in dv/tests/ on the simulator; T=glob selects, SIM=verilator switches
-make coverage  # line, branch and cover-point coverage of a fixed test set on Verilator
+make coverage  # line, branch, toggle and cover-point coverage of fixed test sets on Verilator
 make formal    # every SymbiYosys proof in dv/formal/, one job per proof
 make mutants   # the 30 one-line faults of dv/mutants/table.tsv, each against its test
 make synth     # synthesis of the units, the tile array at RADIX 64 and the default build (not in CI)
 make pnr       # place and route of the RADIX 8 build unit by unit and the array at RADIX 4 (not in CI)
+make lint-full # lint plus Verilator on the default build and the array at RADIX 64 (not in CI)
 ```
+
+`JOBS` sets the number of parallel jobs (all cores by default) and
+`MEM_GB` the memory that the tests of `make test` may hold at once.
+Verilator lints the top at RADIX 4 to 16 and every module alone at its
+default parameters. The default build and the tile array at RADIX 64 are
+too large for it in CI, so slang alone reads them there
+(doc/known_issues.rst gives the figures). `make lint` runs 123 checks and
+took 14.4 minutes of CPU time (27 minutes with two jobs on the loaded shared
+machine), against 14.1 minutes for the 70 checks it ran before the modules
+were linted alone.
 
 `make test` is the test command. `.ci/run` runs lint, elab, coverage,
 formal, mutants and the tests, and took 29 minutes on eight shared cores
@@ -99,7 +110,7 @@ specification's.
 | Mutants killed | 30 drawn, at most two waived | 26 killed, 3 proved equivalent, 1 waived | `make mutants` |
 | Scheduler proofs at RADIX 4 | permutation, pointer rule and progress bound proved, depth stated | all five pass. Permutation and both pointer proofs unbounded by k-induction (k = 8 and 4), with port disable and flushes. Model check bounded at 15 cycles, progress at 16 | `make formal` |
 | Input buffer proofs at RADIX 4, ING_CELLS 16 | free-list conservation proved, depth stated | all six pass, bounded at 15 to 18 cycles, none unbounded | `make formal` |
-| Line and branch coverage of the RTL | 90% each | 100.0% of lines (2,327), 99.9% of branches (945 of 946), all 17 cover points hit, 8 exclusions with reasons | `make coverage` |
+| Line and branch coverage of the RTL, toggles of the top, the Brent-Kung prefix and the SECDED coders | 90% each | 100.0% of lines (2,327), 99.9% of branches (945 of 946), toggles 91.2% in `sxb_top` and 100% in the other three, all 17 cover points hit, 4 exclusions with reasons | `make coverage` |
 | Layout, RADIX 8 build unit by unit and the array at RADIX 4, WC and BC | routed, no DRC, no negative setup or hold slack | met by every block: worst setup +37 ps at WC (`sxb_ing`), worst hold +16 ps, no DRC, every routed netlist equal to its RTL, netlist test passed. Run on commit 37b3071, except `sxb_voq` (+53 ps), laid out again alone after its admission path was shortened; `sxb_egr` and `sxb_seq` changed since and were not laid out again | `make pnr` |
 
 doc/synthesis.rst gives the synthesis and layout figures of every unit,
