@@ -1652,15 +1652,15 @@ top that the others miss.
 Results
 ~~~~~~~
 
-The line, branch and cover point figures below come from a run of ``make
-coverage`` with two jobs on the loaded shared machine, on the RTL of commit
-``f76b8d1``. It made every build, all 52 tests of the line run passed, and
-every figure and hit count came out equal to the run before it (six jobs,
-602 s, on the RTL with the held first cell of the lane 1 admission
-candidate). The run took 1,771 s, with the toggle run made after the line
-run. Its toggle list was shorter than the one above and left ``sxb_top.v``
-at 89.7%, so the target failed. The toggle figures below come from the
-tests of the list as it now stands, run from the same toggle builds.
+The figures below come from a run of ``make coverage`` with two jobs on
+the loaded shared machine, on the RTL of commit ``f76b8d1``. All 52 tests
+of the line run and all 14 of the toggle run passed, and the target was
+met. The run took 1,009 s. Its line builds were kept from the run before,
+and the toggle build of tb_top was made again beside the line run (751 s).
+Every line, branch and cover point figure came out equal to the run before
+that (six jobs, 602 s, on the RTL with the held first cell of the lane 1
+admission candidate). An earlier toggle list with other tests of tb_top
+left ``sxb_top.v`` at 89.7% and failed the target.
 
 ========================= ================= ===============
 RTL file                  Lines             Branches
@@ -1781,7 +1781,7 @@ c_maximal_after_3     196    sched_r4_random, sched_r4_random_seed7,
 c_maximal_after_4     3      sched_r4_random_seed7
 ===================== ====== ==================================================
 
-The figures come from the rehearsal named above. Two points are
+The figures come from the run above. Two points are
 thin. A matching that needs all four iterations was seen in three cell
 times of one test, and TREADY refused after an odd packet was seen at the
 top only in ``top_port_disable_r8``.
