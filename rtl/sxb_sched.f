@@ -10,5 +10,6 @@ rtl/units/sxb_xpt.v
 rtl/units/sxb_seq_adm.v
 rtl/units/sxb_seq_col.v
 rtl/units/sxb_seq_pick.v
+rtl/units/sxb_seq_sum.v
 rtl/units/sxb_seq.v
 rtl/units/sxb_seq_flush.v

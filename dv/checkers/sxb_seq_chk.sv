@@ -15,6 +15,8 @@ module sxb_seq_chk #(
     input wire [$clog2(CELL_BEATS)-1:0] seq_phase,
     input wire seq_cfg_apply,
     input wire [RADIX-1:0] csr_port_en,
+    input wire seq_grp_rd,
+    input wire csr_grp_wr_pend,
     input wire adm_dec_valid,
     input wire adm_commit,
     input wire adm_close,
@@ -78,6 +80,17 @@ module sxb_seq_chk #(
 
   a_apply_every_cell :
   assert property (@(posedge clk) disable iff (!rst_n) seq_phase == SNAP_PHASE |-> seq_cfg_apply);
+
+  // Group table write slot
+  a_grp_slot_free :
+  assert property (@(posedge clk) disable iff (!rst_n) seq_cfg_apply && $past(
+      csr_grp_wr_pend
+  ) |-> !seq_grp_rd);
+
+  a_grp_write_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(
+      csr_grp_wr_pend
+  ) |-> ##[1:CELL_BEATS+1] !csr_grp_wr_pend);
 
   // Admission
   a_adm_quiet :
@@ -423,6 +436,16 @@ module sxb_seq_col_chk #(
     input wire [$clog2(EGR_CELLS + 1)-1:0] egr_cred_cnt,
     input wire [8:0] xpt_acc_len,
     input wire [8:0] adm_dec_len,
+    input wire [$clog2(RADIX)-1:0] adm_dec_in,
+    input wire adm_dec_lane,
+    input wire adm_close,
+    input wire adm_hold_go,
+    input wire adm_own,
+    input wire hold_mc_q,
+    input wire [$clog2(RADIX)-1:0] hold_in_q,
+    input wire [2:0] hold_class_q,
+    input wire [$clog2(EGR_CELLS + 1)-1:0] room0_q,
+    input wire [$clog2(EGR_CELLS + 1)-1:0] roomn_q,
     input wire acc_charge,
     input wire adm_reserve,
     input wire hold_return,
@@ -484,6 +507,29 @@ module sxb_seq_col_chk #(
 
   a_return_only_dropped :
   assert property (@(posedge clk) disable iff (!rst_n) hold_return |-> hold_drop && hold_rsv_q);
+
+  // Registered rooms against the state of the same cycle
+  int room0_expect;
+  int roomn_expect;
+
+  always_comb begin
+    room0_expect = int'(credit_q) - ((hold_valid_q && !hold_rsv_q && hold_top_q) ? int'(hold_len_q) : 0);
+    roomn_expect = int'(credit_q) - ((hold_valid_q && !hold_rsv_q) ? int'(hold_len_q) : 0) - MAX_PKT_CELLS;
+    if (room0_expect < 0) room0_expect = 0;
+    if (roomn_expect < 0) roomn_expect = 0;
+  end
+
+  a_room0_exact :
+  assert property (@(posedge clk) disable iff (!rst_n) int'(room0_q) == room0_expect);
+
+  a_roomn_exact :
+  assert property (@(posedge clk) disable iff (!rst_n) int'(roomn_q) == roomn_expect);
+
+  // Owner compare made a cycle early against the compare in the decision cycle
+  a_owner_early :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (adm_close || adm_hold_go) |-> adm_own == (hold_valid_q && hold_mc_q &&
+      hold_in_q == adm_dec_in && hold_class_q[0] == adm_dec_lane));
 
   a_rsv_only_open :
   assert property (@(posedge clk) disable iff (!rst_n) $rose(hold_rsv_q) |-> $past(rsv_take));

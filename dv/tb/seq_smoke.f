@@ -1,5 +1,6 @@
 +incdir+rtl/include
 rtl/units/sxb_seq_pick.v
+rtl/units/sxb_seq_sum.v
 rtl/units/sxb_seq_col.v
 rtl/units/sxb_seq_adm.v
 rtl/units/sxb_seq_flush.v

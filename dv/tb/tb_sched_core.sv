@@ -111,6 +111,7 @@ module tb_sched_core #(
       .seq_grp_rd(seq_grp_rd),
       .seq_grp_idx(seq_grp_idx),
       .csr_grp_members(csr_grp_members),
+      .csr_grp_wr_pend(1'b0),
       .voq_adm_req(voq_adm_req),
       .voq_adm_class(voq_adm_class),
       .voq_adm_group(voq_adm_group),

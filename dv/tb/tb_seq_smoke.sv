@@ -29,6 +29,7 @@ module tb_seq_smoke;
   logic [RADIX-1:0] csr_port_en;
   logic [NUM_CLASSES*8-1:0] csr_weight;
   logic [RADIX-1:0] csr_grp_members;
+  logic csr_grp_wr_pend;
   logic [2*RADIX-1:0] voq_adm_req;
   logic [2*RADIX*3-1:0] voq_adm_class;
   logic [2*RADIX*8-1:0] voq_adm_group;
@@ -116,6 +117,7 @@ module tb_seq_smoke;
       .seq_grp_rd(seq_grp_rd),
       .seq_grp_idx(seq_grp_idx),
       .csr_grp_members(csr_grp_members),
+      .csr_grp_wr_pend(csr_grp_wr_pend),
       .voq_adm_req(voq_adm_req),
       .voq_adm_class(voq_adm_class),
       .voq_adm_group(voq_adm_group),
@@ -921,6 +923,7 @@ module tb_seq_smoke;
     if (NUM_CLASSES > 1) csr_weight[1*8+:8] = 3;
     if (NUM_CLASSES > 3) csr_weight[3*8+:8] = 0;
     csr_grp_members = '0;
+    csr_grp_wr_pend = 1'b0;
     voq_adm_req = '0;
     voq_adm_class = '0;
     voq_adm_group = '0;

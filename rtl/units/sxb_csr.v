@@ -40,6 +40,7 @@ module sxb_csr #(
     input wire seq_grp_rd,
     input wire [7:0] seq_grp_idx,
     output wire [RADIX-1:0] csr_grp_members,
+    output wire csr_grp_wr_pend,
 
     // Events
     input wire [RADIX-1:0] ing_rx_pkt,
@@ -384,6 +385,7 @@ module sxb_csr #(
   wire [RADIX-1:0] grp_rd_data;
 
   assign grp_busy = grp_write_pending || grp_read_pending;
+  assign csr_grp_wr_pend = grp_write_pending;
   assign grp_cmd_write = reg_write && hit_grp_ctrl && pstrb[0] && pwdata[GRP_CTRL_WRITE_BIT];
   assign grp_cmd_read = reg_write && hit_grp_ctrl && pstrb[0] && pwdata[GRP_CTRL_READ_BIT] &&
       !pwdata[GRP_CTRL_WRITE_BIT];

@@ -1,8 +1,9 @@
 // Multicast group table with its valid bits and the live-group vector. The
-// sequencer owns the read port whenever it reads, a software write goes in at
-// the first apply where the port is free, and software reads and the live walk
-// take the remaining cycles. The walk recomputes every live bit from the
-// active enables after an apply that changed them, one entry per free cycle.
+// sequencer owns the read port whenever it reads, and it leaves the apply cycle
+// free while a software write is pending, so the write goes in at that apply.
+// Software reads and the live walk take the remaining cycles. The walk
+// recomputes every live bit from the active enables after an apply that
+// changed them, one entry per free cycle.
 module sxb_csr_grp #(
     parameter RADIX = 64,
     parameter DATA_W = 128,
@@ -87,7 +88,11 @@ module sxb_csr_grp #(
       .rdata(ram_rdata)
   );
 
-  // Entry valid bits
+  // Entry valid bits. The valid bit of every reader is looked up in parallel,
+  // and the port's owner only picks one.
+  wire other_valid_bit = sw_rd_issue ? entry_valid_q[grp_cmd_index] : entry_valid_q[walk_idx_q];
+  wire read_valid_bit = seq_grp_rd ? entry_valid_q[seq_grp_idx] : other_valid_bit;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       entry_valid_q <= {NUM_GROUPS{1'b0}};
@@ -97,7 +102,7 @@ module sxb_csr_grp #(
         entry_valid_q[grp_cmd_index] <= 1'b1;
       end
       if (ram_en && !tbl_write) begin
-        rd_valid_q <= entry_valid_q[ram_addr];
+        rd_valid_q <= read_valid_bit;
       end
     end
   end

@@ -15,6 +15,7 @@ module sxb_seq_adm #(
     input wire clk,
     input wire rst_n,
     input wire seq_pick_ok,
+    input wire seq_pick_block,
     input wire [RADIX-1:0] seq_port_en,
     input wire [2 * RADIX-1:0] seq_lane_block,
     input wire flush_act,
@@ -34,6 +35,8 @@ module sxb_seq_adm #(
 
     // Decision against the output slices
     output wire adm_dec_valid,
+    output wire [$clog2(RADIX)-1:0] adm_pre_in,
+    output wire adm_pre_lane,
     output wire [$clog2(RADIX)-1:0] adm_dec_in,
     output wire adm_dec_lane,
     output wire [8:0] adm_dec_len,
@@ -88,6 +91,10 @@ module sxb_seq_adm #(
   wire [LANES-1:0] pick_grant;
   wire [LANES-1:0] pick_above;
 
+  // A blocked pick is dropped after the search, so that the block, which
+  // comes late, only gates the enables
+  wire pick_take = pick_any && !seq_pick_block;
+
   sxb_seq_pick #(
       .WIDTH(LANES)
   ) u_pick (
@@ -100,7 +107,7 @@ module sxb_seq_adm #(
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) above_q <= {LANES{1'b0}};
-    else if (pick_any) above_q <= pick_above;
+    else if (pick_take) above_q <= pick_above;
   end
 
   // Lane number of the one-hot pick, one OR per bit
@@ -122,16 +129,29 @@ module sxb_seq_adm #(
     end
   endgenerate
 
-  wire [CLASS_W-1:0] pick_class = voq_adm_class[pick_lane*CLASS_W+:CLASS_W];
-  wire [GROUP_W-1:0] pick_group = voq_adm_group[pick_lane*GROUP_W+:GROUP_W];
-  wire [  LEN_W-1:0] pick_len = voq_adm_len[pick_lane*LEN_W+:LEN_W];
+  // Request of the picked lane, an AND-OR over the one-hot pick
+  reg [CLASS_W-1:0] pick_class;
+  reg [GROUP_W-1:0] pick_group;
+  reg [LEN_W-1:0] pick_len;
+  integer lane;
+
+  always @(*) begin
+    pick_class = {CLASS_W{1'b0}};
+    pick_group = {GROUP_W{1'b0}};
+    pick_len   = {LEN_W{1'b0}};
+    for (lane = 0; lane < LANES; lane = lane + 1) begin
+      pick_class = pick_class | (voq_adm_class[lane*CLASS_W+:CLASS_W] & {CLASS_W{pick_grant[lane]}});
+      pick_group = pick_group | (voq_adm_group[lane*GROUP_W+:GROUP_W] & {GROUP_W{pick_grant[lane]}});
+      pick_len = pick_len | (voq_adm_len[lane*LEN_W+:LEN_W] & {LEN_W{pick_grant[lane]}});
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       flight_valid_q <= {FLIGHT{1'b0}};
       for (stage = 0; stage < FLIGHT; stage = stage + 1) flight_lane_q[stage] <= {LANE_W{1'b0}};
     end else begin
-      flight_valid_q   <= {flight_valid_q[FLIGHT-2:0], pick_any};
+      flight_valid_q   <= {flight_valid_q[FLIGHT-2:0], pick_take};
       flight_lane_q[0] <= pick_lane;
       for (stage = 1; stage < FLIGHT; stage = stage + 1)
       flight_lane_q[stage] <= flight_lane_q[stage-1];
@@ -148,7 +168,7 @@ module sxb_seq_adm #(
       read_class_q <= {CLASS_W{1'b0}};
       read_group_q <= {GROUP_W{1'b0}};
       read_len_q   <= {LEN_W{1'b0}};
-    end else if (pick_any) begin
+    end else if (pick_take) begin
       read_class_q <= pick_class;
       read_group_q <= pick_group;
       read_len_q   <= pick_len;
@@ -195,6 +215,7 @@ module sxb_seq_adm #(
   end
 
   wire [LANE_W-1:0] dec_lane = flight_lane_q[2];
+  wire [LANE_W-1:0] next_lane = flight_lane_q[1];
   wire all_fit = &(adm_fit | ~dec_member_q);
 
   assign adm_dec_valid = flight_valid_q[2];
@@ -202,11 +223,20 @@ module sxb_seq_adm #(
   assign adm_dec_lane = dec_lane[0];
   assign adm_dec_len = dec_len_q;
   assign adm_dec_member = dec_member_q;
+  assign adm_pre_in = next_lane[LANE_W-1:1];
+  assign adm_pre_lane = next_lane[0];
 
   // Holds belong to at most one admission at a time
   reg owner_valid_q;
   reg [LANE_W-1:0] owner_lane_q;
-  wire dec_owner = owner_valid_q && (owner_lane_q == dec_lane);
+  reg owner_pre_q;
+  wire dec_owner = owner_pre_q && owner_valid_q;
+
+  // The owner is compared with the next lane a cycle ahead, as in the slices
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) owner_pre_q <= 1'b0;
+    else owner_pre_q <= owner_valid_q && (owner_lane_q == next_lane);
+  end
 
   assign adm_commit  = adm_dec_valid && !dec_retire_q && all_fit;
   assign adm_close   = adm_dec_valid && (dec_retire_q || all_fit);

@@ -39,7 +39,9 @@ module sxb_seq_col #(
     input wire [8:0] xpt_hold_len,
     input wire xpt_first_pend,
 
-    // Admission under decision
+    // Admission under decision, and the one after it
+    input wire [$clog2(RADIX)-1:0] adm_pre_in,
+    input wire adm_pre_lane,
     input wire [$clog2(RADIX)-1:0] adm_dec_in,
     input wire adm_dec_lane,
     input wire [8:0] adm_dec_len,
@@ -81,9 +83,13 @@ module sxb_seq_col #(
   localparam [CALC_W-1:0] MAX_CELLS = MAX_CELLS_NUM[CALC_W-1:0];
   localparam integer CREDIT_RESET_NUM = EGR_CELLS;
   localparam [CALC_W-1:0] CREDIT_RESET = CREDIT_RESET_NUM[CALC_W-1:0];
+  localparam integer ROOMN_RESET_NUM = (EGR_CELLS > MAX_PKT_CELLS) ? EGR_CELLS - MAX_PKT_CELLS : 0;
+  localparam [CALC_W-1:0] ROOMN_RESET = ROOMN_RESET_NUM[CALC_W-1:0];
   localparam FAV_W = (NUM_CLASSES > 1) ? $clog2(NUM_CLASSES) : 1;
 
   reg [CRED_W-1:0] credit_q;
+  reg [CRED_W-1:0] room0_q;
+  reg [CRED_W-1:0] roomn_q;
   reg hold_valid_q;
   reg hold_rsv_q;
   reg hold_mc_q;
@@ -92,20 +98,14 @@ module sxb_seq_col #(
   reg [CLASS_W-1:0] hold_class_q;
   reg [LEN_W-1:0] hold_len_q;
   reg acc_seen_q;
+  reg own_pre_q;
 
   wire [CALC_W-1:0] credit_ext = {{(CALC_W - CRED_W) {1'b0}}, credit_q};
   wire [CALC_W-1:0] hold_len_ext = {{(CALC_W - LEN_W) {1'b0}}, hold_len_q};
   wire hold_open = hold_valid_q && !hold_rsv_q;
 
-  // Rooms
-  wire [CALC_W-1:0] held_all = hold_open ? hold_len_ext : {CALC_W{1'b0}};
-  wire [CALC_W-1:0] held_top = (hold_open && hold_top_q) ? hold_len_ext : {CALC_W{1'b0}};
-  wire [CALC_W-1:0] room0_calc = credit_ext - held_top;
-  wire [CALC_W-1:0] roomn_calc = credit_ext - held_all - MAX_CELLS;
-
-  assign col_room0 = room0_calc[CALC_W-1] ? {CRED_W{1'b0}} : room0_calc[CRED_W-1:0];
-  assign col_roomn = roomn_calc[CALC_W-1] ? {CRED_W{1'b0}} : roomn_calc[CRED_W-1:0];
-
+  assign col_room0 = room0_q;
+  assign col_roomn = roomn_q;
   assign col_hold_valid = hold_valid_q;
   assign col_hold_rsv = hold_rsv_q;
   assign col_hold_mc = hold_mc_q;
@@ -118,28 +118,31 @@ module sxb_seq_col #(
       (hold_in_q == xpt_acc_in) && (hold_class_q == xpt_acc_class);
   wire acc_charge = acc_uc_first && !(acc_owner && hold_rsv_q);
 
-  // Admission fit test
-  wire pend = xpt_first_pend && !acc_seen_q;
-  wire adm_own = hold_valid_q && hold_mc_q && (hold_in_q == adm_dec_in) &&
-      (hold_class_q[0] == adm_dec_lane);
-  wire adm_counts_hold = hold_open && !adm_own && (adm_dec_lane || hold_top_q);
-  reg [CALC_W-1:0] adm_margin;
-
-  always @(*) begin
-    case ({
-      adm_dec_lane, pend
-    })
-      2'b00:   adm_margin = {CALC_W{1'b0}};
-      2'b11:   adm_margin = MAX_CELLS + MAX_CELLS;
-      default: adm_margin = MAX_CELLS;
-    endcase
+  // We compare the hold owner with the lane one cycle before its decision. In
+  // that cycle the hold can only be dropped, reserved, or set for a unicast
+  // owner or for the lane decided then, which is never the next one.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) own_pre_q <= 1'b0;
+    else
+      own_pre_q <= hold_valid_q && hold_mc_q && (hold_in_q == adm_pre_in) &&
+          (hold_class_q[0] == adm_pre_lane);
   end
 
+  // Admission fit test
+  wire pend = xpt_first_pend && !acc_seen_q;
+  wire adm_own = own_pre_q && hold_valid_q;
+  wire adm_counts_hold = hold_open && !adm_own && (adm_dec_lane || hold_top_q);
+
+  // Both margins are summed from flops, and the pending first cell picks one
   wire [CALC_W-1:0] adm_len_ext = {{(CALC_W - LEN_W) {1'b0}}, adm_dec_len};
-  wire [CALC_W-1:0] adm_need_base = adm_len_ext + adm_margin;
-  wire [CALC_W-1:0] adm_need_held = adm_need_base + hold_len_ext;
-  wire adm_fit_base = credit_ext >= adm_need_base;
-  wire adm_fit_held = credit_ext >= adm_need_held;
+  wire [CALC_W-1:0] adm_need_clear = adm_dec_lane ? adm_len_ext + MAX_CELLS : adm_len_ext;
+  wire [CALC_W-1:0] adm_need_pend = adm_need_clear + MAX_CELLS;
+  wire adm_fit_clear = credit_ext >= adm_need_clear;
+  wire adm_fit_pend = credit_ext >= adm_need_pend;
+  wire adm_fit_clear_held = credit_ext >= adm_need_clear + hold_len_ext;
+  wire adm_fit_pend_held = credit_ext >= adm_need_pend + hold_len_ext;
+  wire adm_fit_base = pend ? adm_fit_pend : adm_fit_clear;
+  wire adm_fit_held = pend ? adm_fit_pend_held : adm_fit_clear_held;
   wire xpt_hold_now = seq_hold_phase && xpt_hold_set;
 
   assign adm_fit = (adm_own && hold_rsv_q) || (adm_counts_hold ? adm_fit_held : adm_fit_base);
@@ -155,10 +158,12 @@ module sxb_seq_col #(
   wire hold_return = hold_rsv_q && (flush_release || adm_give_back);
   wire hold_drop = adm_release || acc_owner || flush_release;
 
-  // Hold reservation
+  // Hold reservation. The admission terms come last, and an admission that
+  // reserves here excludes a hold reservation by rule.
   wire [CALC_W-1:0] rsv_need = hold_top_q ? hold_len_ext : hold_len_ext + MAX_CELLS;
-  wire rsv_take = seq_rsv_phase && hold_open && (credit_ext >= rsv_need) &&
-      !hold_drop && !adm_reserve;
+  wire rsv_ready = seq_rsv_phase && hold_open && (credit_ext >= rsv_need) && !acc_owner &&
+      !flush_release;
+  wire rsv_take = rsv_ready && !adm_release && !adm_reserve;
 
   // Walk returns, summed a cycle ahead of the credit
   reg [CALC_W-1:0] walk_sum;
@@ -178,23 +183,243 @@ module sxb_seq_col #(
     else walk_ret_q <= walk_take ? walk_sum : {CALC_W{1'b0}};
   end
 
-  // Credit
+  // Credit and rooms. Every sum is split into a part from flops, picked by the
+  // accept, hold and admission selects, and the credit return, the accept and
+  // a new unicast hold of the cycle, which arrive last and meet the flop part
+  // in one carry-save adder.
   wire [CALC_W-1:0] ret_ext = egr_cred_valid ? {{(CALC_W - CRED_W) {1'b0}}, egr_cred_cnt} : {CALC_W{1'b0}};
-  wire [CALC_W-1:0] acc_ext = acc_charge ? {{(CALC_W - LEN_W) {1'b0}}, xpt_acc_len} : {CALC_W{1'b0}};
-  wire [CALC_W-1:0] credit_base = credit_ext + ret_ext + walk_ret_q - acc_ext;
-  wire [CALC_W-1:0] credit_hold = hold_return ? credit_base + hold_len_ext :
-      rsv_take ? credit_base - hold_len_ext : credit_base;
+  wire [CALC_W-1:0] acc_len_ext = {{(CALC_W - LEN_W) {1'b0}}, xpt_acc_len};
+  wire [CALC_W-1:0] acc_minus = acc_charge ? ~acc_len_ext : {CALC_W{1'b1}};
+  wire [CALC_W-1:0] xpt_hold_len_ext = {{(CALC_W - LEN_W) {1'b0}}, xpt_hold_len};
+  wire xpt_hold_top = (xpt_hold_class == {CLASS_W{1'b0}});
+  wire hold_set_xpt = xpt_hold_now && !hold_valid_q;
+  wire held_top_new = hold_set_xpt && xpt_hold_top;
+  wire [CALC_W-1:0] held_top_minus = held_top_new ? ~xpt_hold_len_ext : {CALC_W{1'b0}};
+  wire [CALC_W-1:0] held_all_minus = hold_set_xpt ? ~xpt_hold_len_ext : {CALC_W{1'b0}};
 
-  // The admission decision comes late in the cycle, so it picks between two sums
-  wire [CALC_W-1:0] credit_adm = credit_hold - adm_len_ext;
-  wire [CALC_W-1:0] credit_calc = adm_reserve ? credit_adm : credit_hold;
+  // Flop parts, one per outcome of the hold and admission. The accept and
+  // flush terms of this cycle pick among them before the sums.
+  wire [CALC_W-1:0] held_top = (hold_open && hold_top_q) ? hold_len_ext : {CALC_W{1'b0}};
+  wire [CALC_W-1:0] held_all = hold_open ? hold_len_ext : {CALC_W{1'b0}};
+  wire [CALC_W-1:0] adm_top = adm_dec_lane ? {CALC_W{1'b0}} : adm_len_ext;
+  wire [CALC_W-1:0] stored = credit_ext + walk_ret_q;
+  wire [CALC_W-1:0] stored_up = credit_ext + walk_ret_q + hold_len_ext;
+  wire [CALC_W-1:0] stored_down = credit_ext + walk_ret_q - hold_len_ext;
+  wire [CALC_W-1:0] stored_keep = credit_ext + walk_ret_q - held_top;
+  wire [CALC_W-1:0] stored_adm = credit_ext + walk_ret_q - adm_len_ext;
+  wire [CALC_W-1:0] stored_adm_up = credit_ext + walk_ret_q + hold_len_ext - adm_len_ext;
+  wire [CALC_W-1:0] stored_adm_keep = credit_ext + walk_ret_q - adm_len_ext - held_top;
+  wire [CALC_W-1:0] stored_adm_top = credit_ext + walk_ret_q - adm_top;
+  wire [CALC_W-1:0] spare = credit_ext + walk_ret_q - MAX_CELLS;
+  wire [CALC_W-1:0] spare_up = credit_ext + walk_ret_q + hold_len_ext - MAX_CELLS;
+  wire [CALC_W-1:0] spare_down = credit_ext + walk_ret_q - hold_len_ext - MAX_CELLS;
+  wire [CALC_W-1:0] spare_keep = credit_ext + walk_ret_q - held_all - MAX_CELLS;
+  wire [CALC_W-1:0] spare_adm = credit_ext + walk_ret_q - adm_len_ext - MAX_CELLS;
+  wire [CALC_W-1:0] spare_adm_up = credit_ext + walk_ret_q + hold_len_ext - adm_len_ext - MAX_CELLS;
+  wire [CALC_W-1:0] spare_adm_keep = credit_ext + walk_ret_q - adm_len_ext - held_all - MAX_CELLS;
 
-  // The checker reads the full credit_calc, to catch an underflow or overflow
-  wire unused_credit = &{1'b0, credit_calc[CALC_W-1:CRED_W]};
+  // Accept and flush terms. A returned hold is dropped, a reserved one no
+  // longer counts, and a new hold is set only where none is valid.
+  wire flush_return = hold_rsv_q && flush_release;
+  wire drop_early = acc_owner || flush_release;
+  wire release_return = hold_rsv_q && (flush_release || !adm_dec_member);
+
+  // No admission here
+  wire [CALC_W-1:0] none_credit = flush_return ? stored_up : rsv_ready ? stored_down : stored;
+  wire [CALC_W-1:0] none_room0 = flush_return ? stored_up : rsv_ready ? stored_down :
+      (drop_early || hold_set_xpt) ? stored : stored_keep;
+  wire [CALC_W-1:0] none_roomn = flush_return ? spare_up : rsv_ready ? spare_down :
+      (drop_early || hold_set_xpt) ? spare : spare_keep;
+
+  // Admission reserving here, which may end its own open hold
+  wire [CALC_W-1:0] rsv_credit = flush_return ? stored_adm_up : stored_adm;
+  wire [CALC_W-1:0] rsv_room0 = flush_return ? stored_adm_up :
+      (drop_early || adm_own || hold_set_xpt) ? stored_adm : stored_adm_keep;
+  wire [CALC_W-1:0] rsv_roomn = flush_return ? spare_adm_up :
+      (drop_early || adm_own || hold_set_xpt) ? spare_adm : spare_adm_keep;
+
+  // Admission ending its own hold without reserving here
+  wire [CALC_W-1:0] end_credit = release_return ? stored_up : stored;
+  wire [CALC_W-1:0] end_roomn = release_return ? spare_up : spare;
+
+  // Sums with the credit return, the accept and a new unicast hold
+  wire [CALC_W-1:0] sum_none_credit;
+  wire [CALC_W-1:0] sum_none_room0;
+  wire [CALC_W-1:0] sum_none_roomn;
+  wire [CALC_W-1:0] sum_rsv_credit;
+  wire [CALC_W-1:0] sum_rsv_room0;
+  wire [CALC_W-1:0] sum_rsv_roomn;
+  wire [CALC_W-1:0] sum_end_credit;
+  wire [CALC_W-1:0] sum_end_roomn;
+  wire [CALC_W-1:0] sum_hold_credit;
+  wire [CALC_W-1:0] sum_hold_room0;
+  wire [CALC_W-1:0] sum_hold_roomn;
+
+  sxb_seq_sum #(
+      .WIDTH(CALC_W)
+  ) u_none_credit (
+      .in_a(none_credit),
+      .in_b(ret_ext),
+      .in_c(acc_minus),
+      .in_d({CALC_W{1'b0}}),
+      .carry_first(1'b1),
+      .carry_second(1'b0),
+      .sum(sum_none_credit)
+  );
+
+  sxb_seq_sum #(
+      .WIDTH(CALC_W)
+  ) u_none_room0 (
+      .in_a(none_room0),
+      .in_b(ret_ext),
+      .in_c(acc_minus),
+      .in_d(held_top_minus),
+      .carry_first(1'b1),
+      .carry_second(held_top_new),
+      .sum(sum_none_room0)
+  );
+
+  sxb_seq_sum #(
+      .WIDTH(CALC_W)
+  ) u_none_roomn (
+      .in_a(none_roomn),
+      .in_b(ret_ext),
+      .in_c(acc_minus),
+      .in_d(held_all_minus),
+      .carry_first(1'b1),
+      .carry_second(hold_set_xpt),
+      .sum(sum_none_roomn)
+  );
+
+  sxb_seq_sum #(
+      .WIDTH(CALC_W)
+  ) u_rsv_credit (
+      .in_a(rsv_credit),
+      .in_b(ret_ext),
+      .in_c(acc_minus),
+      .in_d({CALC_W{1'b0}}),
+      .carry_first(1'b1),
+      .carry_second(1'b0),
+      .sum(sum_rsv_credit)
+  );
+
+  sxb_seq_sum #(
+      .WIDTH(CALC_W)
+  ) u_rsv_room0 (
+      .in_a(rsv_room0),
+      .in_b(ret_ext),
+      .in_c(acc_minus),
+      .in_d(held_top_minus),
+      .carry_first(1'b1),
+      .carry_second(held_top_new),
+      .sum(sum_rsv_room0)
+  );
+
+  sxb_seq_sum #(
+      .WIDTH(CALC_W)
+  ) u_rsv_roomn (
+      .in_a(rsv_roomn),
+      .in_b(ret_ext),
+      .in_c(acc_minus),
+      .in_d(held_all_minus),
+      .carry_first(1'b1),
+      .carry_second(hold_set_xpt),
+      .sum(sum_rsv_roomn)
+  );
+
+  // The hold is valid in this case, so no unicast hold is set, and room0
+  // equals the credit
+  sxb_seq_sum #(
+      .WIDTH(CALC_W)
+  ) u_end_credit (
+      .in_a(end_credit),
+      .in_b(ret_ext),
+      .in_c(acc_minus),
+      .in_d({CALC_W{1'b0}}),
+      .carry_first(1'b1),
+      .carry_second(1'b0),
+      .sum(sum_end_credit)
+  );
+
+  sxb_seq_sum #(
+      .WIDTH(CALC_W)
+  ) u_end_roomn (
+      .in_a(end_roomn),
+      .in_b(ret_ext),
+      .in_c(acc_minus),
+      .in_d({CALC_W{1'b0}}),
+      .carry_first(1'b1),
+      .carry_second(1'b0),
+      .sum(sum_end_roomn)
+  );
+
+  // A new multicast hold needs a free output, so nothing else changes the
+  // hold, and the credit equals the case without an admission
+  assign sum_hold_credit = sum_none_credit;
+
+  sxb_seq_sum #(
+      .WIDTH(CALC_W)
+  ) u_hold_room0 (
+      .in_a(stored_adm_top),
+      .in_b(ret_ext),
+      .in_c(acc_minus),
+      .in_d({CALC_W{1'b0}}),
+      .carry_first(1'b1),
+      .carry_second(1'b0),
+      .sum(sum_hold_room0)
+  );
+
+  sxb_seq_sum #(
+      .WIDTH(CALC_W)
+  ) u_hold_roomn (
+      .in_a(spare_adm),
+      .in_b(ret_ext),
+      .in_c(acc_minus),
+      .in_d({CALC_W{1'b0}}),
+      .carry_first(1'b1),
+      .carry_second(1'b0),
+      .sum(sum_hold_roomn)
+  );
+
+  // The admission outcome comes last and only picks a finished sum
+  reg [CALC_W-1:0] credit_calc;
+  reg [CALC_W-1:0] room0_calc;
+  reg [CALC_W-1:0] roomn_calc;
+
+  always @(*) begin
+    if (adm_reserve) begin
+      credit_calc = sum_rsv_credit;
+      room0_calc  = sum_rsv_room0;
+      roomn_calc  = sum_rsv_roomn;
+    end else if (adm_release) begin
+      credit_calc = sum_end_credit;
+      room0_calc  = sum_end_credit;
+      roomn_calc  = sum_end_roomn;
+    end else if (adm_hold_new) begin
+      credit_calc = sum_hold_credit;
+      room0_calc  = sum_hold_room0;
+      roomn_calc  = sum_hold_roomn;
+    end else begin
+      credit_calc = sum_none_credit;
+      room0_calc  = sum_none_room0;
+      roomn_calc  = sum_none_roomn;
+    end
+  end
+
+  // The checker reads the full credit_calc, to catch an underflow or overflow,
+  // and the hold return that the sums above take apart
+  wire unused_credit = &{1'b0, credit_calc[CALC_W-1:CRED_W], hold_return};
 
   always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) credit_q <= CREDIT_RESET[CRED_W-1:0];
-    else credit_q <= credit_calc[CRED_W-1:0];
+    if (!rst_n) begin
+      credit_q <= CREDIT_RESET[CRED_W-1:0];
+      room0_q  <= CREDIT_RESET[CRED_W-1:0];
+      roomn_q  <= ROOMN_RESET[CRED_W-1:0];
+    end else begin
+      credit_q <= credit_calc[CRED_W-1:0];
+      room0_q  <= room0_calc[CALC_W-1] ? {CRED_W{1'b0}} : room0_calc[CRED_W-1:0];
+      roomn_q  <= roomn_calc[CALC_W-1] ? {CRED_W{1'b0}} : roomn_calc[CRED_W-1:0];
+    end
   end
 
   // Hold
@@ -210,7 +435,7 @@ module sxb_seq_col #(
     end else if (hold_drop) begin
       hold_valid_q <= 1'b0;
       hold_rsv_q   <= 1'b0;
-    end else if (xpt_hold_now && !hold_valid_q) begin
+    end else if (hold_set_xpt) begin
       hold_valid_q <= 1'b1;
       hold_rsv_q <= 1'b0;
       hold_mc_q <= 1'b0;
@@ -238,7 +463,22 @@ module sxb_seq_col #(
     else if (xpt_acc_valid) acc_seen_q <= 1'b1;
   end
 
-  // Class weights and rank
+  // Class weights and rank, a weight of 0 read as 1
+  function [WEIGHT_W-1:0] weight_load;
+    input [WEIGHT_W-1:0] weight;
+    weight_load = (weight == {WEIGHT_W{1'b0}}) ? {{(WEIGHT_W - 1) {1'b0}}, 1'b1} : weight;
+  endfunction
+
+  function [WEIGHT_W-1:0] weight_left;
+    input [WEIGHT_W-1:0] weight;
+    weight_left = weight_load(weight) - 1'b1;
+  endfunction
+
+  function integer next_index;
+    input integer class_index;
+    next_index = (class_index >= NUM_CLASSES - 1) ? 1 : class_index + 1;
+  endfunction
+
   generate
     if (NUM_CLASSES > 1) begin : g_wrr
       localparam [FAV_W-1:0] FAV_FIRST = 1;
@@ -252,52 +492,66 @@ module sxb_seq_col #(
 
       wire [FAV_W-1:0] acc_class = xpt_acc_class[FAV_W-1:0];
       wire [FAV_W-1:0] next_class = (acc_class == FAV_LAST) ? FAV_FIRST : acc_class + 1'b1;
-      reg [WEIGHT_W-1:0] acc_weight;
-      reg [WEIGHT_W-1:0] next_weight;
+
+      // Weight terms of every class are formed from the weights alone, and the
+      // accepted class only selects them
+      reg [WEIGHT_W-1:0] acc_left;
+      reg acc_single;
+      reg [WEIGHT_W-1:0] next_load;
       integer weight_index;
 
       always @(*) begin
-        acc_weight  = {WEIGHT_W{1'b0}};
-        next_weight = {WEIGHT_W{1'b0}};
+        acc_left   = {WEIGHT_W{1'b0}};
+        acc_single = 1'b0;
+        next_load  = {WEIGHT_W{1'b0}};
         for (weight_index = 0; weight_index < NUM_CLASSES; weight_index = weight_index + 1) begin
-          if (acc_class == weight_index[FAV_W-1:0])
-            acc_weight = csr_weight[weight_index*WEIGHT_W+:WEIGHT_W];
-          if (next_class == weight_index[FAV_W-1:0])
-            next_weight = csr_weight[weight_index*WEIGHT_W+:WEIGHT_W];
+          if (acc_class == weight_index[FAV_W-1:0]) begin
+            acc_left = weight_left(csr_weight[weight_index*WEIGHT_W+:WEIGHT_W]);
+            acc_single = (weight_left(csr_weight[weight_index*WEIGHT_W+:WEIGHT_W]) ==
+                          {WEIGHT_W{1'b0}});
+            next_load = weight_load(csr_weight[next_index(weight_index)*WEIGHT_W+:WEIGHT_W]);
+          end
         end
       end
 
-      wire [WEIGHT_W-1:0] acc_load = (acc_weight == {WEIGHT_W{1'b0}}) ? 1 : acc_weight;
-      wire [WEIGHT_W-1:0] next_load = (next_weight == {WEIGHT_W{1'b0}}) ? 1 : next_weight;
       wire class_match = (acc_class == fav_q);
-      wire [WEIGHT_W-1:0] wcnt_left = class_match ? wcnt_q - 1'b1 : acc_load - 1'b1;
+      wire [WEIGHT_W-1:0] wcnt_left = class_match ? wcnt_q - 1'b1 : acc_left;
       wire wrr_step = xpt_acc_valid && (xpt_acc_class != {CLASS_W{1'b0}});
+      wire wrr_wrap = class_match ? (wcnt_q == {{(WEIGHT_W - 1) {1'b0}}, 1'b1}) : acc_single;
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           fav_q  <= FAV_FIRST;
           wcnt_q <= 1;
         end else if (wrr_step) begin
-          if (wcnt_left == {WEIGHT_W{1'b0}}) begin
-            fav_q  <= next_class;
-            wcnt_q <= next_load;
-          end else begin
-            fav_q  <= acc_class;
-            wcnt_q <= wcnt_left;
-          end
+          fav_q  <= wrr_wrap ? next_class : acc_class;
+          wcnt_q <= wrr_wrap ? next_load : wcnt_left;
         end
       end
 
-      // Class 0 ranks first, then the others from fav onwards
+      // Class 0 ranks first, then the others from fav onwards. The rank flops
+      // are loaded from the rank of each candidate for the next fav, picked
+      // with the same selects as fav itself.
       genvar class_index;
       assign col_rank[CLASS_W-1:0] = {CLASS_W{1'b0}};
       for (class_index = 1; class_index < NUM_CLASSES; class_index = class_index + 1) begin : g_rank
         localparam [CLASS_W:0] CLASS_NUM = class_index;
-        wire [CLASS_W:0] fav_ext = {{(CLASS_W + 1 - FAV_W) {1'b0}}, fav_q};
-        wire [CLASS_W:0] rank_calc = (CLASS_NUM >= fav_ext) ? CLASS_NUM - fav_ext + 1'b1 :
-            CLASS_NUM - fav_ext + CLASS_COUNT;
-        assign col_rank[class_index*CLASS_W+:CLASS_W] = rank_calc[CLASS_W-1:0];
-        wire unused_rank = rank_calc[CLASS_W];
+        localparam [CLASS_W-1:0] RANK_RESET = CLASS_NUM[CLASS_W-1:0];
+        wire [CLASS_W:0] acc_class_ext = {{(CLASS_W + 1 - FAV_W) {1'b0}}, acc_class};
+        wire [CLASS_W:0] next_class_ext = {{(CLASS_W + 1 - FAV_W) {1'b0}}, next_class};
+        wire [CLASS_W:0] rank_acc = (CLASS_NUM >= acc_class_ext) ? CLASS_NUM - acc_class_ext + 1'b1 :
+            CLASS_NUM - acc_class_ext + CLASS_COUNT;
+        wire [CLASS_W:0] rank_next = (CLASS_NUM >= next_class_ext) ? CLASS_NUM - next_class_ext + 1'b1 :
+            CLASS_NUM - next_class_ext + CLASS_COUNT;
+        reg [CLASS_W-1:0] rank_q;
+
+        always @(posedge clk or negedge rst_n) begin
+          if (!rst_n) rank_q <= RANK_RESET;
+          else if (wrr_step) rank_q <= wrr_wrap ? rank_next[CLASS_W-1:0] : rank_acc[CLASS_W-1:0];
+        end
+
+        assign col_rank[class_index*CLASS_W+:CLASS_W] = rank_q;
+        wire unused_rank = &{1'b0, rank_acc[CLASS_W], rank_next[CLASS_W]};
       end
     end else begin : g_single
       assign col_rank = {CLASS_W{1'b0}};

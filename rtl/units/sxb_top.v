@@ -60,8 +60,11 @@ sxb_param_check #(
       .MAX_PKT_BYTES(MAX_PKT_BYTES)
   ) u_param_check ();
 
-  // Cell-time phase
+  // Cell-time phase, and its copies for the egress units
+  localparam integer PHASE_GROUP = 8;
+  localparam integer PHASE_GROUPS = (RADIX + PHASE_GROUP - 1) / PHASE_GROUP;
   wire [PHASE_W-1:0] seq_phase;
+  wire [PHASE_GROUPS*PHASE_W-1:0] seq_phase_group;
 
   // Active configuration and group table
   wire [RADIX-1:0] csr_port_en;
@@ -69,6 +72,7 @@ sxb_param_check #(
   wire [NUM_CLASSES*ING_CNT_W-1:0] csr_thresh;
   wire [NUM_CLASSES*WEIGHT_W-1:0] csr_weight;
   wire [RADIX-1:0] csr_grp_members;
+  wire csr_grp_wr_pend;
   wire seq_cfg_apply;
   wire seq_grp_rd;
   wire [GROUP_W-1:0] seq_grp_idx;
@@ -369,7 +373,7 @@ sxb_param_check #(
       ) u_egr (
           .clk(clk),
           .rst_n(rst_n),
-          .seq_phase(seq_phase),
+          .seq_phase(seq_phase_group[(port/PHASE_GROUP)*PHASE_W+:PHASE_W]),
           .csr_port_en(csr_port_en[port]),
           .xb_eg_valid(xb_eg_valid[port]),
           .xb_eg_sop(xb_eg_sop[port]),
@@ -472,12 +476,14 @@ sxb_param_check #(
       .clk(clk),
       .rst_n(rst_n),
       .seq_phase(seq_phase),
+      .seq_phase_group(seq_phase_group),
       .csr_port_en(csr_port_en),
       .csr_weight(csr_weight),
       .seq_cfg_apply(seq_cfg_apply),
       .seq_grp_rd(seq_grp_rd),
       .seq_grp_idx(seq_grp_idx),
       .csr_grp_members(csr_grp_members),
+      .csr_grp_wr_pend(csr_grp_wr_pend),
       .voq_adm_req(voq_adm_req),
       .voq_adm_class(voq_adm_class),
       .voq_adm_group(voq_adm_group),
@@ -598,6 +604,7 @@ sxb_param_check #(
       .seq_grp_rd(seq_grp_rd),
       .seq_grp_idx(seq_grp_idx),
       .csr_grp_members(csr_grp_members),
+      .csr_grp_wr_pend(csr_grp_wr_pend),
       .ing_rx_pkt(ing_rx_pkt),
       .ing_drop(ing_drop),
       .ing_drop_rsn(ing_drop_rsn),
