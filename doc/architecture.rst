@@ -136,6 +136,11 @@ Sequencer timing rules that follow from this:
   presented on ``seq_adm_*`` in cycle ``d+1``, with its credit already
   reduced at the end of ``d``. A hold reservation at an output is skipped in
   a cycle in which an admission reserves at that output.
+* An admission is picked in cycle ``d-3``. No pick is made in a cycle whose
+  decision would fall in ``S`` or ``S+1``, nor in ``S-1`` while a group table
+  write is pending, so that the table is free in the apply cycle. A pick
+  passes over the lanes of inputs that were disabled in the cycle before it
+  or are masked by a flush pass.
 * ``pend[o]`` in the admission rule of the interface specification is
   ``xpt_col_first_pend[o]``, registered at the snapshot for every output with
   an eligible unicast first cell (hold candidates do not count), until any
@@ -227,7 +232,7 @@ the accept only selects between them.
 Column and row signals
 ~~~~~~~~~~~~~~~~~~~~~~
 
-``sxb_seq`` broadcasts per column (registered, stable in the snapshot cycle):
+``sxb_seq`` broadcasts per column, every signal straight from a flop:
 
 =================== ==========================================================
 Signal              Meaning
@@ -240,10 +245,33 @@ seq_col_hold_*      hold valid, reserved, multicast, owner input and class
 seq_col_rank        rank position of each class, 0 best
 =================== ==========================================================
 
-``sxb_xpt`` subtracts ``MAX_PKT_CELLS`` from both rooms itself when the
-column granted a unicast first cell in the last iteration, because it holds
-the grant bits. Per row ``sxb_seq`` sends ``seq_row_en``, and per admission
-the input, lane, class, length and fanout (``seq_adm_*``).
+The rooms and the rank are not computed from the credit and ``fav`` flops
+after the clock. Each slice loads them from the next credit, the next
+unreserved hold and the next ``fav``, so in every cycle they hold exactly
+the values that the state of that cycle gives. ``sxb_xpt`` subtracts
+``MAX_PKT_CELLS`` from both rooms itself when the column granted a unicast
+first cell in the last iteration, because it holds the grant bits. Per row
+``sxb_seq`` sends ``seq_row_en``, and per admission the input, lane, class,
+length and fanout (``seq_adm_*``). ``seq_row_en`` is the AND of the enable
+flop and the two mask flops of ``sxb_seq_flush``, not a flop of its own.
+
+The phase counter drives only the flops of its decodes (snapshot, hold
+record, reservation phases, matching load, pick) and its copies. There is
+one copy of each slice decode per group of eight output slices, kept apart
+in synthesis, so no decode net reaches more than eight slices. The egress
+units take the phase from ``seq_phase_group``, one copy per group of eight
+ports. The other units take ``seq_phase``.
+
+The credit and the two rooms of a slice are sums of flop terms (credit,
+walk return, hold length, admission length, ``MAX_PKT_CELLS``) and of terms
+that arrive late in the cycle (the credit return, the charged accept and a
+new unicast hold). The slice forms the flop part for every outcome of the
+hold and the admission, adds the late terms to each in a carry-save adder
+with a parallel-prefix carry (``sxb_seq_sum``), and the admission decision
+and the accept of the hold's owner, which come last, only pick a finished
+sum. A hold reservation and an admission that reserves at the same output
+exclude each other by rule, so the hold reservation needs no term from the
+decision.
 
 ``sxb_xpt`` reports per column, in the cycle after each accept step, the
 accepted input, class, cast, first flag and length (``xpt_col_acc_*``), in
@@ -272,16 +300,34 @@ Each ``sxb_voq`` raises ``voq_adm_req`` for lane 0 and lane 1 with the class,
 group and length of the next packet to admit whenever one waits.
 ``sxb_seq`` serves one request per cycle round-robin over the ``2 * RADIX``
 lanes whose ``xpt_row_adm_free`` is set (it is clear in the cycle an
-admission for the lane is on ``seq_adm_*``), reads the group table through its one read port
-(one cycle latency), masks it with the enables, tests every member, and
-either admits, retires, sets holds or leaves the request to retry. The result
-is broadcast on ``seq_adm_*`` to the tiles and to every ``sxb_voq``, whose
-reference counts start from ``seq_adm_cnt``. A retirement comes with
+admission for the lane is on ``seq_adm_*``), reads the group table through
+its one read port (one cycle latency), masks it with the enables, tests
+every member, and either admits, retires, sets holds or leaves the request
+to retry. The result is broadcast on ``seq_adm_*`` to the tiles and to every
+``sxb_voq``, whose reference counts start from ``seq_adm_cnt``. A retirement comes with
 ``seq_adm_retire`` and an empty fanout, which the tiles ignore. The next
 packet of a lane can be admitted as soon as the last cell of the active one
 is accepted, before the buffer has read that cell, so ``sxb_voq`` keeps up
 to two admitted packets per lane behind the active one. A cell is freed when
 the outputs counted by its reads add up to the fanout count.
+
+A lane stays out of the pick for five cycles after it is picked, so two
+decisions in a row are always for different lanes. We use this to compare
+each slice's multicast hold owner, and the engine's owner of holds, with the
+lane one cycle before its decision, valid and multicast flops included. In
+that cycle a hold can only be dropped, reserved, or set for a unicast owner
+or for the lane decided then, so the early compare ANDed with the hold's
+valid flop in the decision cycle gives the same owner test as a compare made
+there. The fit needs two margins, with and without a pending first cell
+(``pend``), and both comparisons are made from flops so that
+``xpt_col_first_pend`` only selects one.
+
+The table has one port, and a software write takes it in an apply cycle.
+While a write is pending (``csr_grp_wr_pend``) the engine makes no pick in
+phase ``S-1``, so it does not read the table in the apply cycle and the
+write goes in there, ahead of the live-group rebuild and software reads. A
+write that becomes pending in ``S-1`` itself can still meet a read in the
+apply cycle and waits for the next one.
 
 Flush and reinitialization
 ~~~~~~~~~~~~~~~~~~~~~~~~~~

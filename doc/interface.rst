@@ -737,16 +737,23 @@ Multicast group table
 
 The table has 256 entries of ``RADIX`` member bits, all empty after reset.
 To write entry ``g``, software writes ``GRP_INDEX`` and the ``GRP_DATA``
-words and then writes 1 to ``GRP_CTRL.WRITE``. The entry is written at the
-next round boundary and ``BUSY`` is set until then. A ``GRP_CTRL.WRITE``
-whose first access cycle is a round boundary is written at the following
-boundary. To read an entry, software writes ``GRP_INDEX`` and then
-``GRP_CTRL.READ``, waits for ``BUSY`` to clear and reads ``GRP_DATA``. A write to ``GRP_INDEX``, ``GRP_DATA`` or
-``GRP_CTRL`` while ``BUSY`` is set completes with ``pslverr`` and is
-ignored. A ``GRP_CTRL`` write with both bits set performs the write only.
-Bits 0 and 1 read as the pending write and read. An admission in the cycle
-an entry is written reads the old entry, and a table write is deferred to the
-next round boundary if the table's read port is busy at that boundary.
+words and then writes 1 to ``GRP_CTRL.WRITE``. Let ``w`` be the first access
+cycle of that write. The entry is written at the end of the first round
+boundary (apply cycle) after ``w``, except when that boundary is cycle
+``w+1``, where it can be deferred to the boundary after it. A write
+therefore takes effect at most ``CELL_BEATS + 1`` cycles after ``w``, under
+any traffic and while the live-group vector below is rebuilt, because the
+write takes the table ahead of the rebuild and of software reads. ``BUSY``
+reads 1 from cycle ``w+1`` through the cycle in which the entry is written.
+An admission whose table read comes before that cycle uses the old entry.
+No admission reads the table in that cycle, and every later one uses the new
+entry.
+
+To read an entry, software writes ``GRP_INDEX`` and then ``GRP_CTRL.READ``,
+waits for ``BUSY`` to clear and reads ``GRP_DATA``. A write to
+``GRP_INDEX``, ``GRP_DATA`` or ``GRP_CTRL`` while ``BUSY`` is set completes
+with ``pslverr`` and is ignored. A ``GRP_CTRL`` write with both bits set
+performs the write only. Bits 0 and 1 read as the pending write and read.
 
 The ingress checks a multicast packet against a vector of groups that have
 an enabled member. A table write updates its own group at once. After an
@@ -841,8 +848,8 @@ Where two events meet on one resource in one cycle the outcome is:
   value.
 * A log event and a write that clears the log: the event wins.
 * An interrupt event and a write that clears its bit: the bit stays set.
-* A group table write and an admission reading that entry: the admission
-  reads the old entry.
+* A group table write and an admission's table read: they never fall in
+  one cycle (see Multicast group table).
 * An apply and a port's packet in progress: a packet whose first beat was
   taken before the apply keeps the enables checked then, and is checked
   again at its last beat.

@@ -32,7 +32,14 @@ Targets missed
   one and a half cycles (-831 ps), the input buffer's write data misses
   its memory by 403 ps through the SECDED encoder against the port budget,
   and ``sxb_voq``, ``sxb_seq`` and ``sxb_csr`` miss by 136, 17 and 56 ps
-  between their own registers.
+  between their own registers. After the sequencer's column signals
+  became flops, ``make synth-sxb_seq`` misses by 232 ps from the port budget
+  of ``xpt_col_acc_*`` into the registered rooms and by 105 ps between the
+  sequencer's own registers, through the flop part of a room sum and its
+  final sum. Synthesis builds both adders as ripple-carry chains. The
+  admission read now starts at the buffer requests and misses by 96 ps
+  against their port budget, and ``make synth-sxb_csr`` has no failing path
+  in the group table. The default build was not synthesized again.
 * Verilator's lint of the default RADIX 64 build needs about 20 GB and ran
   for more than half an hour without finishing, so CI reads that build with
   slang only. ``make lint-full`` adds the Verilator run and has not
@@ -167,9 +174,18 @@ Weaknesses
 * ``sxb_voq`` keeps the per-VOQ queue state in flops, not behind
   ``sxb_ram_sp``. At RADIX 128 with 8 classes that is about 30,000 flops per
   input.
-* The specification gives no bound on how long a group table write can be
-  deferred while the table's read port is busy. Under multicast load a write
-  took up to 1,516 cycles at RADIX 8 (``top_group_rewrite_*``).
+* The group table write bound (``CELL_BEATS + 1`` cycles, interface
+  specification, Multicast group table) is asserted in every top-level test
+  (``a_grp_write_bound``), and ``top_group_rewrite_r8`` and ``_r16`` saw at
+  most 12 cycles from the APB request to ``BUSY`` clear. No test yet aims
+  at it under saturating multicast.
+* ``seq_row_en`` is the AND of the sequencer's enable flop and the two
+  mask flops of ``sxb_seq_flush``, not a flop of its own. The admission
+  broadcast (``seq_adm_*``) leaves one set of flops for every ``sxb_voq``
+  and the array, without copies per group of ports.
+* Each output slice of the sequencer forms its credit and rooms from 11
+  sums in parallel, so ``sxb_seq`` grew from about 65,000 to 141,000 cells
+  in the default build.
 * The specification gives no bound within which a unicast VOQ competing
   with a multicast residue is granted beyond the case of one competitor of
   the same class, where the two casts alternate (``top_mc_split_r8``).
