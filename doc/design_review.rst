@@ -173,6 +173,62 @@ case.
      - Class-0 first cells and admissions ignore unreserved holds of other
        classes, and MAX_PKT_CELLS of every output is kept for class 0.
      - ``sched_class0_reserve``
+   * - DR-30
+     - An admission's owner test made one cycle before its decision. Lane
+       (1,1) released its hold at output 2 and leaves the fields behind.
+       Lane (0,1) sets a hold at 2 in the cycle before (1,1) is decided, so
+       a compare of the stale fields makes (1,1) take (0,1)'s hold as its
+       own. A unicast hold of input 1, class 1 matches lane (1,1) in the
+       same way when the cast is not compared.
+     - high
+     - The early compare includes the hold's valid and multicast flops, and
+       the decision ANDs it with the valid flop of its own cycle. The
+       engine's owner of holds is compared with its valid flop likewise.
+     - ``a_owner_early`` in every scheduler and top test,
+       ``sched_r8_random_mc``, ``top_multicast_r8``
+   * - DR-31
+     - A hold reservation decided from early terms meets an admission that
+       reserves at the same output. If the hold's reserved flop or the room's
+       held term uses the ungated value, the hold is reserved without credit
+       or ``roomn`` is 26 cells too large.
+     - high
+     - One gated ``rsv_take`` feeds the credit, the hold flops and the rooms.
+     - ``a_events_exclusive``, ``a_rsv_only_open``, ``a_room0_exact``,
+       ``a_roomn_exact``, ``sched_overcommit``, ``top_jumbo_hold_r8``
+   * - DR-32
+     - After an apply that changes enables, the live-group rebuild could take
+       the apply cycle that the admission engine left free, and a group write
+       would wait up to 256 cell times.
+     - medium
+     - A pending write has the port in the apply cycle ahead of the rebuild
+       and software reads. The interface states it.
+     - ``a_grp_write_bound``, ``top_group_rewrite_r8``,
+       ``top_group_rewrite_r16``
+   * - DR-33
+     - The write-pending gate folded into a pick flop loaded a cycle early
+       gives a bound of ``CELL_BEATS + 2``, and timing the write from the
+       access's completion instead of its first access cycle predicts the
+       wrong boundary.
+     - medium
+     - The gate is the pending flag of cycle ``S-1`` itself, and the bound
+       counts from the first access cycle.
+     - ``a_grp_slot_free``, ``a_grp_write_bound``
+   * - DR-34
+     - A registered lane block lags every change of the flush mask, so one
+       pick of a masked row is possible after a reinitialization request.
+     - low
+     - The lane block takes the flush mask flops as they are and only the
+       enables a cycle late. A pick in ``S+1`` can take a lane of an input
+       disabled in that apply, as a pick in ``S`` already could.
+     - ``top_port_disable_r8``, ``sched_r8_random_mc``
+   * - DR-35
+     - New flops must hold the decode of phase 0 and the reset state in the
+       first cycle, and the phase copies must match the units that still run
+       on ``seq_phase``.
+     - low
+     - Reset values are the decodes of phase 0, the rooms of a full credit
+       and the rank of ``fav`` 1. Only ``sxb_egr`` takes a phase copy.
+     - ``a_room0_exact``, ``a_roomn_exact``, ``seq_smoke``
 
 Not a fault: at CELL_BEATS 16 and DATA_W 64 the zero-load latency is about
 62 cycles. The 56-cycle target applies at the default parameters.
