@@ -183,10 +183,10 @@ module sxb_seq_col #(
     else walk_ret_q <= walk_take ? walk_sum : {CALC_W{1'b0}};
   end
 
-  // Credit and rooms. Every sum is split into a part from flops, picked by the
-  // accept, hold and admission selects, and the credit return, the accept and
-  // a new unicast hold of the cycle, which arrive last and meet the flop part
-  // in one carry-save adder.
+  // Credit and rooms. Each sum is a part from flops, picked by the accept and
+  // flush terms, plus the credit return, the charged accept and a new unicast
+  // hold of the cycle, which arrive late and meet it in one carry-save adder.
+  // The admission outcome then only picks a finished sum.
   wire [CALC_W-1:0] ret_ext = egr_cred_valid ? {{(CALC_W - CRED_W) {1'b0}}, egr_cred_cnt} : {CALC_W{1'b0}};
   wire [CALC_W-1:0] acc_len_ext = {{(CALC_W - LEN_W) {1'b0}}, xpt_acc_len};
   wire [CALC_W-1:0] acc_minus = acc_charge ? ~acc_len_ext : {CALC_W{1'b1}};
