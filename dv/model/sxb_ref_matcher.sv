@@ -76,6 +76,12 @@ module sxb_ref_matcher #(
   int hold_wins_dropped;
   int holds_reserved;
   int last_grant_blocks;
+  // Jumbo first cells the snapshot keeps back at an output whose jumbo first
+  // cell of the previous round, accepted in iteration k, left room for one only
+  int first_blocks_after[1:K];
+  // Class 0 first cells the snapshot keeps back at an output only because of
+  // an admission decided in the cycle before it
+  int adm_blocks;
   int class0_reserve_uses;
   int credit[RADIX];
   int total_pending;
@@ -109,6 +115,13 @@ module sxb_ref_matcher #(
   int fav[RADIX];
   int wcnt[RADIX];
   bit last_first_grant[RADIX];
+  // Unicast first cell accepted at each output in the last round, by credit
+  int prior_first_it[RADIX];
+  int prior_first_in[RADIX];
+  int prior_first_len[RADIX];
+  // Last admission that reserved at each output: its cycle and length
+  int adm_cycle_at[RADIX];
+  int adm_len_at[RADIX];
   bit first_pend[RADIX];
 
   // Input state
@@ -133,9 +146,11 @@ module sxb_ref_matcher #(
   bit [RADIX-1:0] act_walked[RADIX][2];
   bit [RADIX-1:0] next_walked[RADIX][2];
 
-  // Flush and reinitialization passes
-  bit wait_disable[RADIX];
-  bit wait_reinit[RADIX];
+  // Flush and reinitialization passes. Each port keeps the cycles from
+  // which it waits for a disable pass and for a reinitialization pass.
+  localparam int WALK_DELAY = 2 * CELL_BEATS + 14;
+  int disable_from[RADIX][$];
+  int reinit_from[RADIX][$];
   bit pass_busy;
   int pass_port;
   bit pass_disable;
@@ -304,6 +319,15 @@ module sxb_ref_matcher #(
     hold_wins_dropped = 0;
     holds_reserved = 0;
     last_grant_blocks = 0;
+    for (int k = 1; k <= K; k++) first_blocks_after[k] = 0;
+    adm_blocks = 0;
+    for (int o = 0; o < RADIX; o++) begin
+      prior_first_it[o]  = 0;
+      prior_first_in[o]  = NONE;
+      prior_first_len[o] = 0;
+      adm_cycle_at[o] = NONE;
+      adm_len_at[o] = 0;
+    end
     class0_reserve_uses = 0;
     for (int k = 1; k <= K; k++) maximal_count[k] = 0;
     flushes = 0;
@@ -312,8 +336,8 @@ module sxb_ref_matcher #(
       flush_cells[p]   = 0;
       flush_retired[p] = 0;
       reinit_mask[p]   = 0;
-      wait_disable[p]  = 0;
-      wait_reinit[p]   = 0;
+      disable_from[p].delete();
+      reinit_from[p].delete();
     end
     for (int n = 0; n < NVOQ; n++) begin
       pending[n] = 0;
@@ -627,6 +651,15 @@ module sxb_ref_matcher #(
             end
             if (!elig && last_first_grant[o] && len <= ((c == 0) ? room0_full[o] : roomn_full[o]))
               last_grant_blocks++;
+            if (!elig && prior_first_it[o] != 0 && prior_first_in[o] != i &&
+                2 * prior_first_len[o] > MAX_PKT_CELLS && 2 * len > MAX_PKT_CELLS) begin
+              int room_without;
+              room_without = (c == 0) ? room0_full[o] : roomn_full[o];
+              if (prior_first_it[o] < K) room_without += prior_first_len[o];
+              if (len <= room_without) first_blocks_after[prior_first_it[o]]++;
+            end
+            if (!elig && c == 0 && adm_cycle_at[o] == t - 1 && len <= room0_full[o] + adm_len_at[o])
+              adm_blocks++;
           end
           if (!elig && !cand) continue;
           key = rank_key(o, c, 0);
@@ -684,7 +717,10 @@ module sxb_ref_matcher #(
     for (int o = 0; o < RADIX; o++) if (seen_hold[o]) end_hold(o);
 
     // Last-iteration grants of this round reduce the rooms of the next one
-    for (int o = 0; o < RADIX; o++) last_first_grant[o] = 0;
+    for (int o = 0; o < RADIX; o++) begin
+      last_first_grant[o] = 0;
+      prior_first_it[o]   = 0;
+    end
 
     for (int p = 0; p < RADIX; p++) begin
       in_done[p]  = 0;
@@ -830,6 +866,11 @@ module sxb_ref_matcher #(
           fx.mc = grant_mc[o];
           fx.first = !grant_mc[o] && (left[ui] == 0);
           fx.len = fx.first ? slot_len[ui][0] : 0;
+          if (fx.first && !(uc_owner(o, i, cls) && hold_rsv[o])) begin
+            prior_first_it[o]  = it;
+            prior_first_in[o]  = i;
+            prior_first_len[o] = fx.len;
+          end
           if (fx.first && uc_owner(o, i, cls)) hold_used[o] = 1;
           fx.round = round_id;
           if (trace)
@@ -1015,10 +1056,15 @@ module sxb_ref_matcher #(
       i_adm = int'(seq_adm_in);
       l_adm = int'(seq_adm_lane);
       admissions++;
+      if (trace)
+        $display("ref %0d admission in %0d lane %0d len %0d fanout %h pend %b", t, i_adm, l_adm,
+                 seq_adm_len, adm_members, first_pend_mask());
       if ((adm_members & first_pend_mask()) != '0) admissions_under_pend++;
       for (int o = 0; o < RADIX; o++) begin
         if (!adm_members[o]) continue;
         if (own_hold(o, i_adm, l_adm) && hold_rsv[o]) continue;
+        adm_cycle_at[o] = t;
+        adm_len_at[o] = int'(seq_adm_len);
         avail = credit[o] - (first_pend[o] ? MAX_PKT_CELLS : 0);
         if (hold_valid[o] && !hold_rsv[o] && !own_hold(
                 o, i_adm, l_adm
@@ -1091,6 +1137,7 @@ module sxb_ref_matcher #(
 
     // Reservation walk, then a reinitialization and a flush, at the end of the
     // cycle they are shown in
+    if (prev_walk_valid === 1'b1 && prev_walk_row == 0) pass_start(t);
     if (prev_walk_valid === 1'b1) walk_row(t, int'(prev_walk_row));
     for (int i = 0; i < RADIX; i++) begin
       if (prev_reinit[i] === 1'b1) begin
@@ -1100,7 +1147,7 @@ module sxb_ref_matcher #(
       end
     end
     if (prev_flush_valid === 1'b1) flush_column(int'(prev_flush_port));
-    pass_update();
+    pass_update(t);
 
     for (int i = 0; i < RADIX; i++) begin
       int o;
@@ -1395,14 +1442,18 @@ module sxb_ref_matcher #(
     drop_hold(o);
   endtask
 
-  // Passes run one at a time, taking waiting ports in round-robin order. A
-  // disable waits from the apply that clears the enable and a reinitialization
-  // from its request. The pass is chosen as soon as one waits and none runs, and
-  // its strobes must name the same port.
-  task automatic pass_update();
+  // Passes run one at a time. A pass starts only at a snapshot in which none
+  // runs, and serves the first port after the last one served, in port order,
+  // among the ports waiting in that snapshot cycle. A disable waits from two
+  // cycles after the snapshot of its apply (one after the enable falls) and a
+  // reinitialization from the cycle after its request. We do not predict the
+  // end of a pass. Its walk reaches row 0 WALK_DELAY cycles after its start
+  // (the DRAIN state and one cycle), so the choice is made there, on the
+  // waits of the start cycle, and the strobes must name the same port.
+  task automatic pass_update(int t);
     for (int p = 0; p < RADIX; p++) begin
-      if (pass_port_en[p] === 1'b1 && prev_port_en[p] === 1'b0) wait_disable[p] = 1;
-      if (prev_reinit_req[p] === 1'b1) wait_reinit[p] = 1;
+      if (pass_port_en[p] === 1'b1 && prev_port_en[p] === 1'b0) disable_from[p].push_back(t + 1);
+      if (prev_reinit_req[p] === 1'b1) reinit_from[p].push_back(t + 1);
     end
     pass_port_en = prev_port_en;
     if (prev_flush_valid === 1'b1 || prev_reinit != '0) begin
@@ -1410,7 +1461,7 @@ module sxb_ref_matcher #(
       port = (prev_flush_valid === 1'b1) ? int'(prev_flush_port) : NONE;
       for (int p = 0; p < RADIX && port == NONE; p++) if (prev_reinit[p] === 1'b1) port = p;
       if (!pass_busy) begin
-        fail($sformatf("pass of port %0d with none waiting", port));
+        fail($sformatf("pass of port %0d with no walk before it", port));
       end else if (port != pass_port || (prev_flush_valid === 1'b1) != pass_disable) begin
         fail($sformatf(
              "pass of port %0d (%s), expected port %0d (%s)",
@@ -1420,23 +1471,46 @@ module sxb_ref_matcher #(
              pass_disable ? "disable" : "reinitialization"
              ));
       end
-      wait_disable[port] = 0;
-      wait_reinit[port] = 0;
-      pass_pointer = (port + 1) % RADIX;
       pass_busy = 0;
     end
-    if (!pass_busy) begin
-      for (int n = 0; n < RADIX; n++) begin
-        int p;
-        p = (pass_pointer + n) % RADIX;
-        if (wait_disable[p] || wait_reinit[p]) begin
-          pass_busy = 1;
-          pass_port = p;
-          pass_disable = wait_disable[p];
-          break;
+  endtask
+
+  function automatic bit waits_at(int p, int start);
+    foreach (disable_from[p][n]) if (disable_from[p][n] <= start) return 1;
+    foreach (reinit_from[p][n]) if (reinit_from[p][n] <= start) return 1;
+    return 0;
+  endfunction
+
+  // The pass whose walk starts in cycle t began at snapshot t - WALK_DELAY
+  task automatic pass_start(int t);
+    int start;
+    start = t - WALK_DELAY;
+    if (pass_busy) fail($sformatf("walk of a new pass while the pass of port %0d runs", pass_port));
+    if (start < 0 || start % CELL_BEATS != SNAP_PHASE)
+      fail($sformatf("walk in cycle %0d, not %0d cycles after a snapshot", t, WALK_DELAY));
+    pass_busy = 0;
+    for (int n = 0; n < RADIX; n++) begin
+      int p;
+      p = (pass_pointer + n) % RADIX;
+      if (!waits_at(p, start)) continue;
+      pass_busy = 1;
+      pass_port = p;
+      pass_disable = 0;
+      for (int k = disable_from[p].size() - 1; k >= 0; k--) begin
+        if (disable_from[p][k] <= start) begin
+          pass_disable = 1;
+          disable_from[p].delete(k);
         end
       end
+      for (int k = reinit_from[p].size() - 1; k >= 0; k--)
+        if (reinit_from[p][k] <= start) reinit_from[p].delete(k);
+      pass_pointer = (p + 1) % RADIX;
+      if (trace)
+        $display("ref %0d pass of port %0d (%s) started at %0d", t, p,
+                 pass_disable ? "disable" : "reinitialization", start);
+      break;
     end
+    if (!pass_busy) fail($sformatf("walk in cycle %0d with no port waiting at snapshot %0d", t, start));
   endtask
 
   // Row w of the walk returns, two cycles later, each reservation of its
@@ -1508,6 +1582,11 @@ module sxb_ref_matcher #(
     $display(
         "sxb_ref_matcher: %0d first cells held back by a last-iteration grant, %0d class 0 first cells in the reserve",
         last_grant_blocks, class0_reserve_uses);
+    for (int k = 1; k <= K; k++)
+      $display("sxb_ref_matcher: %0d jumbo first cells held back after one accepted in iteration %0d",
+               first_blocks_after[k], k);
+    $display("sxb_ref_matcher: %0d class 0 first cells held back by an admission in the cycle before the snapshot",
+             adm_blocks);
   endtask
 
   // Each cycle is settled one clock late, because an admission decided in cycle
