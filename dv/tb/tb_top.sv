@@ -2462,6 +2462,7 @@ module tb_top;
 
   // Further top-level cases, in their own file
   `include "tb_top_cases.svh"
+  `include "tb_top_rule_cases.svh"
 
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;

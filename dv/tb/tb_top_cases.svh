@@ -156,6 +156,7 @@ task automatic check_admission();
 
   // Member set by the table as written
   group = u_sb.pk_dest[n];
+  if (group_timed[group] && group_pending[group]) timed_admission(group, n, fanout);
   if (group_pending[group] && group_done[group] >= 0 && cycle >= group_done[group] + 4) begin
     group_now[group] = group_next[group];
     group_pending[group] = 0;
@@ -1293,9 +1294,6 @@ task automatic run_case();
     "ecc_hdr_bits": test_ecc_hdr_bits();
     "mc_retire_adm": test_mc_retire_adm();
     "flush_reenable": test_flush_reenable();
-    default: begin
-      fail($sformatf("no test named %s", test_name));
-      finish_test(0);
-    end
+    default: run_rule_case();
   endcase
 endtask
