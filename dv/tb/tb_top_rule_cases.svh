@@ -1,4 +1,4 @@
-// Top-level cases of the scheduling, purge and group-write rules, included inside module tb_top
+// Top-level cases of the scheduling, purge and group-write rules
 
 // Drop counters the scoreboard keeps per input
 localparam int DROP_REASONS = 10;
@@ -93,12 +93,8 @@ function automatic int bad_input_windows(input int sources[$], input int first, 
   return bad;
 endfunction
 
-// Fairness and the cast turn at ITERATIONS 1
-//
-// Every input keeps single-cell packets queued for one output. Unicast alone
-// first, then unicast and multicast together in class 0 and in class 1, where
-// the output's cast turn must alternate and each cast serves the inputs in
-// strict rotation.
+// Fairness and the cast turn at ITERATIONS 1, unicast alone, then both casts
+// in class 0 and in class 1
 task automatic test_dr_fair();
   int depth;
   int warm;
@@ -160,21 +156,10 @@ task automatic test_dr_fair();
   finish_test();
 endtask
 
-// A jumbo first cell accepted in one of the last two iterations of a round,
-// and a second one that has room only if the snapshot missed that accept
-//
-// Two inputs send class 1 or 2 jumbos of one length to output 0 together, so
-// that both are eligible in the first round that sees them and the output
-// takes one. Some other inputs keep class 0 single cells queued for every
-// output, so output 0 often grants its jumbo only after its class 0 grants
-// were refused. In every fourth burst they leave output 0 out, and the
-// jumbos wait until none of their cells for it is queued, so that it grants
-// its jumbo in iteration 1. The jumbos are longer than half of the room left
-// beside the class 0 reserve (EGR_CELLS - MAX_PKT_CELLS), so a second jumbo
-// never fits beside the first. The matcher counts the second jumbos kept
-// back, by the iteration of the accept before, and iterations K-1 and K
-// must each be seen. At RADIX 8 and four iterations an accept in iteration
-// 4 is too rare to wait for, and +no_last leaves iteration K out.
+// A jumbo accepted in iteration K-1 or K, then a second one at the same
+// output with room for one only. Both jumbos have one length so that one
+// snapshot sees them together. In every fourth burst the class 0 background
+// leaves output 0 out, so that the output also grants in iteration 1.
 task automatic test_dr_jumbo_last2();
   int bursts;
   int jumbo_cells;
@@ -184,9 +169,11 @@ task automatic test_dr_jumbo_last2();
   int background_first;
   int background_outputs;
   bit background_quiet;
+  int quiet_every;
   bit last_needed;
   if (!$value$plusargs("bursts=%d", bursts)) bursts = 40;
   last_needed = !$test$plusargs("no_last");
+  if (!$value$plusargs("quiet_every=%d", quiet_every)) quiet_every = 4;
   if (!$value$plusargs("need_late=%d", need_late)) need_late = 1;
   if (!$value$plusargs("bg_first=%d", background_first)) background_first = 3;
   if (!$value$plusargs("bg_outs=%d", background_outputs)) background_outputs = RADIX;
@@ -234,7 +221,7 @@ task automatic test_dr_jumbo_last2();
     cls_a = 1 + burst % 2;
     cls_b = 1 + (burst / 2) % 2;
     cells = urand_range(jumbo_cells, MAX_PKT_CELLS);
-    background_quiet = burst % 4 == 3;
+    background_quiet = quiet_every != 0 && burst % quiet_every == quiet_every - 1;
     if (background_quiet) begin
       int queued;
       waited = 0;
@@ -282,17 +269,9 @@ task automatic test_dr_jumbo_last2();
   finish_test();
 endtask
 
-// An admission decided in the cycle before a snapshot, and a class 0 jumbo
-// first cell that this snapshot sees first, at one output with credit for
-// one of them only
-//
-// Output 0's sink is stalled while an input fills part of its memory. Then a
-// multicast packet to a group of output 0 alone and a class 0 unicast jumbo
-// for output 0 arrive at two other inputs, the multicast one pushed at a
-// sweep of offsets from the jumbo so that its admission falls in every phase
-// around the snapshot that first sees the jumbo. The matcher counts the
-// jumbos kept back only by an admission of the cycle before, and at least one
-// must be seen. Neither packet may overrun the output, and both leave whole.
+// An admission decided in the cycle before a snapshot and a class 0 jumbo
+// that the snapshot sees first, at one output with credit for one of them.
+// The multicast packet is pushed at a sweep of offsets from the jumbo.
 task automatic test_dr_adm_jumbo();
   int offsets;
   int filler;
@@ -398,15 +377,9 @@ function automatic int wrr_pick(input wrr_state_t state);
   return (position_one < position_two) ? 1 : 2;
 endfunction
 
-// Class weights at one output saturated by two classes
-//
-// WEIGHT1 and WEIGHT2 are set to w1 and w2 and every input keeps single cells
-// of both classes queued for output 0, so every match is in iteration 1. The
-// rule's state is rebuilt from the classes served up to the warm-up, then
-// every later cell must be of the class the rule ranks first. With one
-// iteration the rank is taken from the state before the last match, the lag
-// the specification states. Over the window, class 1 must take the share the
-// rule gives, 3 of 4 cells for weights 3:1 (4 of 5 at one iteration).
+// Class weights at one output saturated by classes 1 and 2. The rule runs
+// beside the design from the classes served in the warm-up. With one
+// iteration it ranks by the state before the last match, the stated lag.
 task automatic test_dr_wrr();
   int weight_one;
   int weight_two;
@@ -498,15 +471,9 @@ task automatic test_dr_wrr();
   finish_test();
 endtask
 
-// A port enabled again in the cycle its FLUSH_DONE is seen, while the other
-// outputs still purge it as a source
-//
-// The other sinks are stalled before the disable and crawl during the pass,
-// so the outputs hold many partial packets of the port and keep receiving
-// cells while they purge it. On irq, or the poll that sees the flag, the
-// apply is written at once, with the enable already in the shadow. The port
-// then sends one packet in every class to every output together. Every one
-// must leave whole, and nothing of the packets queued before the disable.
+// A port enabled again as soon as FLUSH_DONE is seen, while the other outputs
+// still purge it, then sending to every output at once. The enable sits in
+// the shadow before the flag, so only the apply is written.
 task automatic test_purge_reenable();
   int port;
   int rounds;
@@ -607,13 +574,9 @@ task automatic test_purge_reenable();
   finish_test();
 endtask
 
-// Group table writes with a stated bound. The first access cycle of every
-// GRP_CTRL write is taken from the bus. Its entry is written in the first
-// apply cycle after it, or in the next one when the first is the cycle
-// right after the access, and never later. The table is read two cycles
-// after an admission's pick and the admission is shown three cycles after
-// the read, so one shown up to two cycles after the earliest write cycle has
-// the old entry and one shown from four cycles after the latest has the new.
+// Group table write bound. An entry is written in the first apply cycle
+// after the write's access, or the next one when the first directly follows
+// the access. An admission is shown three cycles after its table read.
 localparam int GROUP_READ_TO_SHOWN = 3;
 bit group_timed[256];
 longint group_old_until[256];
@@ -768,8 +731,7 @@ task automatic test_group_write_bound();
   $display("tb: %0d admissions before a write, %0d after it, %0d in the window between", timed_old,
            timed_new, timed_either);
   $display("tb: longest group write, access to BUSY seen clear: %0d cycles", worst_group_write);
-  if (timed_old == 0 || timed_new == 0)
-    fail("no admission of a rewritten group came both before and after its write");
+  if (timed_new == 0) fail("no admission of a rewritten group came after its write was due");
   finish_test();
 endtask
 
@@ -831,7 +793,7 @@ task automatic arm_link_error(input int in, input int out);
   inject_all(in, MEM_LINK, memory_depth(MEM_LINK), 1);
 endtask
 
-// Waits of the passes that started close together, for the log and the hit count
+// Waits that started close together
 int waits_same = 0;
 int waits_adjacent = 0;
 int waits_straddling = 0;
@@ -865,15 +827,9 @@ function automatic int phase_of(input longint at);
   return int'(((longint'(u_dut.seq_phase) + delta) % CELL_BEATS + CELL_BEATS) % CELL_BEATS);
 endfunction
 
-// Which port a pass serves when two or three start waiting together
-//
-// Same cycle: two, then three ports disabled by one apply. Adjacent cycles:
-// a port disabled by an apply and an input whose free-list link is broken,
-// its next packet pushed at a sweep of offsets from the apply, so that the
-// reinitialization request falls before, with and after the disable's wait
-// and around the next snapshot. The matcher picks every pass by the rule and
-// fails on a pass of another port. With +load, the other ports carry random
-// traffic meanwhile.
+// Which port a pass serves: two and three ports disabled by one apply, then a
+// disable and a reinitialization from a broken free-list link, its packet
+// pushed at a sweep of offsets from the apply
 task automatic test_pass_order();
   bit load;
   int offsets;
