@@ -8,7 +8,30 @@ dv/tests/known_fail.txt, run in CI and are reported as known failures.
 Failing tests
 -------------
 
-No test of the suites fails at present.
+* ``top_dr_adm_jumbo_r8`` and ``top_dr_adm_jumbo_it2_r8`` find an output
+  committed beyond its memory. Output 0 has 35 free cells when a 24-cell
+  class 0 jumbo is accepted there in iteration 1. The 22-cell lane 0
+  multicast packet for it does not fit beside the pending first cell, so
+  its admission sets a hold. The hold is reserved from the credit of 35
+  before the jumbo's accept is applied, and the credit falls to -11 in the
+  matcher and in the sequencer's checker (``a_credit_range``), with 75 cells
+  committed against 64 at the egress. Matcher and design agree on every
+  matching, because the rule for reserving a hold (Credits, reservation and
+  holds, in the interface specification) has no term for a first cell
+  accepted and not yet applied, as ``pend`` is for admissions.
+* ``top_group_write_bound_r8`` and ``_r16`` test the bound on a group table
+  write that a write slot in the sequencer gives (a write takes effect at
+  most ``CELL_BEATS + 1`` cycles after its access). The slot is not on this
+  branch. On this RTL a write is
+  still deferred while admissions read the table, so under multicast load
+  ``BUSY`` stays set past the bound and admissions use the old entry after
+  it. The eight writes on a quiet block meet the bound.
+* ``top_pass_order_r8``, ``_it2_r8`` and ``_load_r8`` follow the pass rule
+  in which a pass picks its port at the snapshot that starts it. This RTL
+  picks the port in the first idle cycle and then waits for the snapshot,
+  so when an input's reinitialization request comes two cycles before a
+  disable's wait begins, the RTL serves the input first and the rule serves
+  the port after the last one served.
 
 Targets missed
 --------------
@@ -169,7 +192,9 @@ Weaknesses
   input.
 * The specification gives no bound on how long a group table write can be
   deferred while the table's read port is busy. Under multicast load a write
-  took up to 1,516 cycles at RADIX 8 (``top_group_rewrite_*``).
+  took up to 1,516 cycles at RADIX 8 (``top_group_rewrite_*``). The bound of
+  the sequencer's group write slot is tested by ``top_group_write_bound_*``,
+  which fail on this RTL (above).
 * The specification gives no bound within which a unicast VOQ competing
   with a multicast residue is granted beyond the case of one competitor of
   the same class, where the two casts alternate (``top_mc_split_r8``).
@@ -180,13 +205,26 @@ Weaknesses
 * The scoreboard follows the enables and the matching from wires inside the
   top (``csr_port_en``, ``seq_deq_*``, ``seq_xb_*``) and flushes from
   ``seq_flush_*`` and ``seq_reinit``. The matcher follows the reservation
-  walk from ``seq_walk_valid`` and ``seq_walk_row``, but the walk does not
-  name its pass, so the matcher predicts the port from the disables and
-  reinitialization requests it has seen, taken in round-robin order. The
-  specification does not say in which cycle a pass picks its port. When two
-  ports start waiting within a cycle or two of each other on an idle block,
-  the prediction can differ from the design's choice, and the matcher then
-  reports the pass as a failure.
+  walk from ``seq_walk_valid`` and ``seq_walk_row``. The walk does not name
+  its pass, so the matcher takes the pass's start from the cycle of walk
+  row 0 and picks the port by the rule that a pass serves the first port
+  after the last one served among those waiting at its starting snapshot.
+  That rule is not yet in the interface specification, and the offset from
+  the start to row 0 (``2 * CELL_BEATS + 14``) is the DRAIN time of the
+  architecture description plus one cycle. The matcher lets a reinitialized
+  row take part again from the snapshot after its strobe. If a pass is made
+  to wait for the purge at every output, the row stays masked until that
+  purge ends, and the matcher needs that rule and a signal for the end
+  before it can follow such a design.
+* ``top_dr_jumbo_last2_r8`` runs at RADIX 8 with four iterations, where a
+  jumbo accepted at its output in iteration 4 came too rarely to wait for
+  (none in 100 bursts). It checks iteration 3, and ``top_dr_jumbo_last2_r16``
+  checks iterations 3 and 4. Even there the case is rare (one second jumbo
+  kept back after an iteration 4 accept in 80 bursts at its seed, none at
+  another seed), so a change of stimulus can lose it. The case as first posed in the review of the
+  grant step (two jumbo first cells accepted at one output in one round)
+  cannot happen, so these tests take a jumbo accepted in iteration K-1 or K
+  and a second one in the next round.
 * Software must wait for ``FLUSH_DONE`` before it enables a disabled port
   again. Nothing in the block enforces it.
 * ``make synth`` and ``make pnr`` ran on the RTL of commit ``37b3071``,

@@ -185,10 +185,15 @@ none of its cells reached comes back earlier, in the reservation walk of the
 pass. When ``seq_walk_row`` selects row ``w``, the matcher adds, two cycles
 later, what it owes at the disabled output for that row and, when ``w`` is
 the reinitialized input, at every output, all taken from its own lane state.
-It predicts the port of each pass from the disables and reinitialization
-requests it has seen, in round-robin order, and fails when the strobes name
-another. A packet admitted after its row was walked is returned at the
-strobe. Other reservations come back from the egress purge on
+It keeps, per port, the cycles from which the port waits for a disable pass
+(two cycles after the snapshot of the apply) and for a reinitialization pass
+(the cycle after ``voq_reinit_req``). A pass starts only at a snapshot in
+which none runs and serves the first waiting port after the last one served,
+in port order. The matcher does not predict when a pass ends. Row 0 of a
+pass's walk comes ``2 * CELL_BEATS + 14`` cycles after its start (the DRAIN
+state and one cycle), so the matcher picks the port there from the waits of
+the start cycle, and fails when the strobes name another. A packet admitted
+after its row was walked is returned at the strobe. Other reservations come back from the egress purge on
 ``egr_cred_*``. From a
 ``voq_reinit_req`` until the reinitialization, the input is masked from
 every round.
@@ -444,6 +449,85 @@ holds it can, because an admission may set a hold after the snapshot.
 The identity and configuration words (ID, CONFIG0 to CONFIG2) are read at
 the end of every test, so they are checked at every parameter set the suite
 runs, the defaults included.
+
+Scheduling, purge and group-write rules
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The cases in dv/tests/suite_top_rules.txt (code in
+dv/tb/tb_top_rule_cases.svh) check the rules that the grant step, the pass
+choice, the purge at every output and the group table write rest on. The
+first four rows come from the review of the grant step, where the matching
+must not change. Each compares every matching with the matcher and ends
+with the idle credit check.
+
+============================== ========================================================
+Test                           What it checks
+============================== ========================================================
+top_dr_iter1_fair_r8           ITERATIONS 1, every input keeping single cells for
+                               output 0: unicast alone, then unicast and multicast
+                               (a group of output 0 alone) in class 0 and in class
+                               1. Every window of RADIX cells of one cast holds
+                               each input once, and the casts alternate.
+top_dr_jumbo_last2_r8,         two inputs send class 1 or 2 jumbos of one length to
+top_dr_jumbo_last2_r16,        output 0 together, with room beside the class 0
+top_dr_jumbo_last2_it2_r8      reserve for one (EGR_CELLS 64, MAX_PKT_CELLS 24),
+                               while other inputs keep class 0 cells queued for
+                               every output (for every output but 0 in every
+                               fourth burst, except at RADIX 16). The matcher
+                               counts the second jumbos kept back by
+                               the iteration of the first one's accept, and
+                               iterations K-1 and K must each be seen (K-1 only at
+                               RADIX 8 with four iterations). Nothing may be
+                               committed at the output beyond EGR_CELLS.
+top_dr_adm_jumbo_r8,           output 0 filled to 35 free cells behind its stalled
+top_dr_adm_jumbo_it2_r8        sink, then a 22-cell lane 0 multicast packet and a
+                               24-cell class 0 unicast jumbo for it, the first
+                               pushed at 24 offsets from the second. At least one
+                               jumbo must be kept back only by an admission of the
+                               cycle before the snapshot, and the credit never goes
+                               below 0.
+top_dr_wrr_31_it1_r8 .. _it4,  weights 3:1 and 2:1 for classes 1 and 2, each
+top_dr_wrr_21_it1_r8 .. _it4   saturating output 0, at 1, 2 and 4 iterations.
+                               The class weight rule is run beside the design from
+                               the classes served in the warm-up, with the rank
+                               taken one match late at one iteration, as the
+                               specification states. Over 240 cells every cell is
+                               of the class the rule ranks first, and class 1 takes
+                               the rule's share (180 of 240 at 3:1, 192 at one
+                               iteration).
+top_purge_reenable_r8, _r16,   a port whose input has partial packets at every
+top_purge_reenable_poll_r8,    other output is disabled with those outputs' sinks
+top_purge_reenable_poll_r16    stalled and then at 20%, enabled by an apply written
+                               as soon as ``irq`` rises or a poll sees
+                               ``FLUSH_DONE``, and then sends one packet per class
+                               to every output at once. Every packet is delivered
+                               whole, none is dropped after the enable, and nothing
+                               of the old packets appears.
+top_pass_order_r8,             two and three ports disabled by one apply, then 26
+top_pass_order_it2_r8,         trials of one port disabled and one input
+top_pass_order_load_r8         reinitialized by a broken free-list link, its next
+                               packet pushed at offsets of 0 to 25 cycles from the
+                               apply. Waits must start in one cycle and in
+                               adjacent cycles at least once. The matcher checks
+                               the port of every pass.
+top_group_write_bound_r8,      eight writes on a quiet block, one at every phase of
+top_group_write_bound_r16      the access, then 24 rewrites under 85% multicast
+                               traffic. From the first access cycle ``w`` of each
+                               ``GRP_CTRL`` write the testbench takes the apply
+                               cycle due (the first after ``w``, or the one after
+                               it when the first is ``w+1``). ``BUSY`` must read
+                               clear in a read started after it. An admission shown
+                               at most two cycles after the earliest due cycle must
+                               use the old entry, and one shown four or more cycles
+                               after the latest must use the new one. At least one
+                               admission must come after a write was due.
+============================== ========================================================
+
+The group write bound and the three cycles from an admission's table read
+to ``seq_adm_*`` are those of a group write slot in the sequencer, which is
+not on this branch yet. The pass choice is the rule that picks the port at
+the starting snapshot. Tests that need either, and the failing adm_jumbo
+case, are listed in doc/known_issues.rst.
 
 Targets
 ~~~~~~~
