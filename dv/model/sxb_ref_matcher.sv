@@ -7,7 +7,9 @@ module sxb_ref_matcher #(
     parameter ITERATIONS = 4,
     parameter ING_CELLS = 128,
     parameter EGR_CELLS = 256,
-    parameter MAX_PKT_BYTES = 9216
+    parameter MAX_PKT_BYTES = 9216,
+    // 1 for a sequencer whose pass waits for the purge at every output
+    parameter PURGE_WAIT = 0
 ) (
     input wire clk,
     input wire rst_n,
@@ -38,6 +40,8 @@ module sxb_ref_matcher #(
     input wire [$clog2(RADIX)-1:0] seq_flush_port,
     input wire seq_walk_valid,
     input wire [$clog2(RADIX)-1:0] seq_walk_row,
+    input wire [RADIX-1:0] egr_flush_busy,
+    input wire [RADIX-1:0] seq_flush_done,
 
     input wire seq_cfg_apply,
     input wire [RADIX-1:0] csr_port_en,
@@ -151,6 +155,13 @@ module sxb_ref_matcher #(
   localparam int WALK_DELAY = 2 * CELL_BEATS + 14;
   int disable_from[RADIX][$];
   int reinit_from[RADIX][$];
+
+  // Purge wait: the reinitialized row stays masked until no output purges it,
+  // leaving out the outputs whose own flush is open
+  bit purge_open;
+  int purge_act;
+  int purge_row;
+  bit own_flush[RADIX];
   bit pass_busy;
   int pass_port;
   bit pass_disable;
@@ -227,6 +238,8 @@ module sxb_ref_matcher #(
   logic [RADIX-1:0] prev_xb_valid;
   logic [RADIX*PORT_W-1:0] prev_xb_src;
   logic [RADIX-1:0] prev_reinit_req;
+  logic [RADIX-1:0] prev_flush_busy;
+  logic [RADIX-1:0] prev_flush_done;
   logic [RADIX-1:0] prev_reinit;
   logic prev_flush_valid;
   logic [PORT_W-1:0] prev_flush_port;
@@ -338,6 +351,7 @@ module sxb_ref_matcher #(
       reinit_mask[p]   = 0;
       disable_from[p].delete();
       reinit_from[p].delete();
+      own_flush[p] = 0;
     end
     for (int n = 0; n < NVOQ; n++) begin
       pending[n] = 0;
@@ -386,6 +400,9 @@ module sxb_ref_matcher #(
         next_walked[i][l] = '0;
       end
     end
+    purge_open = 0;
+    purge_act = 0;
+    purge_row = 0;
     pass_busy = 0;
     pass_port = 0;
     pass_disable = 0;
@@ -1139,9 +1156,24 @@ module sxb_ref_matcher #(
     // cycle they are shown in
     if (prev_walk_valid === 1'b1 && prev_walk_row == 0) pass_start(t);
     if (prev_walk_valid === 1'b1) walk_row(t, int'(prev_walk_row));
+    if (PURGE_WAIT && purge_open && t > purge_act) begin
+      bit busy;
+      busy = 0;
+      for (int o = 0; o < RADIX; o++) if (prev_flush_busy[o] === 1'b1 && !own_flush[o]) busy = 1;
+      if (!busy) begin
+        reinit_mask[purge_row] = 0;
+        purge_open = 0;
+      end
+    end
     for (int i = 0; i < RADIX; i++) begin
       if (prev_reinit[i] === 1'b1) begin
         reinit_row(i);
+        if (PURGE_WAIT) begin
+          reinit_mask[i] = 1;
+          purge_open = 1;
+          purge_act = t;
+          purge_row = i;
+        end
       end else if (prev_reinit_req[i] === 1'b1) begin
         reinit_mask[i] = 1;
       end
@@ -1454,6 +1486,8 @@ module sxb_ref_matcher #(
     for (int p = 0; p < RADIX; p++) begin
       if (pass_port_en[p] === 1'b1 && prev_port_en[p] === 1'b0) disable_from[p].push_back(t + 1);
       if (prev_reinit_req[p] === 1'b1) reinit_from[p].push_back(t + 1);
+      if (prev_flush_done[p] === 1'b1) own_flush[p] = 0;
+      else if (pass_port_en[p] === 1'b1 && prev_port_en[p] === 1'b0) own_flush[p] = 1;
     end
     pass_port_en = prev_port_en;
     if (prev_flush_valid === 1'b1 || prev_reinit != '0) begin
@@ -1472,6 +1506,13 @@ module sxb_ref_matcher #(
              ));
       end
       pass_busy = 0;
+
+      // With the purge wait, a request of the served port up to its strobe
+      // is taken by this pass
+      if (PURGE_WAIT && port != NONE) begin
+        for (int k = reinit_from[port].size() - 1; k >= 0; k--)
+          if (reinit_from[port][k] <= t + 1) reinit_from[port].delete(k);
+      end
     end
   endtask
 
@@ -1617,6 +1658,8 @@ module sxb_ref_matcher #(
       prev_xb_valid = seq_xb_valid;
       prev_xb_src = seq_xb_src;
       prev_reinit_req = voq_reinit_req;
+      prev_flush_busy = egr_flush_busy;
+      prev_flush_done = seq_flush_done;
       prev_reinit = seq_reinit;
       prev_flush_valid = seq_flush_valid;
       prev_flush_port = seq_flush_port;

@@ -32,6 +32,8 @@ module tb_top;
   parameter ING_CELLS = 128;
   parameter EGR_CELLS = 256;
   parameter MAX_PKT_BYTES = 9216;
+  // 1 when the sequencer's pass waits for the purge at every output
+  parameter REF_PURGE_WAIT = 0;
 
   localparam BEAT_BYTES = DATA_W / 8;
   localparam CELL_BYTES = CELL_BEATS * BEAT_BYTES;
@@ -367,7 +369,8 @@ module tb_top;
       .ITERATIONS(ITERATIONS),
       .ING_CELLS(ING_CELLS),
       .EGR_CELLS(EGR_CELLS),
-      .MAX_PKT_BYTES(MAX_PKT_BYTES)
+      .MAX_PKT_BYTES(MAX_PKT_BYTES),
+      .PURGE_WAIT(REF_PURGE_WAIT)
   ) u_matcher (
       .clk(clk),
       .rst_n(rst_n),
@@ -394,6 +397,8 @@ module tb_top;
       .seq_flush_port(u_dut.seq_flush_port),
       .seq_walk_valid(u_dut.seq_walk_valid),
       .seq_walk_row(u_dut.seq_walk_row),
+      .egr_flush_busy(u_dut.egr_flush_busy),
+      .seq_flush_done(u_dut.seq_flush_done),
       .seq_cfg_apply(u_dut.seq_cfg_apply),
       .csr_port_en(u_dut.csr_port_en),
       .csr_weight(u_dut.csr_weight),
