@@ -211,11 +211,14 @@ Weaknesses
   after the last one served among those waiting at its starting snapshot.
   That rule is not yet in the interface specification, and the offset from
   the start to row 0 (``2 * CELL_BEATS + 14``) is the DRAIN time of the
-  architecture description plus one cycle. The matcher lets a reinitialized
-  row take part again from the snapshot after its strobe. If a pass is made
-  to wait for the purge at every output, the row stays masked until that
-  purge ends, and the matcher needs that rule and a signal for the end
-  before it can follow such a design.
+  architecture description plus one cycle. On this branch a reinitialized
+  row takes part again from the snapshot after its strobe. A sequencer whose
+  pass waits for the purge at every output keeps the row masked until no
+  output but those with their own flush open raises ``egr_flush_busy``, and
+  takes a request of the served port up to its strobe into the same pass.
+  The matcher follows both when tb_top's ``REF_PURGE_WAIT`` is 1. It is 0
+  here, and the setting has run only against this RTL (one disable test),
+  never against a sequencer with the purge wait.
 * ``top_dr_jumbo_last2_r8`` runs at RADIX 8 with four iterations, where a
   jumbo accepted at its output in iteration 4 came too rarely to wait for
   (none in 100 bursts). It checks iteration 3, and ``top_dr_jumbo_last2_r16``
