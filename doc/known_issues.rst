@@ -8,7 +8,30 @@ dv/tests/known_fail.txt, run in CI and are reported as known failures.
 Failing tests
 -------------
 
-No test of the suites fails at present.
+* ``top_dr_adm_jumbo_r8`` and ``top_dr_adm_jumbo_it2_r8`` find an output
+  committed beyond its memory. Output 0 has 35 free cells when a 24-cell
+  class 0 jumbo is accepted there in iteration 1. The 22-cell lane 0
+  multicast packet for it does not fit beside the pending first cell, so
+  its admission sets a hold. The hold is reserved from the credit of 35
+  before the jumbo's accept is applied, and the credit falls to -11 in the
+  matcher and in the sequencer's checker (``a_credit_range``), with 75 cells
+  committed against 64 at the egress. Matcher and design agree on every
+  matching, because the rule for reserving a hold (Credits, reservation and
+  holds, in the interface specification) has no term for a first cell
+  accepted and not yet applied, as ``pend`` is for admissions.
+* ``top_group_write_bound_r8`` and ``_r16`` test the bound on a group table
+  write that a write slot in the sequencer gives (a write takes effect at
+  most ``CELL_BEATS + 1`` cycles after its access). The slot is not on this
+  branch. On this RTL a write is
+  still deferred while admissions read the table, so under multicast load
+  ``BUSY`` stays set past the bound and admissions use the old entry after
+  it. The eight writes on a quiet block meet the bound.
+* ``top_pass_order_r8``, ``_it2_r8`` and ``_load_r8`` follow the pass rule
+  in which a pass picks its port at the snapshot that starts it. This RTL
+  picks the port in the first idle cycle and then waits for the snapshot,
+  so when an input's reinitialization request comes two cycles before a
+  disable's wait begins, the RTL serves the input first and the rule serves
+  the port after the last one served.
 
 Three proofs of the input buffer fail in ``make formal``:
 ``voq_conserve`` and ``voq_conserve_uc`` at step 2 on ``a_conserve``, and
@@ -252,14 +275,29 @@ Weaknesses
 * The scoreboard follows the enables and the matching from wires inside the
   top (``csr_port_en``, ``seq_deq_*``, ``seq_xb_*``) and flushes from
   ``seq_flush_*`` and ``seq_reinit``. The matcher follows the reservation
-  walk from ``seq_walk_valid`` and ``seq_walk_row`` and predicts the served
-  port from the disables and reinitialization requests it has seen. The
-  specification now gives the snapshot cycle in which a pass takes its port
-  and the cycle in which the served row comes back after the purges (Passes,
-  in the interface specification). The matcher in this tree does not follow
-  either rule yet, so it can report a failure when two ports start waiting
-  within a cycle or two of each other, or when a reinitialized input has
-  partial packets at other outputs and new traffic right after its pass.
+  walk from ``seq_walk_valid`` and ``seq_walk_row``. The walk does not name
+  its pass, so the matcher takes the pass's start from the cycle of walk
+  row 0 and picks the port by the rule that a pass serves the first port
+  after the last one served among those waiting at its starting snapshot.
+  That rule is not yet in the interface specification, and the offset from
+  the start to row 0 (``2 * CELL_BEATS + 14``) is the DRAIN time of the
+  architecture description plus one cycle. On this branch a reinitialized
+  row takes part again from the snapshot after its strobe. A sequencer whose
+  pass waits for the purge at every output keeps the row masked until no
+  output but those with their own flush open raises ``egr_flush_busy``, and
+  takes a request of the served port up to its strobe into the same pass.
+  The matcher follows both when tb_top's ``REF_PURGE_WAIT`` is 1. It is 0
+  here, and the setting has run only against this RTL (one disable test),
+  never against a sequencer with the purge wait.
+* ``top_dr_jumbo_last2_r8`` runs at RADIX 8 with four iterations, where a
+  jumbo accepted at its output in iteration 4 came too rarely to wait for
+  (none in 100 bursts). It checks iteration 3, and ``top_dr_jumbo_last2_r16``
+  checks iterations 3 and 4. Even there the case is rare (one second jumbo
+  kept back after an iteration 4 accept in 80 bursts at its seed, none at
+  another seed), so a change of stimulus can lose it. The case as first posed in the review of the
+  grant step (two jumbo first cells accepted at one output in one round)
+  cannot happen, so these tests take a jumbo accepted in iteration K-1 or K
+  and a second one in the next round.
 * Software must wait for ``FLUSH_DONE`` before it enables a disabled port
   again. Nothing in the block enforces it.
 * ``make synth`` and ``make pnr`` ran on the RTL of commit ``37b3071``,
