@@ -6,6 +6,8 @@ rtl/units/sxb_bk_prefix.v
 rtl/units/sxb_tile.v
 rtl/units/sxb_garb.v
 rtl/units/sxb_aarb.v
+rtl/units/sxb_xpt_col.v
+rtl/units/sxb_xpt_row.v
 rtl/units/sxb_xpt.v
 rtl/units/sxb_seq_adm.v
 rtl/units/sxb_seq_col.v

@@ -1,10 +1,10 @@
 // Crosspoint tile array of the iSLIP scheduler
 //
 // Tile (i, o) holds the request state of input i for output o with one slice
-// of output o's grant arbiter and one of input i's accept arbiter. Here we add
-// what spans a whole column or row: the Brent-Kung prefix trees, the matched
-// state of the round, the cast and tier turns, the multicast lane control of
-// each input and the report encoders towards the sequencer.
+// of output o's grant arbiter and one of input i's accept arbiter. What spans
+// a whole column or row sits in the column and row slices (sxb_xpt_col,
+// sxb_xpt_row), and here we only wire them to the tiles and gather the
+// reservation walk of the flush.
 module sxb_xpt #(
     parameter RADIX = 64,
     parameter DATA_W = 128,
@@ -99,8 +99,6 @@ module sxb_xpt #(
   localparam GVEC_W = NC * 4;
   localparam AVEC_W = 4;
   localparam TILES = RADIX * RADIX;
-  localparam integer ROOM_RESERVE_I = MAX_PKT_CELLS;
-  localparam [CRED_W-1:0] ROOM_RESERVE = ROOM_RESERVE_I[CRED_W-1:0];
 
   // Phase decode, registered one cycle ahead so that the steps start from
   // flops. The reset values decode phase 0, the phase after reset.
@@ -142,11 +140,14 @@ module sxb_xpt #(
 
   // Tile signals, column-major (o * RADIX + i) for column logic and
   // row-major (i * RADIX + o) for row logic
+  // The last prefix element of a column or row is used inside its slice only
   wire [TILES*GVEC_W-1:0] xpt_gvec_cm;
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [TILES*GVEC_W-1:0] xpt_gprefix_cm;
+  wire [TILES*AVEC_W-1:0] xpt_aprefix_rm;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire [RADIX*GVEC_W-1:0] xpt_col_above;
   wire [TILES*AVEC_W-1:0] xpt_avec_rm;
-  wire [TILES*AVEC_W-1:0] xpt_aprefix_rm;
   wire [RADIX*AVEC_W-1:0] xpt_row_above;
 
   // Unicast grants are read only by the bound checker
@@ -168,13 +169,17 @@ module sxb_xpt #(
   wire [TILES*2-1:0] xpt_mc_fan;
   wire [TILES*2-1:0] xpt_mc_fan_next;
 
-  // Column state, indexed by output
-  reg [RADIX*NC*CLASS_W-1:0] xpt_col_rank_q;
-  reg [RADIX-1:0] xpt_col_en_q;
-  reg [RADIX*NC-1:0] xpt_col_turn_uc_q;
-  reg [RADIX-1:0] xpt_col_matched_q;
-  reg [RADIX-1:0] xpt_col_gnt_first_q;
-  reg [RADIX*LEN_W-1:0] xpt_col_gnt_len_q;
+  // Column state, indexed by output. The enables and lane flags are read
+  // only by the bound checker.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [RADIX-1:0] xpt_col_en_q;
+  wire [RADIX*2-1:0] xpt_lane_valid_q;
+  wire [RADIX*2-1:0] xpt_lane_next_valid_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [RADIX*NC*CLASS_W-1:0] xpt_col_rank_q;
+  wire [RADIX*NC-1:0] xpt_col_turn_uc_q;
+  wire [RADIX-1:0] xpt_col_gnt_first_q;
+  wire [RADIX*LEN_W-1:0] xpt_col_gnt_len_q;
   wire [RADIX-1:0] xpt_col_open;
   wire [RADIX*CRED_W-1:0] xpt_col_room0_adj;
   wire [RADIX*CRED_W-1:0] xpt_col_roomn_adj;
@@ -186,10 +191,7 @@ module sxb_xpt #(
   wire [RADIX-1:0] xpt_col_upd_valid;
 
   // Row state, indexed by input
-  reg [RADIX-1:0] xpt_row_en_q;
-  reg [RADIX-1:0] xpt_row_matched_q;
-  reg [RADIX*2-1:0] xpt_row_lock_q;
-  reg [RADIX*2-1:0] xpt_row_turn_uc_q;
+  wire [RADIX-1:0] xpt_row_en_q;
   wire [RADIX-1:0] xpt_row_open_uc;
   wire [RADIX*2-1:0] xpt_row_open_mc;
   wire [RADIX-1:0] xpt_row_take_uc;
@@ -197,43 +199,19 @@ module sxb_xpt #(
   wire [RADIX-1:0] xpt_row_upd_valid;
 
   // Multicast lanes, indexed by input * 2 + lane
-  reg [RADIX*2-1:0] xpt_lane_valid_q;
-  reg [RADIX*2*LEN_W-1:0] xpt_lane_left_q;
-  reg [RADIX*2-1:0] xpt_lane_next_valid_q;
-  reg [RADIX*2*LEN_W-1:0] xpt_lane_next_len_q;
-  reg [RADIX*CLASS_W-1:0] xpt_lane_class_q;
-  reg [RADIX*CLASS_W-1:0] xpt_lane_next_class_q;
+  wire [RADIX*2*LEN_W-1:0] xpt_lane_left_q;
+  wire [RADIX*2*LEN_W-1:0] xpt_lane_next_len_q;
+  wire [RADIX*CLASS_W-1:0] xpt_lane_class_q;
+  wire [RADIX*CLASS_W-1:0] xpt_lane_next_class_q;
   wire [RADIX*2-1:0] xpt_lane_adm;
   wire [RADIX*2-1:0] xpt_lane_promote;
   wire [RADIX*2-1:0] xpt_lane_reload;
-  wire [RADIX*2-1:0] xpt_lane_empty;
+  wire [RADIX*4-1:0] xpt_walk_gate;
 
   wire xpt_adm_nonempty = |seq_adm_fanout;
 
-  // One-hot to index
-  function automatic [PORT_W-1:0] encode;
-    input [RADIX-1:0] onehot;
-    integer k;
-    begin
-      encode = {PORT_W{1'b0}};
-      for (k = 0; k < RADIX; k = k + 1) begin
-        if (onehot[k]) encode = encode | k[PORT_W-1:0];
-      end
-    end
-  endfunction
-
-  function automatic [PORT_CNT_W-1:0] popcount;
-    input [RADIX-1:0] bits;
-    integer k;
-    begin
-      popcount = {PORT_CNT_W{1'b0}};
-      for (k = 0; k < RADIX; k = k + 1) popcount = popcount + {{(PORT_CNT_W - 1) {1'b0}}, bits[k]};
-    end
-  endfunction
-
   genvar row;
   genvar col;
-  genvar bit_index;
 
   // Tiles
   generate
@@ -337,426 +315,174 @@ module sxb_xpt #(
     end
   endgenerate
 
-  // Columns
+
+  // Columns, with the column-major view of the tile signals
   generate
     for (col = 0; col < RADIX; col = col + 1) begin : g_col
-      // Keys held at or above each tile; the last element is the column's
+      localparam [PORT_W-1:0] COL_ID = col;
+      wire [RADIX-1:0] col_acc_uc_q;
+      wire [RADIX*2-1:0] col_acc_mc_q;
+      wire [RADIX*CLASS_W-1:0] col_acc_class;
+      wire [RADIX-1:0] col_hold_q;
+      wire [RADIX-1:0] col_gnt_first;
+      wire [RADIX*LEN_W-1:0] col_gnt_len;
+      wire [RADIX*CLASS_W-1:0] col_hold_class;
+      wire [RADIX*LEN_W-1:0] col_hold_len;
+      wire [RADIX-1:0] col_first_pend;
 
-      sxb_bk_prefix #(
-          .COUNT(RADIX),
-          .KEY_W(GVEC_W)
-      ) u_keys (
-          .bk_key(xpt_gvec_cm[col*RADIX*GVEC_W+:RADIX*GVEC_W]),
-          .bk_prefix(xpt_gprefix_cm[col*RADIX*GVEC_W+:RADIX*GVEC_W])
+      for (row = 0; row < RADIX; row = row + 1) begin : g_slice
+        localparam integer RM = row * RADIX + col;
+        assign col_acc_uc_q[row] = xpt_acc_uc_q[RM];
+        assign col_acc_mc_q[row*2+:2] = xpt_acc_mc_q[RM*2+:2];
+        assign col_acc_class[row*CLASS_W+:CLASS_W] = xpt_acc_class[RM*CLASS_W+:CLASS_W];
+        assign col_hold_q[row] = xpt_hold_q[RM];
+        assign col_gnt_first[row] = xpt_gnt_first[RM];
+        assign col_gnt_len[row*LEN_W+:LEN_W] = xpt_gnt_len[RM*LEN_W+:LEN_W];
+        assign col_hold_class[row*CLASS_W+:CLASS_W] = xpt_hold_class[RM*CLASS_W+:CLASS_W];
+        assign col_hold_len[row*LEN_W+:LEN_W] = xpt_hold_len[RM*LEN_W+:LEN_W];
+        assign col_first_pend[row] = xpt_first_pend[RM];
+      end
+
+      sxb_xpt_col #(
+          .RADIX(RADIX),
+          .NUM_CLASSES(NUM_CLASSES),
+          .ITERATIONS(ITERATIONS),
+          .EGR_CELLS(EGR_CELLS),
+          .MAX_PKT_CELLS(MAX_PKT_CELLS)
+      ) u_col (
+          .clk(clk),
+          .rst_n(rst_n),
+          .col_id(COL_ID),
+          .col_first_grant(xpt_first_grant),
+          .col_grant_step(xpt_grant_step),
+          .col_accept_step(xpt_accept_step),
+          .col_first_report(xpt_first_report),
+          .col_snap(xpt_snap),
+          .tile_gvec(xpt_gvec_cm[col*RADIX*GVEC_W+:RADIX*GVEC_W]),
+          .col_gprefix(xpt_gprefix_cm[col*RADIX*GVEC_W+:RADIX*GVEC_W]),
+          .col_above(xpt_col_above[col*GVEC_W+:GVEC_W]),
+          .tile_acc_uc_q(col_acc_uc_q),
+          .tile_acc_mc_q(col_acc_mc_q),
+          .tile_acc_class(col_acc_class),
+          .tile_hold_q(col_hold_q),
+          .tile_gnt_first(col_gnt_first),
+          .tile_gnt_len(col_gnt_len),
+          .tile_hold_class(col_hold_class),
+          .tile_hold_len(col_hold_len),
+          .tile_first_pend(col_first_pend),
+          .seq_col_en(seq_col_en[col]),
+          .seq_col_room0(seq_col_room0[col*CRED_W+:CRED_W]),
+          .seq_col_roomn(seq_col_roomn[col*CRED_W+:CRED_W]),
+          .seq_col_hold_valid(seq_col_hold_valid[col]),
+          .seq_col_hold_mc(seq_col_hold_mc[col]),
+          .seq_col_hold_in(seq_col_hold_in[col*PORT_W+:PORT_W]),
+          .seq_col_hold_class(seq_col_hold_class[col*CLASS_W+:CLASS_W]),
+          .seq_col_rank(seq_col_rank[col*NC*CLASS_W+:NC*CLASS_W]),
+          .seq_flush_valid(seq_flush_valid),
+          .seq_flush_port(seq_flush_port),
+          .col_en_q(xpt_col_en_q[col]),
+          .col_rank_q(xpt_col_rank_q[col*NC*CLASS_W+:NC*CLASS_W]),
+          .col_turn_uc_q(xpt_col_turn_uc_q[col*NC+:NC]),
+          .col_open(xpt_col_open[col]),
+          .col_flush(xpt_col_flush[col]),
+          .col_upd_valid(xpt_col_upd_valid[col]),
+          .col_room0_adj(xpt_col_room0_adj[col*CRED_W+:CRED_W]),
+          .col_roomn_adj(xpt_col_roomn_adj[col*CRED_W+:CRED_W]),
+          .col_hold_valid_snap(xpt_col_hold_valid_snap[col]),
+          .col_hold_mc_snap(xpt_col_hold_mc_snap[col]),
+          .col_hold_in_snap(xpt_col_hold_in_snap[col*PORT_W+:PORT_W]),
+          .col_hold_class_snap(xpt_col_hold_class_snap[col*CLASS_W+:CLASS_W]),
+          .col_gnt_first_q(xpt_col_gnt_first_q[col]),
+          .col_gnt_len_q(xpt_col_gnt_len_q[col*LEN_W+:LEN_W]),
+          .xpt_col_acc_valid(xpt_col_acc_valid[col]),
+          .xpt_col_acc_in(xpt_col_acc_in[col*PORT_W+:PORT_W]),
+          .xpt_col_acc_class(xpt_col_acc_class[col*CLASS_W+:CLASS_W]),
+          .xpt_col_acc_mc(xpt_col_acc_mc[col]),
+          .xpt_col_acc_first(xpt_col_acc_first[col]),
+          .xpt_col_acc_len(xpt_col_acc_len[col*LEN_W+:LEN_W]),
+          .xpt_col_hold_set(xpt_col_hold_set[col]),
+          .xpt_col_hold_in(xpt_col_hold_in[col*PORT_W+:PORT_W]),
+          .xpt_col_hold_class(xpt_col_hold_class[col*CLASS_W+:CLASS_W]),
+          .xpt_col_hold_len(xpt_col_hold_len[col*LEN_W+:LEN_W]),
+          .xpt_col_first_pend(xpt_col_first_pend[col])
       );
-
-      // Keys of the column that rank above each key, a prefix OR from the top
-      wire [GVEC_W-1:0] col_total = xpt_gprefix_cm[(col*RADIX+RADIX-1)*GVEC_W+:GVEC_W];
-      wire [GVEC_W-1:0] col_total_down;
-      wire [GVEC_W-1:0] col_above_down;
-
-      for (bit_index = 0; bit_index < GVEC_W; bit_index = bit_index + 1) begin : g_down
-        assign col_total_down[bit_index] = col_total[GVEC_W-1-bit_index];
-      end
-
-      sxb_bk_prefix #(
-          .COUNT(GVEC_W),
-          .KEY_W(1)
-      ) u_above (
-          .bk_key(col_total_down),
-          .bk_prefix(col_above_down)
-      );
-
-      assign xpt_col_above[col*GVEC_W+GVEC_W-1] = 1'b0;
-      for (bit_index = 0; bit_index < GVEC_W - 1; bit_index = bit_index + 1) begin : g_above
-        assign xpt_col_above[col*GVEC_W+bit_index] = col_above_down[GVEC_W-2-bit_index];
-      end
-
-      // Column slices of the tile signals
-      reg [RADIX-1:0] col_acc_any;
-      reg [RADIX-1:0] col_acc_mc;
-      reg [RADIX-1:0] col_hold;
-      reg [RADIX-1:0] col_gnt_first;
-      reg [RADIX-1:0] col_first_pend;
-      reg [CLASS_W-1:0] col_acc_class;
-      reg [LEN_W-1:0] col_gnt_len;
-      reg [CLASS_W-1:0] col_hold_class;
-      reg [LEN_W-1:0] col_hold_len;
-      integer i;
-      integer c;
-
-      always @* begin
-        col_acc_class = {CLASS_W{1'b0}};
-        col_gnt_len = {LEN_W{1'b0}};
-        col_hold_class = {CLASS_W{1'b0}};
-        col_hold_len = {LEN_W{1'b0}};
-        for (i = 0; i < RADIX; i = i + 1) begin
-          col_acc_mc[i] = |xpt_acc_mc_q[(i*RADIX+col)*2+:2];
-          col_acc_any[i] = xpt_acc_uc_q[i*RADIX+col] || col_acc_mc[i];
-          col_hold[i] = xpt_hold_q[i*RADIX+col];
-          col_gnt_first[i] = xpt_gnt_first[i*RADIX+col];
-          col_first_pend[i] = xpt_first_pend[i*RADIX+col];
-          col_acc_class = col_acc_class | xpt_acc_class[(i*RADIX+col)*CLASS_W+:CLASS_W];
-          col_gnt_len = col_gnt_len | xpt_gnt_len[(i*RADIX+col)*LEN_W+:LEN_W];
-          col_hold_class = col_hold_class | xpt_hold_class[(i*RADIX+col)*CLASS_W+:CLASS_W];
-          col_hold_len = col_hold_len | xpt_hold_len[(i*RADIX+col)*LEN_W+:LEN_W];
-        end
-      end
-
-      // Accept report, the cycle after each accept step
-      wire col_acc_valid = |col_acc_any;
-      assign xpt_col_acc_valid[col] = col_acc_valid;
-      assign xpt_col_acc_in[col*PORT_W+:PORT_W] = encode(col_acc_any);
-      assign xpt_col_acc_class[col*CLASS_W+:CLASS_W] = col_acc_class;
-      assign xpt_col_acc_mc[col] = |col_acc_mc;
-      assign xpt_col_acc_first[col] = col_acc_valid && xpt_col_gnt_first_q[col];
-      assign xpt_col_acc_len[col*LEN_W+:LEN_W] =
-          col_acc_valid ? xpt_col_gnt_len_q[col*LEN_W+:LEN_W] : {LEN_W{1'b0}};
-
-      // Hold won in grant step 1, reported in phase 1
-      assign xpt_col_hold_set[col] = |col_hold;
-      assign xpt_col_hold_in[col*PORT_W+:PORT_W] = encode(col_hold);
-      assign xpt_col_hold_class[col*CLASS_W+:CLASS_W] = col_hold_class;
-      assign xpt_col_hold_len[col*LEN_W+:LEN_W] = col_hold_len;
-
-      assign xpt_col_first_pend[col] = |col_first_pend;
-
-      // The accept of the step before is not in the matched state yet
-      wire col_matched = xpt_col_matched_q[col] || (!xpt_first_grant && col_acc_valid);
-      assign xpt_col_open[col] = xpt_grant_step && xpt_col_en_q[col] && !col_matched;
-
-      // Rooms less the reserve of a first cell granted in the last iteration
-      wire col_last_first = |col_gnt_first;
-      wire [CRED_W-1:0] col_room0 = seq_col_room0[col*CRED_W+:CRED_W];
-      wire [CRED_W-1:0] col_roomn = seq_col_roomn[col*CRED_W+:CRED_W];
-      wire [CRED_W-1:0] col_room0_left = !col_last_first ? col_room0 :
-          ((col_room0 > ROOM_RESERVE) ? col_room0 - ROOM_RESERVE : {CRED_W{1'b0}});
-      wire [CRED_W-1:0] col_roomn_left = !col_last_first ? col_roomn :
-          ((col_roomn > ROOM_RESERVE) ? col_roomn - ROOM_RESERVE : {CRED_W{1'b0}});
-
-      // With one iteration the hold won in grant step 1 is reported in the
-      // snapshot cycle and recorded by the sequencer only at its end. We apply
-      // it here as the sequencer will, so the snapshot of the same round sees it.
-      if (ITERATIONS == 1) begin : g_hold_now
-        localparam SUB_W = (CRED_W > LEN_W) ? CRED_W + 1 : LEN_W + 1;
-        wire col_hold_new = xpt_col_hold_set[col] && !seq_col_hold_valid[col];
-        wire [SUB_W-1:0] col_held_all = col_hold_new ? {{(SUB_W - LEN_W) {1'b0}}, col_hold_len} :
-            {SUB_W{1'b0}};
-        wire [SUB_W-1:0] col_held_top = (col_hold_class == {CLASS_W{1'b0}}) ? col_held_all :
-            {SUB_W{1'b0}};
-        wire [SUB_W-1:0] col_room0_calc = {{(SUB_W - CRED_W) {1'b0}}, col_room0_left} - col_held_top;
-        wire [SUB_W-1:0] col_roomn_calc = {{(SUB_W - CRED_W) {1'b0}}, col_roomn_left} - col_held_all;
-
-        assign xpt_col_room0_adj[col*CRED_W+:CRED_W] =
-            col_room0_calc[SUB_W-1] ? {CRED_W{1'b0}} : col_room0_calc[CRED_W-1:0];
-        assign xpt_col_roomn_adj[col*CRED_W+:CRED_W] =
-            col_roomn_calc[SUB_W-1] ? {CRED_W{1'b0}} : col_roomn_calc[CRED_W-1:0];
-        assign xpt_col_hold_valid_snap[col] = seq_col_hold_valid[col] || col_hold_new;
-        assign xpt_col_hold_mc_snap[col] = seq_col_hold_mc[col] && !col_hold_new;
-        assign xpt_col_hold_in_snap[col*PORT_W+:PORT_W] = col_hold_new ?
-            xpt_col_hold_in[col*PORT_W+:PORT_W] : seq_col_hold_in[col*PORT_W+:PORT_W];
-        assign xpt_col_hold_class_snap[col*CLASS_W+:CLASS_W] = col_hold_new ?
-            col_hold_class : seq_col_hold_class[col*CLASS_W+:CLASS_W];
-      end else begin : g_hold_before
-        assign xpt_col_room0_adj[col*CRED_W+:CRED_W] = col_room0_left;
-        assign xpt_col_roomn_adj[col*CRED_W+:CRED_W] = col_roomn_left;
-        assign xpt_col_hold_valid_snap[col] = seq_col_hold_valid[col];
-        assign xpt_col_hold_mc_snap[col] = seq_col_hold_mc[col];
-        assign xpt_col_hold_in_snap[col*PORT_W+:PORT_W] = seq_col_hold_in[col*PORT_W+:PORT_W];
-        assign xpt_col_hold_class_snap[col*CLASS_W+:CLASS_W] =
-            seq_col_hold_class[col*CLASS_W+:CLASS_W];
-      end
-
-      assign xpt_col_flush[col] = seq_flush_valid && (seq_flush_port == col);
-      assign xpt_col_upd_valid[col] = xpt_first_report && col_acc_valid;
-
-      always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          xpt_col_rank_q[col*NC*CLASS_W+:NC*CLASS_W] <= {NC * CLASS_W{1'b0}};
-          xpt_col_en_q[col] <= 1'b0;
-          xpt_col_matched_q[col] <= 1'b0;
-          xpt_col_gnt_first_q[col] <= 1'b0;
-          xpt_col_gnt_len_q[col*LEN_W+:LEN_W] <= {LEN_W{1'b0}};
-          xpt_col_turn_uc_q[col*NC+:NC] <= {NC{1'b0}};
-        end else begin
-          if (xpt_snap) begin
-            xpt_col_rank_q[col*NC*CLASS_W+:NC*CLASS_W] <= seq_col_rank[col*NC*CLASS_W+:NC*CLASS_W];
-            xpt_col_en_q[col] <= seq_col_en[col];
-          end
-          if (xpt_snap) xpt_col_matched_q[col] <= 1'b0;
-          else if (xpt_grant_step) xpt_col_matched_q[col] <= col_matched;
-          if (xpt_accept_step) begin
-            xpt_col_gnt_first_q[col] <= col_last_first;
-            xpt_col_gnt_len_q[col*LEN_W+:LEN_W] <= col_gnt_len;
-          end
-          // Cast turn of the class served in iteration 1 moves to the other cast
-          if (xpt_col_upd_valid[col]) begin
-            for (c = 0; c < NC; c = c + 1) begin
-              if (col_acc_class == c[CLASS_W-1:0])
-                xpt_col_turn_uc_q[col*NC+c] <= xpt_col_acc_mc[col];
-            end
-          end
-        end
-      end
     end
   endgenerate
 
   // Rows
   generate
     for (row = 0; row < RADIX; row = row + 1) begin : g_row
-      // Unicast keys held left of each tile; the last element is the row's
-      sxb_bk_prefix #(
-          .COUNT(RADIX),
-          .KEY_W(AVEC_W)
-      ) u_keys (
-          .bk_key(xpt_avec_rm[row*RADIX*AVEC_W+:RADIX*AVEC_W]),
-          .bk_prefix(xpt_aprefix_rm[row*RADIX*AVEC_W+:RADIX*AVEC_W])
+      localparam [PORT_W-1:0] ROW_ID = row;
+
+      sxb_xpt_row #(
+          .RADIX(RADIX),
+          .ROW  (row)
+      ) u_row (
+          .clk(clk),
+          .rst_n(rst_n),
+          .row_first_accept(xpt_first_accept),
+          .row_accept_step(xpt_accept_step),
+          .row_first_report(xpt_first_report),
+          .row_snap(xpt_snap),
+          .tile_avec(xpt_avec_rm[row*RADIX*AVEC_W+:RADIX*AVEC_W]),
+          .row_aprefix(xpt_aprefix_rm[row*RADIX*AVEC_W+:RADIX*AVEC_W]),
+          .row_above(xpt_row_above[row*AVEC_W+:AVEC_W]),
+          .tile_acc_uc_q(xpt_acc_uc_q[row*RADIX+:RADIX]),
+          .tile_acc_mc_q(xpt_acc_mc_q[row*RADIX*2+:RADIX*2]),
+          .tile_acc_class(xpt_acc_class[row*RADIX*CLASS_W+:RADIX*CLASS_W]),
+          .tile_gnt_mc_q(xpt_gnt_mc_q[row*RADIX*2+:RADIX*2]),
+          .tile_mc_res(xpt_mc_res[row*RADIX*2+:RADIX*2]),
+          .tile_mc_res_left(xpt_mc_res_left[row*RADIX*2+:RADIX*2]),
+          .tile_mc_fan(xpt_mc_fan[row*RADIX*2+:RADIX*2]),
+          .tile_mc_fan_next(xpt_mc_fan_next[row*RADIX*2+:RADIX*2]),
+          .col_gnt_first_q(xpt_col_gnt_first_q),
+          .col_gnt_len_q(xpt_col_gnt_len_q),
+          .seq_row_en(seq_row_en[row]),
+          .seq_adm_valid(seq_adm_valid),
+          .seq_adm_in(seq_adm_in),
+          .seq_adm_lane(seq_adm_lane),
+          .seq_adm_class(seq_adm_class),
+          .seq_adm_len(seq_adm_len),
+          .seq_adm_nonempty(xpt_adm_nonempty),
+          .seq_flush_valid(seq_flush_valid),
+          .seq_flush_port(seq_flush_port),
+          .seq_reinit(seq_reinit[row]),
+          .seq_walk_sel(seq_walk_valid && (seq_walk_row == ROW_ID)),
+          .row_en_q(xpt_row_en_q[row]),
+          .row_open_uc(xpt_row_open_uc[row]),
+          .row_open_mc(xpt_row_open_mc[row*2+:2]),
+          .row_take_uc(xpt_row_take_uc[row]),
+          .row_take_mc(xpt_row_take_mc[row*2+:2]),
+          .row_upd_valid(xpt_row_upd_valid[row]),
+          .row_lane_adm(xpt_lane_adm[row*2+:2]),
+          .row_lane_promote(xpt_lane_promote[row*2+:2]),
+          .row_lane_reload(xpt_lane_reload[row*2+:2]),
+          .row_lane_class_q(xpt_lane_class_q[row*CLASS_W+:CLASS_W]),
+          .row_lane_next_class_q(xpt_lane_next_class_q[row*CLASS_W+:CLASS_W]),
+          .row_lane_valid_q(xpt_lane_valid_q[row*2+:2]),
+          .row_lane_next_valid_q(xpt_lane_next_valid_q[row*2+:2]),
+          .row_lane_left_q(xpt_lane_left_q[row*2*LEN_W+:2*LEN_W]),
+          .row_lane_next_len_q(xpt_lane_next_len_q[row*2*LEN_W+:2*LEN_W]),
+          .row_walk_gate(xpt_walk_gate[row*4+:4]),
+          .xpt_row_acc_valid(xpt_row_acc_valid[row]),
+          .xpt_row_acc_mc(xpt_row_acc_mc[row]),
+          .xpt_row_acc_lane(xpt_row_acc_lane[row]),
+          .xpt_row_acc_class(xpt_row_acc_class[row*CLASS_W+:CLASS_W]),
+          .xpt_row_acc_out(xpt_row_acc_out[row*PORT_W+:PORT_W]),
+          .xpt_row_acc_cnt(xpt_row_acc_cnt[row*PORT_CNT_W+:PORT_CNT_W]),
+          .xpt_row_adm_free(xpt_row_adm_free[row*2+:2]),
+          .xpt_row_acc_first(xpt_row_acc_first[row]),
+          .xpt_row_acc_len(xpt_row_acc_len[row*LEN_W+:LEN_W]),
+          .xpt_row_flush_adj(xpt_row_flush_adj[row*6+:6])
       );
-
-      // Unicast keys of the row that rank above each key
-      wire [AVEC_W-1:0] row_total = xpt_aprefix_rm[(row*RADIX+RADIX-1)*AVEC_W+:AVEC_W];
-      assign xpt_row_above[row*AVEC_W+:AVEC_W] = {
-        1'b0, row_total[3], |row_total[3:2], |row_total[3:1]
-      };
-
-      wire [RADIX-1:0] row_gnt_mc0;
-      wire [RADIX-1:0] row_gnt_mc1;
-      wire [RADIX-1:0] row_res0;
-      wire [RADIX-1:0] row_res1;
-      wire [RADIX-1:0] row_res_left0;
-      wire [RADIX-1:0] row_res_left1;
-      wire [RADIX-1:0] row_acc_uc;
-      wire [RADIX-1:0] row_acc_mc0;
-      wire [RADIX-1:0] row_acc_mc1;
-      reg [CLASS_W-1:0] row_acc_class;
-      integer o;
-
-      for (col = 0; col < RADIX; col = col + 1) begin : g_slice
-        assign row_gnt_mc0[col] = xpt_gnt_mc_q[(row*RADIX+col)*2];
-        assign row_gnt_mc1[col] = xpt_gnt_mc_q[(row*RADIX+col)*2+1];
-        assign row_res0[col] = xpt_mc_res[(row*RADIX+col)*2];
-        assign row_res1[col] = xpt_mc_res[(row*RADIX+col)*2+1];
-        assign row_res_left0[col] = xpt_mc_res_left[(row*RADIX+col)*2];
-        assign row_res_left1[col] = xpt_mc_res_left[(row*RADIX+col)*2+1];
-        assign row_acc_mc0[col] = xpt_acc_mc_q[(row*RADIX+col)*2];
-        assign row_acc_mc1[col] = xpt_acc_mc_q[(row*RADIX+col)*2+1];
-      end
-      assign row_acc_uc = xpt_acc_uc_q[row*RADIX+:RADIX];
-
-      always @* begin
-        row_acc_class = {CLASS_W{1'b0}};
-        for (o = 0; o < RADIX; o = o + 1) begin
-          row_acc_class = row_acc_class | xpt_acc_class[(row*RADIX+o)*CLASS_W+:CLASS_W];
-        end
-      end
-
-      // Accept decision: tier, then cast by the tier's turn
-      wire row_total_valid = |row_total;
-      wire row_total_tier0 = |row_total[3:2];
-      wire row_has_mc0 = |row_gnt_mc0;
-      wire row_has_mc1 = |row_gnt_mc1;
-      wire row_uc0 = row_total_valid && row_total_tier0;
-      wire row_tier0 = row_uc0 || row_has_mc0;
-      wire row_has_uc = row_tier0 ? row_uc0 : row_total_valid;
-      wire row_has_mc = row_tier0 ? row_has_mc0 : row_has_mc1;
-      wire row_turn_uc = xpt_row_turn_uc_q[row*2+(row_tier0?0 : 1)];
-      wire [1:0] row_lock = xpt_row_lock_q[row*2+:2];
-      wire row_free = (row_lock == 2'b00);
-      wire row_pick_uc = row_has_uc && (!row_has_mc || row_turn_uc);
-      wire row_pick_mc = row_has_mc && !row_pick_uc;
-
-      assign xpt_row_take_uc[row] = xpt_accept_step && row_free && row_pick_uc;
-      assign xpt_row_take_mc[row*2] = xpt_accept_step &&
-          ((row_free && row_pick_mc && row_tier0) || (row_lock[0] && row_has_mc0));
-      assign xpt_row_take_mc[row*2+1] = xpt_accept_step &&
-          ((row_free && row_pick_mc && !row_tier0) || (row_lock[1] && row_has_mc1));
-
-      assign xpt_row_open_uc[row] = xpt_row_en_q[row] && !xpt_row_matched_q[row] && row_free;
-      assign xpt_row_open_mc[row*2] = xpt_row_en_q[row] && !xpt_row_matched_q[row] && !row_lock[1];
-      assign xpt_row_open_mc[row*2+1] = xpt_row_en_q[row] && !xpt_row_matched_q[row] && !row_lock[0];
-
-      // Accept report, the cycle after each accept step
-      wire row_acc_valid = (|row_acc_uc) || (|row_acc_mc0) || (|row_acc_mc1);
-      assign xpt_row_acc_valid[row] = row_acc_valid;
-      assign xpt_row_acc_mc[row] = (|row_acc_mc0) || (|row_acc_mc1);
-      assign xpt_row_acc_lane[row] = |row_acc_mc1;
-      assign xpt_row_acc_class[row*CLASS_W+:CLASS_W] = row_acc_class;
-      assign xpt_row_acc_out[row*PORT_W+:PORT_W] = encode(row_acc_uc);
-      assign xpt_row_acc_cnt[row*PORT_CNT_W+:PORT_CNT_W] = popcount(
-          row_acc_uc | row_acc_mc0 | row_acc_mc1
-      );
-      assign xpt_row_upd_valid[row] = xpt_first_report && (|row_acc_uc);
-
-      // The column of a unicast accept knows whether its grant was a first cell
-      // and the length it reserved
-      wire [RADIX-1:0] row_acc_first = row_acc_uc & xpt_col_gnt_first_q;
-      reg [LEN_W-1:0] row_acc_len;
-      integer len_col;
-
-      always @* begin
-        row_acc_len = {LEN_W{1'b0}};
-        for (len_col = 0; len_col < RADIX; len_col = len_col + 1) begin
-          if (row_acc_first[len_col])
-            row_acc_len = row_acc_len | xpt_col_gnt_len_q[len_col*LEN_W+:LEN_W];
-        end
-      end
-
-      assign xpt_row_acc_first[row] = |row_acc_first;
-      assign xpt_row_acc_len[row*LEN_W+:LEN_W] = row_acc_len;
-
-      always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          xpt_row_en_q[row] <= 1'b0;
-          xpt_row_matched_q[row] <= 1'b0;
-          xpt_row_lock_q[row*2+:2] <= 2'b00;
-          xpt_row_turn_uc_q[row*2+:2] <= 2'b00;
-        end else begin
-          if (xpt_snap) xpt_row_en_q[row] <= seq_row_en[row];
-          if (xpt_snap) begin
-            xpt_row_matched_q[row]   <= 1'b0;
-            xpt_row_lock_q[row*2+:2] <= 2'b00;
-          end else if (xpt_accept_step) begin
-            xpt_row_matched_q[row]   <= xpt_row_matched_q[row] || xpt_row_take_uc[row];
-            xpt_row_lock_q[row*2+:2] <= row_lock | xpt_row_take_mc[row*2+:2];
-          end
-          // Tier turn of iteration 1 moves to the cast not taken
-          if (xpt_first_accept && (row_pick_uc || row_pick_mc)) begin
-            if (row_tier0) xpt_row_turn_uc_q[row*2] <= row_pick_mc;
-            else xpt_row_turn_uc_q[row*2+1] <= row_pick_mc;
-          end
-        end
-      end
-
-      // Multicast lanes
-      genvar lane;
-      for (lane = 0; lane < 2; lane = lane + 1) begin : g_lane
-        localparam integer LN = row * 2 + lane;
-        wire lane_valid = xpt_lane_valid_q[LN];
-        wire [LEN_W-1:0] lane_left = xpt_lane_left_q[LN*LEN_W+:LEN_W];
-        wire lane_next = xpt_lane_next_valid_q[LN];
-        wire lane_res = (lane == 0) ? |row_res0 : |row_res1;
-        wire lane_res_left = (lane == 0) ? |row_res_left0 : |row_res_left1;
-        wire lane_acc = xpt_row_take_mc[LN];
-        wire lane_adm = seq_adm_valid && (seq_adm_in == row) && (seq_adm_lane == lane);
-
-        // Cell done when the residue after this step's accept is empty
-        wire lane_done = lane_valid && !(lane_acc ? lane_res_left : lane_res);
-        wire lane_end = !lane_valid || xpt_lane_empty[LN] || (lane_done && (lane_left <= 1));
-
-        assign xpt_lane_reload[LN] = xpt_snap && lane_done && (lane_left > 1) && !xpt_lane_empty[LN];
-        assign xpt_lane_promote[LN] = xpt_snap && lane_end && lane_next;
-        assign xpt_lane_adm[LN] = lane_adm && xpt_adm_nonempty;
-        assign xpt_row_adm_free[LN] = !lane_next && !lane_adm;
-
-        always @(posedge clk or negedge rst_n) begin
-          if (!rst_n) begin
-            xpt_lane_valid_q[LN] <= 1'b0;
-            xpt_lane_left_q[LN*LEN_W+:LEN_W] <= {LEN_W{1'b0}};
-            xpt_lane_next_valid_q[LN] <= 1'b0;
-            xpt_lane_next_len_q[LN*LEN_W+:LEN_W] <= {LEN_W{1'b0}};
-          end else if (seq_reinit[row]) begin
-            xpt_lane_valid_q[LN] <= 1'b0;
-            xpt_lane_next_valid_q[LN] <= 1'b0;
-          end else begin
-            if (xpt_lane_reload[LN]) begin
-              xpt_lane_left_q[LN*LEN_W+:LEN_W] <= lane_left - 1'b1;
-            end else if (xpt_lane_promote[LN]) begin
-              xpt_lane_valid_q[LN] <= 1'b1;
-              xpt_lane_left_q[LN*LEN_W+:LEN_W] <= xpt_lane_next_len_q[LN*LEN_W+:LEN_W];
-              xpt_lane_next_valid_q[LN] <= 1'b0;
-            end else if (xpt_snap && lane_end) begin
-              xpt_lane_valid_q[LN] <= 1'b0;
-            end
-            if (xpt_lane_adm[LN]) begin
-              xpt_lane_next_valid_q[LN] <= 1'b1;
-              xpt_lane_next_len_q[LN*LEN_W+:LEN_W] <= seq_adm_len;
-            end
-          end
-        end
-      end
-
-      // Lane 0 carries class 0 only
-      always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          xpt_lane_class_q[row*CLASS_W+:CLASS_W] <= {CLASS_W{1'b0}};
-          xpt_lane_next_class_q[row*CLASS_W+:CLASS_W] <= {CLASS_W{1'b0}};
-        end else begin
-          if (xpt_lane_promote[row*2+1])
-            xpt_lane_class_q[row*CLASS_W+:CLASS_W] <= xpt_lane_next_class_q[row*CLASS_W+:CLASS_W];
-          if (xpt_lane_adm[row*2+1]) xpt_lane_next_class_q[row*CLASS_W+:CLASS_W] <= seq_adm_class;
-        end
-      end
     end
   endgenerate
 
-  // Flush reports
-  //
-  // A flush can leave a lane's active packet with no output at all. The lane
-  // then ends it at the next snapshot instead of stepping through its cells.
-  // Output o never took a cell of the active packet while the lane is on its
-  // first cell and o is still in the residue, so we keep a first-cell flag.
-  reg  [RADIX*2-1:0] xpt_lane_first_q;
-  reg  [RADIX*4-1:0] xpt_walk_owed_q;
-  reg  [4*LEN_W-1:0] xpt_walk_len_q;
-  wire [RADIX*4-1:0] xpt_walk_gate;
+  // Walk reports
+  reg [RADIX*4-1:0] xpt_walk_owed_q;
+  reg [4*LEN_W-1:0] xpt_walk_len_q;
 
   generate
-    for (row = 0; row < RADIX; row = row + 1) begin : g_flush_row
-      localparam [PORT_W-1:0] ROW_ID = row;
-      reg [1:0] row_fan;
-      wire [5:0] row_adj;
-      integer o;
-
-      // Bits of the flushed column, empty unless a flush strobe is up
-      reg [1:0] col_res;
-      reg [1:0] col_fan;
-      reg [1:0] col_next;
-
-      always @* begin
-        row_fan  = 2'b00;
-        col_res  = 2'b00;
-        col_fan  = 2'b00;
-        col_next = 2'b00;
-        for (o = 0; o < RADIX; o = o + 1) begin
-          row_fan = row_fan | xpt_mc_fan[(row*RADIX+o)*2+:2];
-          if (seq_flush_valid && (seq_flush_port == o[PORT_W-1:0])) begin
-            col_res  = col_res | xpt_mc_res[(row*RADIX+o)*2+:2];
-            col_fan  = col_fan | xpt_mc_fan[(row*RADIX+o)*2+:2];
-            col_next = col_next | xpt_mc_fan_next[(row*RADIX+o)*2+:2];
-          end
-        end
-      end
-
-      // Per lane, {left, fanout, next packet} to take off the buffer's counts.
-      // With no active packet the admitted one is the buffer's active packet.
-      genvar lane;
-      for (lane = 0; lane < 2; lane = lane + 1) begin : g_adj
-        localparam integer LN = row * 2 + lane;
-        wire active = xpt_lane_valid_q[LN];
-        wire next = xpt_lane_next_valid_q[LN] && col_next[lane];
-        assign xpt_lane_empty[LN] = active && !row_fan[lane];
-        assign row_adj[lane*3+2] = active ? col_res[lane] : next;
-        assign row_adj[lane*3+1] = active ? col_fan[lane] : next;
-        assign row_adj[lane*3] = active && next;
-
-        always @(posedge clk or negedge rst_n) begin
-          if (!rst_n) xpt_lane_first_q[LN] <= 1'b0;
-          else if (seq_reinit[row]) xpt_lane_first_q[LN] <= 1'b0;
-          else if (xpt_lane_promote[LN]) xpt_lane_first_q[LN] <= 1'b1;
-          else if (xpt_lane_reload[LN]) xpt_lane_first_q[LN] <= 1'b0;
-        end
-      end
-
-      assign xpt_row_flush_adj[row*6+:6] = row_adj;
-
-      wire walk_sel = seq_walk_valid && (seq_walk_row == ROW_ID);
-      assign xpt_walk_gate[row*4] = walk_sel && xpt_lane_valid_q[row*2] && xpt_lane_first_q[row*2];
-      assign xpt_walk_gate[row*4+1] = walk_sel && xpt_lane_next_valid_q[row*2];
-      assign xpt_walk_gate[row*4+2] = walk_sel && xpt_lane_valid_q[row*2+1] &&
-          xpt_lane_first_q[row*2+1];
-      assign xpt_walk_gate[row*4+3] = walk_sel && xpt_lane_next_valid_q[row*2+1];
-    end
-
     // Column bus of the selected row: the outputs that hold a reservation of
     // a packet they never took a cell of
     for (col = 0; col < RADIX; col = col + 1) begin : g_walk_col
