@@ -548,8 +548,66 @@ module sxb_xpt_garb_chk #(
     input wire garb_hc_ptr_q,
     input wire [2:0] garb_mc1_pos_q,
     input wire garb_mc1_turn_q,
-    input wire garb_mc1_ptr_q
+    input wire garb_mc1_ptr_q,
+    input wire [2:0] tile_uc_pos,
+    input wire [2:0] tile_hc_pos,
+    input wire row_open_uc,
+    input wire [1:0] row_open_mc,
+    input wire [$clog2(NUM_CLASSES*4):0] garb_uc_key_q,
+    input wire [$clog2(NUM_CLASSES*4):0] garb_mc0_key_q,
+    input wire [$clog2(NUM_CLASSES*4):0] garb_mc1_key_q,
+    input wire [NUM_CLASSES*4-1:0] garb_therm_q
 );
+
+  localparam int VEC_W = NUM_CLASSES * 4;
+
+  // Keys as the grant step would form them from the row's open state and the
+  // tile's requests in the step itself, one bit of VEC_W, best key highest
+  function automatic logic [VEC_W-1:0] key_bit(input bit request, input logic [2:0] pos,
+                                               input bit turn, input bit ptr);
+    key_bit = '0;
+    if (request && pos < NUM_CLASSES) key_bit[(NUM_CLASSES-1-pos)*4+2*turn+ptr] = 1'b1;
+  endfunction
+
+  function automatic logic [VEC_W-1:0] onehot_of(input logic [$clog2(VEC_W):0] key);
+    onehot_of = '0;
+    if (key[$clog2(VEC_W)]) onehot_of[key[$clog2(VEC_W)-1:0]] = 1'b1;
+  endfunction
+
+  function automatic logic [VEC_W-1:0] therm_of(input logic [VEC_W-1:0] onehot);
+    therm_of = '0;
+    for (int k = 0; k < VEC_W; k++)
+    if (onehot[k]) therm_of = therm_of | ((VEC_W'(1) << (k + 1)) - 1);
+  endfunction
+
+  wire [VEC_W-1:0] step_uc = !row_open_uc ? '0 : garb_use_hc_q ? key_bit(
+      1'b1, tile_hc_pos, garb_hc_turn_q, garb_hc_ptr_q
+  ) : key_bit(
+      tile_uc_valid, tile_uc_pos, garb_el_turn_q, garb_el_ptr_q
+  );
+  wire [VEC_W-1:0] step_mc0 = key_bit(
+      tile_mc_req[0] && row_open_mc[0], col_rank[2:0], !col_turn_uc[0], garb_mptr_q[0]
+  );
+  wire [VEC_W-1:0] step_mc1 = key_bit(
+      tile_mc_req[1] && row_open_mc[1], garb_mc1_pos_q, garb_mc1_turn_q, garb_mc1_ptr_q
+  );
+
+  // The keys registered in the cycle before a grant step equal those the
+  // step's own row state and requests give
+  a_keys_registered :
+  assert property (@(posedge clk) disable iff (!rst_n) garb_step |-> (onehot_of(
+      garb_uc_key_q
+  ) == step_uc) && (onehot_of(
+      garb_mc0_key_q
+  ) == step_mc0) && (onehot_of(
+      garb_mc1_key_q
+  ) == step_mc1) && (garb_therm_q == (therm_of(
+      step_uc
+  ) | therm_of(
+      step_mc0
+  ) | therm_of(
+      step_mc1
+  ))));
 
   // The turn, pointer and position copies of an open grant step agree with
   // the column's own registers
@@ -741,7 +799,15 @@ bind sxb_garb sxb_xpt_garb_chk #(
     .garb_hc_ptr_q(garb_hc_ptr_q),
     .garb_mc1_pos_q(garb_mc1_pos_q),
     .garb_mc1_turn_q(garb_mc1_turn_q),
-    .garb_mc1_ptr_q(garb_mc1_ptr_q)
+    .garb_mc1_ptr_q(garb_mc1_ptr_q),
+    .tile_uc_pos(tile_uc_pos),
+    .tile_hc_pos(tile_hc_pos),
+    .row_open_uc(row_open_uc),
+    .row_open_mc(row_open_mc),
+    .garb_uc_key_q(garb_uc_key_q),
+    .garb_mc0_key_q(garb_mc0_key_q),
+    .garb_mc1_key_q(garb_mc1_key_q),
+    .garb_therm_q(garb_therm_q)
 );
 
 bind sxb_aarb sxb_xpt_aarb_chk #(

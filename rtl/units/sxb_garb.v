@@ -1,13 +1,11 @@
 // Grant arbiter slice of one output in one crosspoint tile
 //
 // A request's key is its class position, its cast turn bit and its pointer
-// bit. We send each key to the column as one bit of a vector ordered by key,
-// so the column finds the best key with an OR reduction and the keys held
-// above this tile with a prefix OR, and no key is ever compared. The tile
-// grants when it holds the best key and no earlier tile of the column does.
-// The pointer bits of every class live here as thermometer bits, and the turn
-// and pointer bits of each request are kept beside the snapshot, so a grant
-// step starts from flops.
+// bit, numbered so that a better key is a higher number. We register the keys
+// of the next grant step in the cycle before it, already gated by the row's
+// accept decision, and send the column a thermometer of them (every key at or
+// below the tile's best), so the column's OR says for every key whether a
+// better one exists and its prefix whether an earlier tile holds an equal one.
 module sxb_garb #(
     parameter RADIX = 64,
     parameter NUM_CLASSES = 4
@@ -22,16 +20,18 @@ module sxb_garb #(
     input wire garb_snap,
 
     // Snapshot being taken: the classes chosen with and without the tile's
-    // accept, one-hot, and the lane 1 class after it
+    // accept, one-hot, the lane 1 class after it and the row's new enable
     input wire                     snap_acc,
     input wire [  NUM_CLASSES-1:0] snap_el_base,
     input wire [  NUM_CLASSES-1:0] snap_el_acc,
     input wire [  NUM_CLASSES-1:0] snap_hc_base,
     input wire [  NUM_CLASSES-1:0] snap_hc_acc,
-    input wire                     snap_hc_best,
+    input wire                     snap_hc_best_base,
+    input wire                     snap_hc_best_acc,
     input wire [NUM_CLASSES*3-1:0] snap_rank,
     input wire [              2:0] row_lane_next_class,
     input wire                     row_lane_promote,
+    input wire                     snap_row_en,
 
     // Snapshot of the tile
     input wire       tile_uc_valid,
@@ -40,11 +40,15 @@ module sxb_garb #(
     input wire [2:0] tile_hc_class,
     input wire [2:0] tile_hc_pos,
     input wire [1:0] tile_mc_req,
+    input wire [1:0] tile_mc_res_next,
 
     // Row and column state
     input wire [              2:0] row_lane_class,
     input wire                     row_open_uc,
     input wire [              1:0] row_open_mc,
+    input wire                     row_mc_en,
+    input wire                     row_take_uc,
+    input wire [              1:0] row_take_mc,
     input wire [NUM_CLASSES*3-1:0] col_rank,
     input wire [  NUM_CLASSES-1:0] col_turn_uc,
 
@@ -69,6 +73,7 @@ module sxb_garb #(
   localparam PORT_W = $clog2(RADIX);
   localparam NC = NUM_CLASSES;
   localparam VEC_W = NC * 4;
+  localparam KEY_W = $clog2(VEC_W);
   localparam integer LAST_PORT_I = RADIX - 1;
   localparam [PORT_W-1:0] LAST_PORT = LAST_PORT_I[PORT_W-1:0];
 
@@ -100,19 +105,61 @@ module sxb_garb #(
     end
   endfunction
 
-  // Key as one bit of the ordered vector: position 0 ranks highest, then the
-  // turn bit, then the pointer bit
-  function automatic [VEC_W-1:0] key_bit;
+  // Key number: position 0 ranks highest, then the turn bit, then the
+  // pointer bit. Bit KEY_W says the key is valid.
+  function automatic [KEY_W:0] key_of;
     input request;
     input [2:0] pos;
     input turn;
     input ptr;
     integer idx;
+    /* verilator lint_off UNUSEDSIGNAL */
+    integer value;
+    /* verilator lint_on UNUSEDSIGNAL */
     begin
-      key_bit = {VEC_W{1'b0}};
+      key_of = {(KEY_W + 1) {1'b0}};
       for (idx = 0; idx < NC; idx = idx + 1) begin
-        if (request && (pos == idx[2:0])) key_bit[(NC-1-idx)*4+(turn?2 : 0)+(ptr?1 : 0)] = 1'b1;
+        value = (NC - 1 - idx) * 4 + (turn ? 2 : 0) + (ptr ? 1 : 0);
+        if (request && (pos == idx[2:0])) key_of = {1'b1, value[KEY_W-1:0]};
       end
+    end
+  endfunction
+
+  // Every key at or below a valid key
+  function automatic [VEC_W-1:0] key_therm;
+    input [KEY_W:0] key;
+    integer idx;
+    begin
+      for (idx = 0; idx < VEC_W; idx = idx + 1) begin
+        key_therm[idx] = key[KEY_W] && (idx[KEY_W-1:0] <= key[KEY_W-1:0]);
+      end
+    end
+  endfunction
+
+  function automatic [VEC_W-1:0] key_onehot;
+    input [KEY_W:0] key;
+    integer idx;
+    begin
+      for (idx = 0; idx < VEC_W; idx = idx + 1) begin
+        key_onehot[idx] = key[KEY_W] && (idx[KEY_W-1:0] == key[KEY_W-1:0]);
+      end
+    end
+  endfunction
+
+  // Position, turn and pointer of a one-hot class, as an AND-OR
+  function automatic [KEY_W:0] class_key;
+    input [NC-1:0] onehot;
+    input [NC*3-1:0] ranks;
+    input [NC-1:0] turns;
+    input [NC-1:0] ptrs;
+    integer idx;
+    reg [2:0] pos;
+    begin
+      pos = 3'd0;
+      for (idx = 0; idx < NC; idx = idx + 1) begin
+        if (onehot[idx]) pos = pos | ranks[idx*3+:3];
+      end
+      class_key = key_of(|onehot, pos, |(onehot & turns), |(onehot & ptrs));
     end
   endfunction
 
@@ -134,32 +181,20 @@ module sxb_garb #(
   reg garb_mc1_ptr_q;
   reg garb_use_hc_q;
 
-  // Unicast candidates: the hold candidate takes part in iteration 1 only
-  wire [VEC_W-1:0] garb_el_vec = key_bit(tile_uc_valid, tile_uc_pos, garb_el_turn_q, garb_el_ptr_q);
-  wire [VEC_W-1:0] garb_hc_vec = key_bit(1'b1, tile_hc_pos, garb_hc_turn_q, garb_hc_ptr_q);
-  wire [VEC_W-1:0] garb_uc_vec = !row_open_uc ? {VEC_W{1'b0}} :
-      (garb_use_hc_q ? garb_hc_vec : garb_el_vec);
+  // Keys of the next grant step, gated, and their thermometer
+  reg [KEY_W:0] garb_uc_key_q;
+  reg [KEY_W:0] garb_mc0_key_q;
+  reg [KEY_W:0] garb_mc1_key_q;
+  reg [VEC_W-1:0] garb_therm_q;
 
-  // Multicast candidates, lane 0 is class 0
-  wire garb_mc0_req = tile_mc_req[0] && row_open_mc[0];
-  wire garb_mc1_req = tile_mc_req[1] && row_open_mc[1];
-
-  wire [VEC_W-1:0] garb_mc0_vec = key_bit(
-      garb_mc0_req, col_rank[2:0], !col_turn_uc[0], garb_mptr_q[0]
-  );
-  wire [VEC_W-1:0] garb_mc1_vec = key_bit(
-      garb_mc1_req, garb_mc1_pos_q, garb_mc1_turn_q, garb_mc1_ptr_q
-  );
-
-  // Two candidates of one tile never share a key
-  assign garb_vec = garb_uc_vec | garb_mc0_vec | garb_mc1_vec;
+  assign garb_vec = garb_therm_q;
 
   // First tile of the column with the best key: no better key in the
   // column and none of its own key above it
   wire [VEC_W-1:0] garb_first = ~col_above & ~col_prev;
-  wire garb_win_uc = col_open && (|(garb_uc_vec & garb_first));
-  wire garb_win_mc0 = col_open && (|(garb_mc0_vec & garb_first));
-  wire garb_win_mc1 = col_open && (|(garb_mc1_vec & garb_first));
+  wire garb_win_uc = col_open && (|(key_onehot(garb_uc_key_q) & garb_first));
+  wire garb_win_mc0 = col_open && (|(key_onehot(garb_mc0_key_q) & garb_first));
+  wire garb_win_mc1 = col_open && (|(key_onehot(garb_mc1_key_q) & garb_first));
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -199,6 +234,7 @@ module sxb_garb #(
   wire snap_el_ptr = snap_acc ? (|(garb_gptr_q & snap_el_acc)) : (|(garb_gptr_q & snap_el_base));
   wire snap_hc_turn = snap_acc ? (|(col_turn_uc & snap_hc_acc)) : (|(col_turn_uc & snap_hc_base));
   wire snap_hc_ptr = snap_acc ? (|(garb_gptr_q & snap_hc_acc)) : (|(garb_gptr_q & snap_hc_base));
+  wire snap_hc_best = snap_acc ? snap_hc_best_acc : snap_hc_best_base;
   wire [2:0] snap_mc1_class = row_lane_promote ? row_lane_next_class : row_lane_class;
 
   // An iteration 1 accept after the snapshot (one iteration) moves a turn or
@@ -236,5 +272,103 @@ module sxb_garb #(
       if (garb_first_step) garb_use_hc_q <= 1'b0;
     end
   end
+
+  // Keys of grant step 1 from the snapshot. Both outcomes of the tile's own
+  // accept are formed first, as for the snapshot itself.
+  wire [KEY_W:0] snap_el_key_base = class_key(snap_el_base, snap_rank, col_turn_uc, garb_gptr_q);
+  wire [KEY_W:0] snap_el_key_acc = class_key(snap_el_acc, snap_rank, col_turn_uc, garb_gptr_q);
+  wire [KEY_W:0] snap_hc_key_base = class_key(snap_hc_base, snap_rank, col_turn_uc, garb_gptr_q);
+  wire [KEY_W:0] snap_hc_key_acc = class_key(snap_hc_acc, snap_rank, col_turn_uc, garb_gptr_q);
+  wire [KEY_W:0] snap_uc_key_base = snap_hc_best_base ? snap_hc_key_base : snap_el_key_base;
+  wire [KEY_W:0] snap_uc_key_acc = snap_hc_best_acc ? snap_hc_key_acc : snap_el_key_acc;
+  wire [VEC_W-1:0] snap_uc_therm_base = key_therm(snap_uc_key_base);
+  wire [VEC_W-1:0] snap_uc_therm_acc = key_therm(snap_uc_key_acc);
+
+  wire [KEY_W:0] snap_mc0_key = key_of(
+      1'b1, snap_rank[2:0], !class_bit(col_turn_uc, 3'd0), garb_mptr_q[0]
+  );
+  wire [KEY_W:0] snap_mc1_key_now = key_of(
+      1'b1,
+      class_pos(
+          snap_rank, row_lane_class
+      ),
+      !class_bit(
+          col_turn_uc, row_lane_class
+      ),
+      class_bit(
+          garb_mptr_q, row_lane_class)
+  );
+  wire [KEY_W:0] snap_mc1_key_next = key_of(
+      1'b1,
+      class_pos(
+          snap_rank, row_lane_next_class
+      ),
+      !class_bit(
+          col_turn_uc, row_lane_next_class
+      ),
+      class_bit(
+          garb_mptr_q, row_lane_next_class)
+  );
+  wire [KEY_W:0] snap_mc1_key = row_lane_promote ? snap_mc1_key_next : snap_mc1_key_now;
+  wire [1:0] snap_mc_req = tile_mc_res_next & {2{snap_row_en}};
+
+  wire [KEY_W:0] snap_uc_key = snap_acc ? snap_uc_key_acc : snap_uc_key_base;
+  wire [KEY_W:0] snap_mc0_gated = snap_mc0_key & {(KEY_W + 1) {snap_mc_req[0]}};
+  wire [KEY_W:0] snap_mc1_gated = snap_mc1_key & {(KEY_W + 1) {snap_mc_req[1]}};
+  wire [VEC_W-1:0] snap_therm = (snap_acc ? snap_uc_therm_acc : snap_uc_therm_base) | (key_therm(
+      snap_mc0_key
+  ) & {VEC_W{snap_mc_req[0]}}) | (key_therm(
+      snap_mc1_key
+  ) & {VEC_W{snap_mc_req[1]}});
+
+  // Keys of grant steps 2 to K from the registered requests, gated by the
+  // row's state after this cycle's accept, with a lane still open to the
+  // lane that took. With one iteration the cycles before grant step 1 load
+  // them too, after the turn and pointer copies have followed the report.
+  wire next_open_uc = row_open_uc && !row_take_uc && (row_take_mc == 2'b00);
+  wire next_open_mc0 = row_open_mc[0] && !row_take_uc && !row_take_mc[1];
+  wire next_open_mc1 = row_open_mc[1] && !row_take_uc && !row_take_mc[0];
+  wire [1:0] next_mc_req = tile_mc_res_next & {2{row_mc_en}};
+
+  wire [KEY_W:0] next_el_key = key_of(tile_uc_valid, tile_uc_pos, garb_el_turn_q, garb_el_ptr_q);
+  wire [KEY_W:0] next_hc_key = key_of(1'b1, tile_hc_pos, garb_hc_turn_q, garb_hc_ptr_q);
+  wire [KEY_W:0] next_uc_key = garb_use_hc_q ? next_hc_key : next_el_key;
+  wire [KEY_W:0] next_mc0_key = key_of(1'b1, col_rank[2:0], !col_turn_uc[0], garb_mptr_q[0]);
+  wire [KEY_W:0] next_mc1_key = key_of(1'b1, garb_mc1_pos_q, garb_mc1_turn_q, garb_mc1_ptr_q);
+
+  wire [KEY_W:0] next_uc_gated = next_uc_key & {(KEY_W + 1) {next_open_uc}};
+  wire [KEY_W:0] next_mc0_gated = next_mc0_key & {(KEY_W + 1) {next_open_mc0 && next_mc_req[0]}};
+  wire [KEY_W:0] next_mc1_gated = next_mc1_key & {(KEY_W + 1) {next_open_mc1 && next_mc_req[1]}};
+  wire [VEC_W-1:0] next_therm = key_therm(
+      next_uc_gated
+  ) | key_therm(
+      next_mc0_gated
+  ) | key_therm(
+      next_mc1_gated
+  );
+
+  // Held through the grant step that reads them
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      garb_uc_key_q  <= {(KEY_W + 1) {1'b0}};
+      garb_mc0_key_q <= {(KEY_W + 1) {1'b0}};
+      garb_mc1_key_q <= {(KEY_W + 1) {1'b0}};
+      garb_therm_q   <= {VEC_W{1'b0}};
+    end else if (garb_snap) begin
+      garb_uc_key_q  <= snap_uc_key;
+      garb_mc0_key_q <= snap_mc0_gated;
+      garb_mc1_key_q <= snap_mc1_gated;
+      garb_therm_q   <= snap_therm;
+    end else if (!garb_step) begin
+      garb_uc_key_q  <= next_uc_gated;
+      garb_mc0_key_q <= next_mc0_gated;
+      garb_mc1_key_q <= next_mc1_gated;
+      garb_therm_q   <= next_therm;
+    end
+  end
+
+  // The grant step's own row gating and request bits are read only by the
+  // bound checker, which compares them with the registered keys
+  wire unused_now = &{1'b0, tile_mc_req};
 
 endmodule

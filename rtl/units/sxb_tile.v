@@ -362,7 +362,6 @@ module sxb_tile #(
   wire [CLASS_W+LEN_W-1:0] snap_hc_f = tile_acc_uc ? snap_hc_acc_f : snap_hc_base_f;
   wire snap_uc_first = tile_acc_uc ? (|(snap_acc_first & snap_uc_acc_one)) :
       (|(snap_first & snap_uc_base_one));
-  wire snap_hc_best = tile_acc_uc ? snap_hc_best_acc : snap_hc_best_base;
   wire [NC-1:0] snap_uc_one = tile_acc_uc ? snap_uc_acc_one : snap_uc_base_one;
 
   always @(posedge clk or negedge rst_n) begin
@@ -523,19 +522,25 @@ module sxb_tile #(
       .snap_el_acc(snap_uc_acc_one),
       .snap_hc_base(snap_hc_base_one),
       .snap_hc_acc(snap_hc_acc_one),
-      .snap_hc_best(snap_hc_best),
+      .snap_hc_best_base(snap_hc_best_base),
+      .snap_hc_best_acc(snap_hc_best_acc),
       .snap_rank(col_rank),
       .row_lane_next_class(row_lane_next_class),
       .row_lane_promote(row_lane_promote[1]),
+      .snap_row_en(row_en),
       .tile_uc_valid(tile_uc_valid_q),
       .tile_uc_class(tile_uc_class_q),
       .tile_uc_pos(tile_uc_pos_q),
       .tile_hc_class(tile_hc_class_q),
       .tile_hc_pos(tile_hc_pos_q),
       .tile_mc_req(tile_res_q & {2{row_mc_en}}),
+      .tile_mc_res_next(tile_res_d & {2{!tile_clear}}),
       .row_lane_class(row_lane_class),
       .row_open_uc(row_open_uc),
       .row_open_mc(row_open_mc),
+      .row_mc_en(row_mc_en),
+      .row_take_uc(row_take_uc),
+      .row_take_mc(row_take_mc),
       .col_rank(col_rank_q),
       .col_turn_uc(col_turn_uc),
       .garb_vec(tile_gvec),

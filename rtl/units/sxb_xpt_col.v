@@ -99,7 +99,9 @@ module sxb_xpt_col #(
     end
   endfunction
 
-  // Keys held at or above each tile; the last element is the column's
+  // Key thermometers of the tiles at or above each tile. The last element
+  // holds every key at or below the column's best, so a key better than k
+  // exists when its bit k+1 is set.
   sxb_bk_prefix #(
       .COUNT(RADIX),
       .KEY_W(GVEC_W)
@@ -108,32 +110,7 @@ module sxb_xpt_col #(
       .bk_prefix(col_gprefix)
   );
 
-  // Keys of the column that rank above each key, a prefix OR from the top
-  wire [GVEC_W-1:0] col_total = col_gprefix[(RADIX-1)*GVEC_W+:GVEC_W];
-  wire [GVEC_W-1:0] col_total_down;
-  wire [GVEC_W-1:0] col_above_down;
-
-  genvar bit_index;
-  generate
-    for (bit_index = 0; bit_index < GVEC_W; bit_index = bit_index + 1) begin : g_down
-      assign col_total_down[bit_index] = col_total[GVEC_W-1-bit_index];
-    end
-  endgenerate
-
-  sxb_bk_prefix #(
-      .COUNT(GVEC_W),
-      .KEY_W(1)
-  ) u_above (
-      .bk_key(col_total_down),
-      .bk_prefix(col_above_down)
-  );
-
-  assign col_above[GVEC_W-1] = 1'b0;
-  generate
-    for (bit_index = 0; bit_index < GVEC_W - 1; bit_index = bit_index + 1) begin : g_above
-      assign col_above[bit_index] = col_above_down[GVEC_W-2-bit_index];
-    end
-  endgenerate
+  assign col_above = {1'b0, col_gprefix[(RADIX-1)*GVEC_W+1+:GVEC_W-1]};
 
   // Reports gathered down the column
   reg [RADIX-1:0] col_acc_any;
