@@ -91,52 +91,21 @@ module sxb_xpt #(
   // verilator lint_on UNUSEDPARAM
 
   localparam NC = NUM_CLASSES;
-  localparam integer SNAP_PHASE_I = SNAP_PHASE;
-  localparam [PHASE_W-1:0] PHASE_GRANT1 = 0;
-  localparam [PHASE_W-1:0] PHASE_ACCEPT1 = 1;
-  localparam [PHASE_W-1:0] PHASE_REPORT1 = 2;
-  localparam [PHASE_W-1:0] PHASE_SNAP = SNAP_PHASE_I[PHASE_W-1:0];
   localparam GVEC_W = NC * 4;
   localparam AVEC_W = 4;
   localparam TILES = RADIX * RADIX;
 
-  // Phase decode, registered one cycle ahead so that the steps start from
-  // flops. The reset values decode phase 0, the phase after reset.
-  wire [PHASE_W-1:0] xpt_phase_next = seq_phase + 1'b1;
-  wire xpt_next_in_round;
-
-  generate
-    if (SNAP_PHASE == CELL_BEATS - 1) begin : g_full_round
-      assign xpt_next_in_round = 1'b1;
-    end else begin : g_short_round
-      assign xpt_next_in_round = (xpt_phase_next <= PHASE_SNAP);
-    end
-  endgenerate
-
-  reg xpt_first_grant;
-  reg xpt_grant_step;
-  reg xpt_accept_step;
-  reg xpt_first_accept;
-  reg xpt_first_report;
-  reg xpt_snap;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      xpt_first_grant  <= 1'b1;
-      xpt_grant_step   <= 1'b1;
-      xpt_accept_step  <= 1'b0;
-      xpt_first_accept <= 1'b0;
-      xpt_first_report <= 1'b0;
-      xpt_snap         <= 1'b0;
-    end else begin
-      xpt_first_grant  <= (xpt_phase_next == PHASE_GRANT1);
-      xpt_grant_step   <= !xpt_phase_next[0] && xpt_next_in_round;
-      xpt_accept_step  <= xpt_phase_next[0] && xpt_next_in_round;
-      xpt_first_accept <= (xpt_phase_next == PHASE_ACCEPT1);
-      xpt_first_report <= (xpt_phase_next == PHASE_REPORT1);
-      xpt_snap         <= (xpt_phase_next == PHASE_SNAP);
-    end
-  end
+  // Phase decode of every row and column slice. The copies of row 0 stand
+  // for the array in the bound checker.
+  wire [RADIX-1:0] xpt_row_first_grant;
+  wire [RADIX-1:0] xpt_row_grant_step;
+  wire [RADIX-1:0] xpt_row_accept_step;
+  wire [RADIX-1:0] xpt_row_snap;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire xpt_grant_step = xpt_row_grant_step[0];
+  wire xpt_accept_step = xpt_row_accept_step[0];
+  wire xpt_snap = xpt_row_snap[0];
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Tile signals, column-major (o * RADIX + i) for column logic and
   // row-major (i * RADIX + o) for row logic
@@ -246,10 +215,10 @@ module sxb_xpt #(
             .rst_n(rst_n),
             .tile_row(ROW_ID),
             .tile_col(COL_ID),
-            .tile_grant_step(xpt_grant_step),
-            .tile_first_grant(xpt_first_grant),
-            .tile_accept_step(xpt_accept_step),
-            .tile_snap(xpt_snap),
+            .tile_grant_step(xpt_row_grant_step[row]),
+            .tile_first_grant(xpt_row_first_grant[row]),
+            .tile_accept_step(xpt_row_accept_step[row]),
+            .tile_snap(xpt_row_snap[row]),
             .row_evt_valid(voq_evt_valid[row]),
             .row_evt_enq(voq_evt_enq[row]),
             .row_evt_len(voq_evt_len[row]),
@@ -345,6 +314,7 @@ module sxb_xpt #(
 
       sxb_xpt_col #(
           .RADIX(RADIX),
+          .CELL_BEATS(CELL_BEATS),
           .NUM_CLASSES(NUM_CLASSES),
           .ITERATIONS(ITERATIONS),
           .EGR_CELLS(EGR_CELLS),
@@ -353,11 +323,7 @@ module sxb_xpt #(
           .clk(clk),
           .rst_n(rst_n),
           .col_id(COL_ID),
-          .col_first_grant(xpt_first_grant),
-          .col_grant_step(xpt_grant_step),
-          .col_accept_step(xpt_accept_step),
-          .col_first_report(xpt_first_report),
-          .col_snap(xpt_snap),
+          .seq_phase(seq_phase),
           .tile_gvec(xpt_gvec_cm[col*RADIX*GVEC_W+:RADIX*GVEC_W]),
           .col_gprefix(xpt_gprefix_cm[col*RADIX*GVEC_W+:RADIX*GVEC_W]),
           .col_above(xpt_col_above[col*GVEC_W+:GVEC_W]),
@@ -416,14 +382,17 @@ module sxb_xpt #(
 
       sxb_xpt_row #(
           .RADIX(RADIX),
-          .ROW  (row)
+          .CELL_BEATS(CELL_BEATS),
+          .ITERATIONS(ITERATIONS),
+          .ROW(row)
       ) u_row (
           .clk(clk),
           .rst_n(rst_n),
-          .row_first_accept(xpt_first_accept),
-          .row_accept_step(xpt_accept_step),
-          .row_first_report(xpt_first_report),
-          .row_snap(xpt_snap),
+          .seq_phase(seq_phase),
+          .row_first_grant(xpt_row_first_grant[row]),
+          .row_grant_step(xpt_row_grant_step[row]),
+          .row_accept_step(xpt_row_accept_step[row]),
+          .row_snap(xpt_row_snap[row]),
           .tile_avec(xpt_avec_rm[row*RADIX*AVEC_W+:RADIX*AVEC_W]),
           .row_aprefix(xpt_aprefix_rm[row*RADIX*AVEC_W+:RADIX*AVEC_W]),
           .row_above(xpt_row_above[row*AVEC_W+:AVEC_W]),

@@ -3,6 +3,7 @@
 // reports to the sequencer.
 module sxb_xpt_col #(
     parameter RADIX = 64,
+    parameter CELL_BEATS = 8,
     parameter NUM_CLASSES = 4,
     parameter ITERATIONS = 4,
     parameter EGR_CELLS = 256,
@@ -12,12 +13,7 @@ module sxb_xpt_col #(
     input wire rst_n,
     input wire [$clog2(RADIX)-1:0] col_id,
 
-    // Phase decode
-    input wire col_first_grant,
-    input wire col_grant_step,
-    input wire col_accept_step,
-    input wire col_first_report,
-    input wire col_snap,
+    input wire [$clog2(CELL_BEATS)-1:0] seq_phase,
 
     // Grant keys of the column's tiles and their prefix, tile 0 first
     input  wire [RADIX*NUM_CLASSES*4-1:0] tile_gvec,
@@ -87,6 +83,31 @@ module sxb_xpt_col #(
   localparam GVEC_W = NC * 4;
   localparam integer ROOM_RESERVE_I = MAX_PKT_CELLS;
   localparam [CRED_W-1:0] ROOM_RESERVE = ROOM_RESERVE_I[CRED_W-1:0];
+
+  // Own copy of the phase decode
+  wire col_first_grant;
+  wire col_grant_step;
+  wire col_accept_step;
+  wire col_first_report;
+  wire col_snap;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire col_first_accept;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  sxb_xpt_phase #(
+      .CELL_BEATS(CELL_BEATS),
+      .ITERATIONS(ITERATIONS)
+  ) u_phase (
+      .clk(clk),
+      .rst_n(rst_n),
+      .seq_phase(seq_phase),
+      .phase_first_grant(col_first_grant),
+      .phase_grant_step(col_grant_step),
+      .phase_accept_step(col_accept_step),
+      .phase_first_accept(col_first_accept),
+      .phase_first_report(col_first_report),
+      .phase_snap(col_snap)
+  );
 
   function automatic [PORT_W-1:0] encode;
     input [RADIX-1:0] onehot;

@@ -4,16 +4,19 @@
 // snapshot and take the next admitted packet when the active one ends.
 module sxb_xpt_row #(
     parameter RADIX = 64,
-    parameter ROW   = 0
+    parameter CELL_BEATS = 8,
+    parameter ITERATIONS = 4,
+    parameter ROW = 0
 ) (
     input wire clk,
     input wire rst_n,
 
-    // Phase decode
-    input wire row_first_accept,
-    input wire row_accept_step,
-    input wire row_first_report,
-    input wire row_snap,
+    // Phase decode, the row's own copy, which also drives its tiles
+    input  wire [$clog2(CELL_BEATS)-1:0] seq_phase,
+    output wire                          row_first_grant,
+    output wire                          row_grant_step,
+    output wire                          row_accept_step,
+    output wire                          row_snap,
 
     // Unicast accept keys of the row's tiles and their prefix, tile 0 first
     input  wire [RADIX*4-1:0] tile_avec,
@@ -86,6 +89,24 @@ module sxb_xpt_row #(
   localparam CLASS_W = 3;
   localparam AVEC_W = 4;
   localparam [PORT_W-1:0] ROW_ID = ROW;
+
+  wire row_first_accept;
+  wire row_first_report;
+
+  sxb_xpt_phase #(
+      .CELL_BEATS(CELL_BEATS),
+      .ITERATIONS(ITERATIONS)
+  ) u_phase (
+      .clk(clk),
+      .rst_n(rst_n),
+      .seq_phase(seq_phase),
+      .phase_first_grant(row_first_grant),
+      .phase_grant_step(row_grant_step),
+      .phase_accept_step(row_accept_step),
+      .phase_first_accept(row_first_accept),
+      .phase_first_report(row_first_report),
+      .phase_snap(row_snap)
+  );
 
   function automatic [PORT_W-1:0] encode;
     input [RADIX-1:0] onehot;
