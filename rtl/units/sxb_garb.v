@@ -146,23 +146,6 @@ module sxb_garb #(
     end
   endfunction
 
-  // Position, turn and pointer of a one-hot class, as an AND-OR
-  function automatic [KEY_W:0] class_key;
-    input [NC-1:0] onehot;
-    input [NC*3-1:0] ranks;
-    input [NC-1:0] turns;
-    input [NC-1:0] ptrs;
-    integer idx;
-    reg [2:0] pos;
-    begin
-      pos = 3'd0;
-      for (idx = 0; idx < NC; idx = idx + 1) begin
-        if (onehot[idx]) pos = pos | ranks[idx*3+:3];
-      end
-      class_key = key_of(|onehot, pos, |(onehot & turns), |(onehot & ptrs));
-    end
-  endfunction
-
   // Only class 0's position is read here, the others come with the snapshot
   generate
     if (NC > 1) begin : g_rank_rest
@@ -273,16 +256,53 @@ module sxb_garb #(
     end
   end
 
-  // Keys of grant step 1 from the snapshot. Both outcomes of the tile's own
-  // accept are formed first, as for the snapshot itself.
-  wire [KEY_W:0] snap_el_key_base = class_key(snap_el_base, snap_rank, col_turn_uc, garb_gptr_q);
-  wire [KEY_W:0] snap_el_key_acc = class_key(snap_el_acc, snap_rank, col_turn_uc, garb_gptr_q);
-  wire [KEY_W:0] snap_hc_key_base = class_key(snap_hc_base, snap_rank, col_turn_uc, garb_gptr_q);
-  wire [KEY_W:0] snap_hc_key_acc = class_key(snap_hc_acc, snap_rank, col_turn_uc, garb_gptr_q);
-  wire [KEY_W:0] snap_uc_key_base = snap_hc_best_base ? snap_hc_key_base : snap_el_key_base;
-  wire [KEY_W:0] snap_uc_key_acc = snap_hc_best_acc ? snap_hc_key_acc : snap_el_key_acc;
-  wire [VEC_W-1:0] snap_uc_therm_base = key_therm(snap_uc_key_base);
-  wire [VEC_W-1:0] snap_uc_therm_acc = key_therm(snap_uc_key_acc);
+  // Keys of grant step 1 from the snapshot. The key and thermometer of every
+  // class are formed from the ranks, turns and pointers alone, and the class
+  // one-hots of both outcomes of the tile's own accept only select among
+  // them, to keep the encode off the snapshot's path from the rooms.
+  wire [NC*(KEY_W+1)-1:0] snap_class_key;
+  wire [NC*VEC_W-1:0] snap_class_therm;
+
+  genvar cls;
+  generate
+    for (cls = 0; cls < NC; cls = cls + 1) begin : g_class_key
+      assign snap_class_key[cls*(KEY_W+1)+:KEY_W+1] = key_of(
+          1'b1, snap_rank[cls*3+:3], col_turn_uc[cls], garb_gptr_q[cls]
+      );
+      assign snap_class_therm[cls*VEC_W+:VEC_W] = key_therm(snap_class_key[cls*(KEY_W+1)+:KEY_W+1]);
+    end
+  endgenerate
+
+  function automatic [KEY_W:0] pick_key;
+    input [NC-1:0] onehot;
+    input [NC*(KEY_W+1)-1:0] keys;
+    integer idx;
+    begin
+      pick_key = {(KEY_W + 1) {1'b0}};
+      for (idx = 0; idx < NC; idx = idx + 1) begin
+        if (onehot[idx]) pick_key = pick_key | keys[idx*(KEY_W+1)+:KEY_W+1];
+      end
+    end
+  endfunction
+
+  function automatic [VEC_W-1:0] pick_therm;
+    input [NC-1:0] onehot;
+    input [NC*VEC_W-1:0] therms;
+    integer idx;
+    begin
+      pick_therm = {VEC_W{1'b0}};
+      for (idx = 0; idx < NC; idx = idx + 1) begin
+        if (onehot[idx]) pick_therm = pick_therm | therms[idx*VEC_W+:VEC_W];
+      end
+    end
+  endfunction
+
+  wire [NC-1:0] snap_uc_one_base = snap_hc_best_base ? snap_hc_base : snap_el_base;
+  wire [NC-1:0] snap_uc_one_acc = snap_hc_best_acc ? snap_hc_acc : snap_el_acc;
+  wire [KEY_W:0] snap_uc_key_base = pick_key(snap_uc_one_base, snap_class_key);
+  wire [KEY_W:0] snap_uc_key_acc = pick_key(snap_uc_one_acc, snap_class_key);
+  wire [VEC_W-1:0] snap_uc_therm_base = pick_therm(snap_uc_one_base, snap_class_therm);
+  wire [VEC_W-1:0] snap_uc_therm_acc = pick_therm(snap_uc_one_acc, snap_class_therm);
 
   wire [KEY_W:0] snap_mc0_key = key_of(
       1'b1, snap_rank[2:0], !class_bit(col_turn_uc, 3'd0), garb_mptr_q[0]

@@ -10,7 +10,8 @@ module sxb_tile #(
     parameter RADIX = 64,
     parameter NUM_CLASSES = 4,
     parameter ING_CELLS = 128,
-    parameter EGR_CELLS = 256
+    parameter EGR_CELLS = 256,
+    parameter MAX_PKT_CELLS = 72
 ) (
     input wire clk,
     input wire rst_n,
@@ -38,6 +39,7 @@ module sxb_tile #(
     input wire                           col_en,
     input wire [$clog2(EGR_CELLS+1)-1:0] col_room0,
     input wire [$clog2(EGR_CELLS+1)-1:0] col_roomn,
+    input wire                           col_room_cut,
     input wire                           col_hold_valid,
     input wire                           col_hold_rsv,
     input wire                           col_hold_mc,
@@ -211,6 +213,25 @@ module sxb_tile #(
     end
   endfunction
 
+  // Whether a first cell fits a room, with the room less MAX_PKT_CELLS when
+  // the column granted a first cell in the last iteration. Both compares are
+  // made and the column's flag only selects, so the cut adds no adder to the
+  // path from the rooms.
+  localparam FIT_W = CRED_W + LEN_W;
+  localparam integer ROOM_CUT_I = MAX_PKT_CELLS;
+  localparam [FIT_W-1:0] ROOM_CUT = ROOM_CUT_I[FIT_W-1:0];
+
+  function automatic fits;
+    input [LEN_W-1:0] len;
+    input [CRED_W-1:0] room;
+    input cut;
+    reg [FIT_W-1:0] need;
+    begin
+      need = {{CRED_W{1'b0}}, len} + (cut ? ROOM_CUT : {FIT_W{1'b0}});
+      fits = need <= {{LEN_W{1'b0}}, room};
+    end
+  endfunction
+
   // Snapshot candidates, base and as if the unicast grant were accepted
   reg [NC-1:0] snap_elig;
   reg [NC-1:0] snap_hc;
@@ -260,7 +281,7 @@ module sxb_tile #(
       if (snap_open && (cls_pend != 0) && ((cls_left != 0) || (cls_slot0 != 0))) begin
         if (cls_left != 0) snap_elig[c] = 1'b1;
         else if (cls_own) snap_elig[c] = col_hold_rsv;
-        else if ({{CRED_W{1'b0}}, cls_slot0} <= {{LEN_W{1'b0}}, cls_room}) snap_elig[c] = 1'b1;
+        else if (fits(cls_slot0, cls_room, col_room_cut)) snap_elig[c] = 1'b1;
         else snap_hc[c] = !col_hold_valid;
       end
 
@@ -286,7 +307,7 @@ module sxb_tile #(
     // the next packet of this queue is never taken as its owner
     if (snap_open && acc_more && (acc_cont || (acc_slot0 != 0))) begin
       if (acc_cont) snap_acc_elig = 1'b1;
-      else if ({{CRED_W{1'b0}}, acc_slot0} <= {{LEN_W{1'b0}}, gnt_room}) snap_acc_elig = 1'b1;
+      else if (fits(acc_slot0, gnt_room, col_room_cut)) snap_acc_elig = 1'b1;
       else snap_acc_hc = !col_hold_valid;
     end
   end

@@ -138,20 +138,23 @@ module sxb_xpt #(
   wire [TILES*2-1:0] xpt_mc_fan;
   wire [TILES*2-1:0] xpt_mc_fan_next;
 
-  // Column state, indexed by output. The enables and lane flags are read
-  // only by the bound checker.
+  // Column state, indexed by output. The enables, lane flags and adjusted
+  // rooms are read only by the bound checker.
   /* verilator lint_off UNUSEDSIGNAL */
   wire [RADIX-1:0] xpt_col_en_q;
   wire [RADIX*2-1:0] xpt_lane_valid_q;
   wire [RADIX*2-1:0] xpt_lane_next_valid_q;
+  wire [RADIX*CRED_W-1:0] xpt_col_room0_adj;
+  wire [RADIX*CRED_W-1:0] xpt_col_roomn_adj;
   /* verilator lint_on UNUSEDSIGNAL */
   wire [RADIX*NC*CLASS_W-1:0] xpt_col_rank_q;
   wire [RADIX*NC-1:0] xpt_col_turn_uc_q;
   wire [RADIX-1:0] xpt_col_gnt_first_q;
   wire [RADIX*LEN_W-1:0] xpt_col_gnt_len_q;
   wire [RADIX-1:0] xpt_col_open;
-  wire [RADIX*CRED_W-1:0] xpt_col_room0_adj;
-  wire [RADIX*CRED_W-1:0] xpt_col_roomn_adj;
+  wire [RADIX*CRED_W-1:0] xpt_col_room0_tile;
+  wire [RADIX*CRED_W-1:0] xpt_col_roomn_tile;
+  wire [RADIX-1:0] xpt_col_room_cut;
   wire [RADIX-1:0] xpt_col_hold_valid_snap;
   wire [RADIX-1:0] xpt_col_hold_mc_snap;
   wire [RADIX*PORT_W-1:0] xpt_col_hold_in_snap;
@@ -209,7 +212,8 @@ module sxb_xpt #(
             .RADIX(RADIX),
             .NUM_CLASSES(NUM_CLASSES),
             .ING_CELLS(ING_CELLS),
-            .EGR_CELLS(EGR_CELLS)
+            .EGR_CELLS(EGR_CELLS),
+            .MAX_PKT_CELLS(MAX_PKT_CELLS)
         ) u_tile (
             .clk(clk),
             .rst_n(rst_n),
@@ -227,8 +231,9 @@ module sxb_xpt #(
             .row_evt_cells(voq_evt_cells[row*LEN_W+:LEN_W]),
             .row_en(seq_row_en[row]),
             .col_en(seq_col_en[col]),
-            .col_room0(xpt_col_room0_adj[col*CRED_W+:CRED_W]),
-            .col_roomn(xpt_col_roomn_adj[col*CRED_W+:CRED_W]),
+            .col_room0(xpt_col_room0_tile[col*CRED_W+:CRED_W]),
+            .col_roomn(xpt_col_roomn_tile[col*CRED_W+:CRED_W]),
+            .col_room_cut(xpt_col_room_cut[col]),
             .col_hold_valid(xpt_col_hold_valid_snap[col]),
             .col_hold_rsv(seq_col_hold_rsv[col]),
             .col_hold_mc(xpt_col_hold_mc_snap[col]),
@@ -352,6 +357,9 @@ module sxb_xpt #(
           .col_open(xpt_col_open[col]),
           .col_flush(xpt_col_flush[col]),
           .col_upd_valid(xpt_col_upd_valid[col]),
+          .col_room0_tile(xpt_col_room0_tile[col*CRED_W+:CRED_W]),
+          .col_roomn_tile(xpt_col_roomn_tile[col*CRED_W+:CRED_W]),
+          .col_room_cut(xpt_col_room_cut[col]),
           .col_room0_adj(xpt_col_room0_adj[col*CRED_W+:CRED_W]),
           .col_roomn_adj(xpt_col_roomn_adj[col*CRED_W+:CRED_W]),
           .col_hold_valid_snap(xpt_col_hold_valid_snap[col]),

@@ -50,6 +50,9 @@ module sxb_xpt_col #(
     output wire                             col_open,
     output wire                             col_flush,
     output wire                             col_upd_valid,
+    output wire [$clog2(EGR_CELLS + 1)-1:0] col_room0_tile,
+    output wire [$clog2(EGR_CELLS + 1)-1:0] col_roomn_tile,
+    output wire                             col_room_cut,
     output wire [$clog2(EGR_CELLS + 1)-1:0] col_room0_adj,
     output wire [$clog2(EGR_CELLS + 1)-1:0] col_roomn_adj,
     output wire                             col_hold_valid_snap,
@@ -180,7 +183,9 @@ module sxb_xpt_col #(
   wire col_matched = col_matched_q || (!col_first_grant && col_acc_valid);
   assign col_open = col_grant_step && col_en_q && !col_matched;
 
-  // Rooms less the reserve of a first cell granted in the last iteration
+  // Rooms less the reserve of a first cell granted in the last iteration.
+  // With two iterations or more the tiles get the rooms as they come and
+  // make the cut themselves, and the adjusted rooms go to the checkers only.
   wire col_last_first = |tile_gnt_first;
   wire [CRED_W-1:0] col_room0_left = !col_last_first ? seq_col_room0 :
       ((seq_col_room0 > ROOM_RESERVE) ? seq_col_room0 - ROOM_RESERVE : {CRED_W{1'b0}});
@@ -207,6 +212,9 @@ module sxb_xpt_col #(
       assign col_hold_mc_snap = seq_col_hold_mc && !col_hold_new;
       assign col_hold_in_snap = col_hold_new ? xpt_col_hold_in : seq_col_hold_in;
       assign col_hold_class_snap = col_hold_new ? col_hold_class : seq_col_hold_class;
+      assign col_room0_tile = col_room0_adj;
+      assign col_roomn_tile = col_roomn_adj;
+      assign col_room_cut = 1'b0;
     end else begin : g_hold_before
       assign col_room0_adj = col_room0_left;
       assign col_roomn_adj = col_roomn_left;
@@ -214,6 +222,9 @@ module sxb_xpt_col #(
       assign col_hold_mc_snap = seq_col_hold_mc;
       assign col_hold_in_snap = seq_col_hold_in;
       assign col_hold_class_snap = seq_col_hold_class;
+      assign col_room0_tile = seq_col_room0;
+      assign col_roomn_tile = seq_col_roomn;
+      assign col_room_cut = col_last_first;
     end
   endgenerate
 
