@@ -368,9 +368,12 @@ SYNTH_KEEP_sxb_xpt := sxb_tile
 SYNTH_KEEP_sxb_top := sxb_tile
 SYNTH_MODELS_sxb_top := $(SYNTH_BLOCKS)
 
-# Registers of the grant and accept steps in a tile
+# Registers of the grant and accept steps in a tile, the grant keys loaded
+# for the next grant step and the snapshot
 SYNTH_GROUPS := grant=*u_garb*garb_uc_q*,*u_garb*garb_mc_q*,*u_garb*garb_hold_q* \
-  accept=*u_aarb*aarb_acc_uc_q*,*u_aarb*aarb_acc_mc_q*
+  accept=*u_aarb*aarb_acc_uc_q*,*u_aarb*aarb_acc_mc_q* \
+  keys=*u_garb*garb_therm_q*,*u_garb*garb_uc_key_q*,*u_garb*garb_mc0_key_q*,*u_garb*garb_mc1_key_q* \
+  snapshot=*tile_uc_*,*tile_hc_*,*garb_el_*,*garb_hc_*,*garb_mc1_pos_q*,*garb_mc1_turn_q*,*garb_mc1_ptr_q*,*garb_use_hc_q*
 SYNTH_GROUPS_sxb_tile := $(SYNTH_GROUPS)
 SYNTH_GROUPS_sxb_xpt := $(SYNTH_GROUPS)
 SYNTH_GROUPS_sxb_top := $(SYNTH_GROUPS)
