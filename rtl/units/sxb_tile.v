@@ -215,8 +215,8 @@ module sxb_tile #(
 
   // Whether a first cell fits a room, with the room less MAX_PKT_CELLS when
   // the column granted a first cell in the last iteration. Both compares are
-  // made and the column's flag only selects, so the cut adds no adder to the
-  // path from the rooms.
+  // made and the column's flag only selects, written as an AND-OR because
+  // synthesis would otherwise fold the flag into the adder.
   localparam FIT_W = CRED_W + LEN_W;
   localparam integer ROOM_CUT_I = MAX_PKT_CELLS;
   localparam [FIT_W-1:0] ROOM_CUT = ROOM_CUT_I[FIT_W-1:0];
@@ -225,10 +225,12 @@ module sxb_tile #(
     input [LEN_W-1:0] len;
     input [CRED_W-1:0] room;
     input cut;
-    reg [FIT_W-1:0] need;
+    reg plain;
+    reg reduced;
     begin
-      need = {{CRED_W{1'b0}}, len} + (cut ? ROOM_CUT : {FIT_W{1'b0}});
-      fits = need <= {{LEN_W{1'b0}}, room};
+      plain = {{CRED_W{1'b0}}, len} <= {{LEN_W{1'b0}}, room};
+      reduced = ({{CRED_W{1'b0}}, len} + ROOM_CUT) <= {{LEN_W{1'b0}}, room};
+      fits = (plain && !cut) || (reduced && cut);
     end
   endfunction
 
