@@ -436,11 +436,17 @@ module sxb_xpt_chk #(
     return {&grant_rule_ok, &accept_rule_ok};
   endfunction
 
+  // With one iteration the snapshot in the accept step can end the last
+  // multicast packet, so a round counts as free of multicast only when it was
+  // so in the cycle before as well
+  logic no_multicast_q;
+
   always_ff @(posedge clk) begin
-    offer_hold_q  <= offer_hold;
-    grant_rule_q  <= 1'b1;
-    accept_rule_q <= 1'b1;
-    if (rst_n && no_multicast && (seq_phase == 1 || seq_phase == 2)) begin
+    offer_hold_q   <= offer_hold;
+    grant_rule_q   <= 1'b1;
+    accept_rule_q  <= 1'b1;
+    no_multicast_q <= no_multicast;
+    if (rst_n && no_multicast && no_multicast_q && (seq_phase == 1 || seq_phase == 2)) begin
       logic [1:0] rules;
       rules = check_rules();
       if (seq_phase == 1) grant_rule_q <= rules[1];
