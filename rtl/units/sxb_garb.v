@@ -307,27 +307,17 @@ module sxb_garb #(
   wire [KEY_W:0] snap_mc0_key = key_of(
       1'b1, snap_rank[2:0], !class_bit(col_turn_uc, 3'd0), garb_mptr_q[0]
   );
+  wire [2:0] snap_mc1_pos_now = class_pos(snap_rank, row_lane_class);
+  wire snap_mc1_turn_now = !class_bit(col_turn_uc, row_lane_class);
+  wire snap_mc1_ptr_now = class_bit(garb_mptr_q, row_lane_class);
+  wire [2:0] snap_mc1_pos_next = class_pos(snap_rank, row_lane_next_class);
+  wire snap_mc1_turn_next = !class_bit(col_turn_uc, row_lane_next_class);
+  wire snap_mc1_ptr_next = class_bit(garb_mptr_q, row_lane_next_class);
   wire [KEY_W:0] snap_mc1_key_now = key_of(
-      1'b1,
-      class_pos(
-          snap_rank, row_lane_class
-      ),
-      !class_bit(
-          col_turn_uc, row_lane_class
-      ),
-      class_bit(
-          garb_mptr_q, row_lane_class)
+      1'b1, snap_mc1_pos_now, snap_mc1_turn_now, snap_mc1_ptr_now
   );
   wire [KEY_W:0] snap_mc1_key_next = key_of(
-      1'b1,
-      class_pos(
-          snap_rank, row_lane_next_class
-      ),
-      !class_bit(
-          col_turn_uc, row_lane_next_class
-      ),
-      class_bit(
-          garb_mptr_q, row_lane_next_class)
+      1'b1, snap_mc1_pos_next, snap_mc1_turn_next, snap_mc1_ptr_next
   );
   wire [KEY_W:0] snap_mc1_key = row_lane_promote ? snap_mc1_key_next : snap_mc1_key_now;
   wire [1:0] snap_mc_req = tile_mc_res_next & {2{snap_row_en}};
@@ -335,11 +325,13 @@ module sxb_garb #(
   wire [KEY_W:0] snap_uc_key = snap_acc ? snap_uc_key_acc : snap_uc_key_base;
   wire [KEY_W:0] snap_mc0_gated = snap_mc0_key & {(KEY_W + 1) {snap_mc_req[0]}};
   wire [KEY_W:0] snap_mc1_gated = snap_mc1_key & {(KEY_W + 1) {snap_mc_req[1]}};
-  wire [VEC_W-1:0] snap_therm = (snap_acc ? snap_uc_therm_acc : snap_uc_therm_base) | (key_therm(
-      snap_mc0_key
-  ) & {VEC_W{snap_mc_req[0]}}) | (key_therm(
-      snap_mc1_key
-  ) & {VEC_W{snap_mc_req[1]}});
+  wire [VEC_W-1:0] snap_uc_therm = snap_acc ? snap_uc_therm_acc : snap_uc_therm_base;
+  wire [VEC_W-1:0] snap_mc0_therm = key_therm(snap_mc0_key) & {VEC_W{snap_mc_req[0]}};
+  wire [VEC_W-1:0] snap_mc1_therm_now = key_therm(snap_mc1_key_now);
+  wire [VEC_W-1:0] snap_mc1_therm_next = key_therm(snap_mc1_key_next);
+  wire [VEC_W-1:0] snap_mc1_therm = (row_lane_promote ? snap_mc1_therm_next : snap_mc1_therm_now) &
+      {VEC_W{snap_mc_req[1]}};
+  wire [VEC_W-1:0] snap_therm = snap_uc_therm | snap_mc0_therm | snap_mc1_therm;
 
   // Keys of grant steps 2 to K from the registered requests, gated by the
   // row's state after this cycle's accept, with a lane still open to the
@@ -356,16 +348,16 @@ module sxb_garb #(
   wire [KEY_W:0] next_mc0_key = key_of(1'b1, col_rank[2:0], !col_turn_uc[0], garb_mptr_q[0]);
   wire [KEY_W:0] next_mc1_key = key_of(1'b1, garb_mc1_pos_q, garb_mc1_turn_q, garb_mc1_ptr_q);
 
+  // The late take gates the keys and thermometers only at the end
+  wire next_mc0_on = next_open_mc0 && next_mc_req[0];
+  wire next_mc1_on = next_open_mc1 && next_mc_req[1];
   wire [KEY_W:0] next_uc_gated = next_uc_key & {(KEY_W + 1) {next_open_uc}};
-  wire [KEY_W:0] next_mc0_gated = next_mc0_key & {(KEY_W + 1) {next_open_mc0 && next_mc_req[0]}};
-  wire [KEY_W:0] next_mc1_gated = next_mc1_key & {(KEY_W + 1) {next_open_mc1 && next_mc_req[1]}};
-  wire [VEC_W-1:0] next_therm = key_therm(
-      next_uc_gated
-  ) | key_therm(
-      next_mc0_gated
-  ) | key_therm(
-      next_mc1_gated
-  );
+  wire [KEY_W:0] next_mc0_gated = next_mc0_key & {(KEY_W + 1) {next_mc0_on}};
+  wire [KEY_W:0] next_mc1_gated = next_mc1_key & {(KEY_W + 1) {next_mc1_on}};
+  wire [VEC_W-1:0] next_uc_therm = key_therm(next_uc_key) & {VEC_W{next_open_uc}};
+  wire [VEC_W-1:0] next_mc0_therm = key_therm(next_mc0_key) & {VEC_W{next_mc0_on}};
+  wire [VEC_W-1:0] next_mc1_therm = key_therm(next_mc1_key) & {VEC_W{next_mc1_on}};
+  wire [VEC_W-1:0] next_therm = next_uc_therm | next_mc0_therm | next_mc1_therm;
 
   // Held through the grant step that reads them
   always @(posedge clk or negedge rst_n) begin
