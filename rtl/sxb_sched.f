@@ -2,6 +2,7 @@
 rtl/common/sxb_ram_sp.v
 rtl/common/sxb_secded_enc.v
 rtl/common/sxb_secded_dec.v
+rtl/units/sxb_bk_node.v
 rtl/units/sxb_bk_prefix.v
 rtl/units/sxb_tile.v
 rtl/units/sxb_garb.v

@@ -1,4 +1,5 @@
 +incdir+rtl/include
+rtl/units/sxb_bk_node.v
 rtl/units/sxb_bk_prefix.v
 rtl/units/sxb_garb.v
 rtl/units/sxb_aarb.v
