@@ -191,38 +191,80 @@ slice. In the grant step a request ranks by its class position (0 best),
 then by the cast-turn bit, then by its pointer bit, and the output grants
 the first tile in port order that holds the best key.
 
-No key is ever compared. A request sets one bit of a key vector of
-``4 * NUM_CLASSES`` bits, bit ``4 * (NUM_CLASSES - 1 - position) + 2 * turn
-+ pointer``, so a better key is a higher bit. With four classes, a unicast
-request of position 1 whose turn bit is set and whose pointer bit is clear
-sets bit 10. A tile sends the OR of its requests (at most three, and they
-never share a key). One Brent-Kung prefix OR of these vectors runs along the
-column, ``2 log2 RADIX - 1`` levels of OR gates. Its last element holds
-every key of the column. A short prefix OR of that element from its top bit
-tells, for every key, whether the column holds a better one, and this vector
-is broadcast back to the column. Element ``i-1`` holds the keys of the tiles
-above tile ``i``, so the tile grants when it holds a key with no better key
-in the column and that key's bit is clear in element ``i-1``. A tile adds
-only an AND-OR of the vectors.
+No key is ever compared. We number the keys so that a better key is a
+higher number, ``k = 4 * (NUM_CLASSES - 1 - position) + 2 * turn +
+pointer``, and a tile sends the column a thermometer of ``4 * NUM_CLASSES``
+bits with every bit at or below its best key set (all zeros without a
+request). One Brent-Kung prefix OR of these thermometers runs down the
+column, ``2 log2 RADIX - 1`` levels of OR gates. Its last element has bit
+``k`` set when some tile of the column holds key ``k`` or a better one, so a
+better key than ``k`` exists when bit ``k+1`` is set (never for the top key).
+Element ``i-1`` covers the tiles above tile ``i``. When no better key exists,
+its bit ``k`` says that one of them holds ``k`` itself. A candidate with key
+``k`` is granted when neither bit is set and the column is open.
 
-The accept arbiter does the same along the row with a vector of four bits
-(tier 0 first, then the accept pointer bit) over the unicast grants of the
-row. Multicast accepts need only a row OR of the grants of the chosen lane.
+For example, with four classes a unicast request of position 1 whose turn
+bit is set and whose pointer bit is clear has key 10, and its tile sends
+``0000 0111 1111 1111`` (bit 15 first). If a tile anywhere in the column
+holds key 12 (position 0, both bits clear), the last element has bit 11 set
+and the request loses. If only a tile above holds key 10, element ``i-1``
+has bit 10 set and that tile wins instead. A tile has up to three
+candidates (the unicast or hold candidate, lane 0 and lane 1), which never
+share a key. It sends the OR of their thermometers and tests each candidate
+alone.
 
-Every part of a key is held in flops when a grant step starts. Beside the
-snapshot, the grant slice keeps the turn and pointer bits of the eligible
-request and of the hold candidate, the position, turn and pointer bits of
-the lane 1 request, and whether the hold candidate is offered in grant
-step 1. They are loaded with the snapshot and follow an iteration 1 accept
-reported after it, which happens with ``K = 1``. The grant step then holds
-only the row and column open gating, the column reduction and prefix, and
-the tile's test. The tile also keeps its request's class one-hot, which
-gives the accept slice its tier and the accept paths the class without a
-decoder.
+The keys of a grant step are registered in the tile in the cycle before
+it, each candidate as a key number with a valid bit, together with the
+tile's thermometer. The grant step then holds only the column's tree, the
+tile's test and the column's open gate (enabled and not yet matched, which
+is applied beside the tree, in front of the grant registers). The keys are
+loaded in every cycle outside a grant step:
+
+* In the snapshot cycle, from the snapshot being taken, when grant step 1
+  follows it. We form the key and thermometer of every class from the
+  ranks, turns and pointers, and the class one-hots of both outcomes of the
+  tile's own accept only select among them. Lane 1 takes its class after a
+  promotion in the same cycle, and every lane is gated by its new residue
+  and the row's new enable.
+* In every other cycle, from the registered snapshot, the turn and pointer
+  copies and the lane state, gated by the row's state after the accept of
+  that cycle. The unicast candidate stays only while the row is enabled and
+  took nothing in the round so far. Lane ``L`` stays while the row is
+  enabled, took no unicast cell and is not locked to the other lane, and
+  only for outputs left in its residue after the accept. The row sends its
+  take of each cast with the accept decision, so a matched input's keys
+  leave every column at the edge that ends its accept step. The hold
+  candidate is offered only in grant step 1.
+
+With one iteration the report of an iteration 1 accept comes after the
+snapshot. The cycles between the snapshot and grant step 1 reload the keys
+from the copies, which have followed the report by then. A bound assertion
+(``a_keys_registered``) compares the registered keys in every grant step
+with the keys that the step's own row state, requests and copies give.
+
+Beside the keys the grant slice keeps the turn and pointer bits of the
+eligible request and of the hold candidate, the position, turn and pointer
+bits of the lane 1 request, and whether the hold candidate is offered in
+grant step 1. They are loaded with the snapshot and follow an iteration 1
+accept reported after it. The tile also keeps its request's class one-hot,
+which gives the accept slice its tier and the accept paths the class
+without a decoder.
+
+The accept arbiter does the same along the row with a one-hot vector of
+four bits (tier 0 first, then the accept pointer bit) over the unicast
+grants of the row, a prefix OR and a short prefix of the row's last element.
+Multicast accepts need only a row OR of the grants of the chosen lane. The
+grants are registered, so the accept step starts from flops without any
+gating of its own.
 
 A tile's own unicast accept is known late in the accept step, so the tile
-forms its request-state update and its snapshot for both outcomes first and
-the accept only selects between them.
+forms its request-state update, its snapshot and its grant step 1 keys for
+both outcomes first and the accept only selects between them.
+
+The row and column logic sits in one slice per row (``sxb_xpt_row``) and
+per column (``sxb_xpt_col``). Each slice has its own copy of the phase
+decode (``sxb_xpt_phase``), and a row's copy drives its tiles, so no phase
+register drives more than ``RADIX`` tiles.
 
 Column and row signals
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -240,9 +282,14 @@ seq_col_hold_*      hold valid, reserved, multicast, owner input and class
 seq_col_rank        rank position of each class, 0 best
 =================== ==========================================================
 
-``sxb_xpt`` subtracts ``MAX_PKT_CELLS`` from both rooms itself when the
-column granted a unicast first cell in the last iteration, because it holds
-the grant bits. Per row ``sxb_seq`` sends ``seq_row_en``, and per admission
+When the column granted a unicast first cell in the last iteration, both
+rooms count ``MAX_PKT_CELLS`` less at the snapshot, because that accept is
+not in the credit yet. ``sxb_xpt`` holds the grant bits, so it makes this cut
+itself. With two iterations or more every tile compares a length with the
+room and with the room less ``MAX_PKT_CELLS`` in parallel, and the column's
+flag only selects, so the cut adds no adder behind the rooms. With one
+iteration the column subtracts it from the rooms together with the hold of
+grant step 1. Per row ``sxb_seq`` sends ``seq_row_en``, and per admission
 the input, lane, class, length and fanout (``seq_adm_*``).
 
 ``sxb_xpt`` reports per column, in the cycle after each accept step, the
