@@ -451,35 +451,52 @@ Each grant step and each accept step takes exactly one cycle, and no path is
 declared multicycle. The table gives the worst slack in ps into each group
 of endpoints after synthesis at the ASAP7 slow corner with ``syn/sxb.sdc``
 (1739 ps, 50 ps uncertainty, inputs and outputs at 580 ps), as timed on the
-synthesized netlist. The first figure counts every path and the second only
-the paths that start at a register. A path from a port of ``sxb_xpt``
-starts 580 ps into the cycle, which stands for the sequencer's or the
-buffer's own logic in front of it. The tile alone has its row and column
-signals at ports. ``tools/`` holds the script that reports these groups.
+synthesized netlist. A path from a port of ``sxb_xpt`` starts 580 ps into
+the cycle, which stands for the sequencer's or the buffer's own logic in
+front of it. The tile alone has its row and column signals at ports. The
+groups end at the grant registers, the accept registers, the grant keys
+(loaded in the accept steps and the snapshot) and the other snapshot
+registers. The last row is the worst path that starts and ends at a
+register.
 
-=============== ======================= ======================= =======================
-Endpoints       Array, RADIX 8          Array, RADIX 16         Tile alone, RADIX 64
-=============== ======================= ======================= =======================
-Grant step      +38 / +38               -44 / -44               +739 / +1091
-Accept step     +622 / +622             +581 / +581             +840 / +1060
-Snapshot        -238 / -186             -378 / -197             -7 / -6
-Request state   -120 / +33              -155 / -51              +162 / +443
-=============== ======================= ======================= =======================
+=============== =========== =========== =========== =========== ===========
+Endpoints       Tile        Array 16    Array 16,   Array 64    Array 64,
+                                        nodes kept              nodes kept
+=============== =========== =========== =========== =========== ===========
+Grant step      +815        +365        +816        -274        +588
+Accept step     +726        +350        +446        +440        +418
+Grant keys      -67         -266        -298        -318        -344
+Snapshot        -35         -244        -217        -288        -306
+Register pairs  +28         -153        -209        -274        -209
+=============== =========== =========== =========== =========== ===========
 
-The synthesis run's own estimate of the layout meets the clock in all three
-runs (by 21 ps, 32 ps and 0 ps). Synthesis stops speeding up a path once
-that estimate meets it, and the estimate is more lenient than the netlist
-timing above, which is why negative figures remain. The worst of them is
-the snapshot of the last accept step, from the column's rooms and the
-tile's own granted class through the class choice to the snapshot
-registers.
+The columns come from these runs:
 
-A RADIX 32 array (1.87 million cells) meets the clock by that estimate too,
-by 31 ps, with its latest path in the row report's output count rather than
-in an arbiter. Its netlist timing was stopped for lack of memory. The
-RADIX 64 array has not been synthesized. Compared with RADIX 16, its column
-and row prefix adds four levels of OR gates and its broadcasts reach four
-times as many tiles, while the tile's own logic is the same.
+* Tile: ``make synth-sxb_tile``.
+* Array 16: ``make synth-sxb_xpt SYNTH_PARAMS_sxb_xpt=RADIX=16``.
+* Array 16, nodes kept: the same with
+  ``SYNTH_KEEP_sxb_xpt='sxb_tile sxb_bk_node'``.
+* Array 64: ``make synth-sxb_xpt`` (26 minutes, 6.1 GB), on commit
+  ``a349242``, before the prefix nodes became modules.
+* Array 64, nodes kept: ``make synth-sxb_xpt
+  SYNTH_KEEP_sxb_xpt='sxb_tile sxb_bk_node'`` (26 minutes, 5.9 GB).
+
+The grant step starts at the key registers of the tiles and runs through
+the column's prefix and the tile's test. Synthesis builds the tile once and
+times the array flat, and its own estimate of the layout leaves out the
+paths between kept tiles. It therefore saw the grant step as met and shared
+the prefix nodes into a ripple chain (15 OR gates in series for a column of
+16 tiles, 26 for 64). With every prefix node kept as a module
+(``sxb_bk_node``), the network keeps its ``2 log2 RADIX - 1`` levels. The
+Makefile's keep lists do not name ``sxb_bk_node`` yet, so plain ``make
+synth`` gives the ripple figures.
+
+Every failing path of the key and snapshot groups starts at the column
+rooms (``seq_col_room0``, ``seq_col_roomn``) or, in the tile alone, at the
+column's room cut, and runs through the eligibility test and the class
+choice into the keys and the snapshot. The failing register pairs of the
+arrays with kept nodes run from the tile's granted class (``tile_uc_one_q``)
+through the same class choice for the accepted outcome.
 
 Input side
 ----------
