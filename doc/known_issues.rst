@@ -21,10 +21,20 @@ Targets missed
   group, all from ``make synth``: the accept step meets with 414 ps to
   spare in the array run on commit ``8a1b1d1`` and with 378 ps on the RTL
   as it stands (it missed by 192 ps in the first design). The grant step
-  misses by 424 ps at best, in the array run of the first design. On the
-  RTL of commit ``37b3071`` it misses by 549 ps in the array run, through the column
-  prefix tree from the row's matched state (``xpt_row_en_q``), and by
-  904 ps in the default build. The worst path of the default build is the
+  missed by 549 ps in the array run on commit ``37b3071``, through the
+  column prefix tree from the row's matched state (``xpt_row_en_q``), and by
+  904 ps in the default build. It now starts from key registers in the tile
+  (architecture description, Arbiters). With every prefix node kept as a
+  module, the array at RADIX 64 meets the grant step with 588 ps to spare
+  and the accept step with 418 ps (``make synth-sxb_xpt
+  SYNTH_KEEP_sxb_xpt='sxb_tile sxb_bk_node'``). The Makefile's keep lists
+  do not name ``sxb_bk_node`` yet, and without it synthesis shares the
+  prefix into a ripple chain and the grant step misses by 274 ps. The
+  default build has not been synthesized with this change. The grant keys
+  and the snapshot miss by 344 and 306 ps in that array run, on paths that
+  start at the column rooms (580 ps input delay) and run through the class
+  choice, and the worst path between registers (-209 ps) runs from the
+  tile's granted class through the same choice into the keys. The worst path of the default build is the
   sequencer's admission read (``u_adm.read_class_q``, -946 ps), fed by the
   unbuffered ``phase_q`` broadcast, and the credit update misses by 715 ps.
   The column rooms reach the tile snapshot up to 361 ps late, the ingress
