@@ -59,6 +59,18 @@ Targets missed
   The progress bound of 22 rounds at RADIX 4 is checked only through the
   round rules it rests on. The matching and progress proofs run with one
   class.
+* The grant keys registered in the tile break the k-induction of the
+  scheduler's pointer proofs. ``make formal-sched_pointer`` and
+  ``make formal-sched_mc_pointer`` end in an induction failure at k 4
+  followed by a solver error, where the RTL before the change passes
+  ``sched_pointer`` in 87 s. The induction starts from key registers
+  (``garb_uc_key_q``, ``garb_mc0_key_q``, ``garb_mc1_key_q``,
+  ``garb_therm_q``) that disagree with the snapshot and the row state. The
+  harness needs the relation that the bound assertion ``a_keys_registered``
+  checks in simulation as a helper invariant. After the change
+  ``sched_permutation`` still passes by induction (k 8) and ``sched_match``
+  at depth 15. ``sched_progress`` and the input buffer's proofs were not
+  run.
 * The induction proofs rest on two helper invariants of the harness (flush
   strobes only after a snapshot, and multicast idle where its requests are
   tied off). They are proved with the properties but are not among the
