@@ -10,7 +10,8 @@ module sxb_tile #(
     parameter RADIX = 64,
     parameter NUM_CLASSES = 4,
     parameter ING_CELLS = 128,
-    parameter EGR_CELLS = 256
+    parameter EGR_CELLS = 256,
+    parameter MAX_PKT_CELLS = 72
 ) (
     input wire clk,
     input wire rst_n,
@@ -38,6 +39,7 @@ module sxb_tile #(
     input wire                           col_en,
     input wire [$clog2(EGR_CELLS+1)-1:0] col_room0,
     input wire [$clog2(EGR_CELLS+1)-1:0] col_roomn,
+    input wire                           col_room_cut,
     input wire                           col_hold_valid,
     input wire                           col_hold_rsv,
     input wire                           col_hold_mc,
@@ -211,6 +213,27 @@ module sxb_tile #(
     end
   endfunction
 
+  // Whether a first cell fits a room, with the room less MAX_PKT_CELLS when
+  // the column granted a first cell in the last iteration. Both compares are
+  // made and the column's flag only selects, written as an AND-OR because
+  // synthesis would otherwise fold the flag into the adder.
+  localparam FIT_W = CRED_W + LEN_W;
+  localparam integer ROOM_CUT_I = MAX_PKT_CELLS;
+  localparam [FIT_W-1:0] ROOM_CUT = ROOM_CUT_I[FIT_W-1:0];
+
+  function automatic fits;
+    input [LEN_W-1:0] len;
+    input [CRED_W-1:0] room;
+    input cut;
+    reg plain;
+    reg reduced;
+    begin
+      plain = {{CRED_W{1'b0}}, len} <= {{LEN_W{1'b0}}, room};
+      reduced = ({{CRED_W{1'b0}}, len} + ROOM_CUT) <= {{LEN_W{1'b0}}, room};
+      fits = (plain && !cut) || (reduced && cut);
+    end
+  endfunction
+
   // Snapshot candidates, base and as if the unicast grant were accepted
   reg [NC-1:0] snap_elig;
   reg [NC-1:0] snap_hc;
@@ -260,7 +283,7 @@ module sxb_tile #(
       if (snap_open && (cls_pend != 0) && ((cls_left != 0) || (cls_slot0 != 0))) begin
         if (cls_left != 0) snap_elig[c] = 1'b1;
         else if (cls_own) snap_elig[c] = col_hold_rsv;
-        else if ({{CRED_W{1'b0}}, cls_slot0} <= {{LEN_W{1'b0}}, cls_room}) snap_elig[c] = 1'b1;
+        else if (fits(cls_slot0, cls_room, col_room_cut)) snap_elig[c] = 1'b1;
         else snap_hc[c] = !col_hold_valid;
       end
 
@@ -286,7 +309,7 @@ module sxb_tile #(
     // the next packet of this queue is never taken as its owner
     if (snap_open && acc_more && (acc_cont || (acc_slot0 != 0))) begin
       if (acc_cont) snap_acc_elig = 1'b1;
-      else if ({{CRED_W{1'b0}}, acc_slot0} <= {{LEN_W{1'b0}}, gnt_room}) snap_acc_elig = 1'b1;
+      else if (fits(acc_slot0, gnt_room, col_room_cut)) snap_acc_elig = 1'b1;
       else snap_acc_hc = !col_hold_valid;
     end
   end
@@ -362,7 +385,6 @@ module sxb_tile #(
   wire [CLASS_W+LEN_W-1:0] snap_hc_f = tile_acc_uc ? snap_hc_acc_f : snap_hc_base_f;
   wire snap_uc_first = tile_acc_uc ? (|(snap_acc_first & snap_uc_acc_one)) :
       (|(snap_first & snap_uc_base_one));
-  wire snap_hc_best = tile_acc_uc ? snap_hc_best_acc : snap_hc_best_base;
   wire [NC-1:0] snap_uc_one = tile_acc_uc ? snap_uc_acc_one : snap_uc_base_one;
 
   always @(posedge clk or negedge rst_n) begin
@@ -523,19 +545,25 @@ module sxb_tile #(
       .snap_el_acc(snap_uc_acc_one),
       .snap_hc_base(snap_hc_base_one),
       .snap_hc_acc(snap_hc_acc_one),
-      .snap_hc_best(snap_hc_best),
+      .snap_hc_best_base(snap_hc_best_base),
+      .snap_hc_best_acc(snap_hc_best_acc),
       .snap_rank(col_rank),
       .row_lane_next_class(row_lane_next_class),
       .row_lane_promote(row_lane_promote[1]),
+      .snap_row_en(row_en),
       .tile_uc_valid(tile_uc_valid_q),
       .tile_uc_class(tile_uc_class_q),
       .tile_uc_pos(tile_uc_pos_q),
       .tile_hc_class(tile_hc_class_q),
       .tile_hc_pos(tile_hc_pos_q),
       .tile_mc_req(tile_res_q & {2{row_mc_en}}),
+      .tile_mc_res_next(tile_res_d & {2{!tile_clear}}),
       .row_lane_class(row_lane_class),
       .row_open_uc(row_open_uc),
       .row_open_mc(row_open_mc),
+      .row_mc_en(row_mc_en),
+      .row_take_uc(row_take_uc),
+      .row_take_mc(row_take_mc),
       .col_rank(col_rank_q),
       .col_turn_uc(col_turn_uc),
       .garb_vec(tile_gvec),
