@@ -178,6 +178,110 @@ of the RTL. The last column names the test or run that covers the case.
      - Class-0 first cells and admissions ignore unreserved holds of other
        classes, and MAX_PKT_CELLS of every output is kept for class 0.
      - ``sched_class0_reserve``
+   * - DR-19
+     - Grant keys registered in the tile (later change). With one iteration,
+       input 0 saturates output 0. Its accept in phase 1 is also the
+       snapshot. If the load after that accept step gates the keys with the
+       row's take, grant step 1 of the next round sees no request and the
+       output is matched only every other cell time.
+     - medium
+     - In the snapshot cycle only the snapshot loads the keys. The take
+       gating applies in the other cycles, where the row's matched and lock
+       state start from their reset values after the snapshot.
+     - ``sched_back_to_back`` at 1, 2, 4 and 8 iterations, bound assertion
+       ``a_keys_registered``
+   * - DR-20
+     - With two iterations, input 0 accepts lane 1 of a multicast cell at
+       output 0 in iteration 1 and still has output 1 in the residue. A
+       one-bit "row accepted" gate clears its lane 1 key, and a lock taken
+       before the edge leaves its unicast key in, so output 1 stays idle or
+       output 2 grants an input that must refuse.
+     - medium
+     - The row sends the take of each cast (unicast, lane 0, lane 1). The
+       tile keeps a lane open unless the row took unicast or the other lane,
+       gates the lane with its residue after the accept, and keeps the
+       unicast key only while nothing was taken.
+     - ``sched_r8_random_mc_it2``, ``sched_r8_random_mc``,
+       ``a_keys_registered``
+   * - DR-21
+     - With one iteration, lane 1 promotes a packet of another class in the
+       snapshot cycle, and the iteration 1 accept is reported after the
+       snapshot. Keys that keep the old class position, turn or pointer grant
+       the lane ahead of a unicast request of the same class.
+     - high
+     - The snapshot load takes the lane 1 class after the promotion. The turn
+       and pointer copies follow the report in phase 2, and with one iteration
+       every cycle between the snapshot and grant step 1 loads the keys again
+       from the copies.
+     - ``sched_r8_random_mc_it1``, ``sched_mc_turns_it1``,
+       ``sched_many_to_one_it1``, ``top_dr_iter1_fair_r8``
+   * - DR-22
+     - The column's matched state gates only the end of the grant cycle. If
+       the flag of a first cell granted in the last iteration is taken from
+       the tree before that gate, a matched column lowers its rooms by
+       MAX_PKT_CELLS at the next snapshot.
+     - medium
+     - The gate stays in the tile's own test, in front of the grant
+       registers, so the row, the reports and the room cut all see the gated
+       grant.
+     - ``sched_overcommit_k2``, ``sched_jumbo_hold``, ``a_grant_rule``
+   * - DR-23
+     - A register between the credit and the snapshot hides an admission
+       decided in the cycle before the snapshot. A class 0 jumbo first cell
+       at the same output is then eligible with room for only one of the
+       two, and the credit goes negative.
+     - high
+     - No register is added in that path. The rooms still come from the
+       sequencer's own registers and the column's grant registers, and the
+       cut of MAX_PKT_CELLS is a second compare in the tile.
+     - ``top_dr_jumbo_last2_r8``, ``sched_overcommit``
+   * - DR-24
+     - The planned test of two jumbo first cells accepted at one output in
+       the last two iterations cannot be built, because an output accepts at
+       most once per round.
+     - low
+     - The test of DR-23 takes its place.
+     - ``top_dr_jumbo_last2_r8``
+   * - DR-25
+     - With one iteration, classes 1 and 2 saturate output 0 with weights
+       3:1. The snapshot never sees the class update of a last-iteration
+       accept, so the rank lags a round and the output serves 1,1,1,1,2.
+     - medium
+     - No RTL change. The interface specification states the lag and gives
+       the sequences at one iteration and at two or more.
+     - ``top_dr_wrr_31_it1_r8`` to ``top_dr_wrr_21_it4_r8``
+   * - DR-26
+     - The thermometer encode of the grant step 1 keys lands behind the class
+       choice of the snapshot, which already has the worst slack.
+     - medium
+     - The key and thermometer of every class are formed from the ranks,
+       turns and pointers alone, and the class one-hots of the snapshot only
+       select among them.
+     - ``make synth-sxb_xpt`` (architecture description, Timing)
+   * - DR-27
+     - The top key has no bit above it, and a tile with no request must send
+       nothing. An undefined bit would keep the best key from ever winning.
+     - low
+     - The better-key vector is the column's last element shifted down by one
+       with a zero on top. A tile with no candidate sends zeros, and the
+       element above tile 0 is zero.
+     - ``sched_nc1_mc``, ``sched_nc8_mc``, ``xpt_smoke_nc1``,
+       ``xpt_smoke_nc8``
+   * - DR-28
+     - Registering the row's accept tree does not help the accept step,
+       because the key gating sits after the accept decision.
+     - low
+     - Not done. The accept step keeps its tree as it was.
+     - ``make synth-sxb_xpt`` (accept step)
+   * - DR-29
+     - Three thermometers per tile cost about 393,000 flops at RADIX 64 and
+       eight classes.
+     - low
+     - Each candidate keeps a key number of ``log2(4 * NUM_CLASSES)`` bits
+       and a valid bit, and the tile keeps one thermometer. The suggested
+       two-bit field of the best candidate is not used, because it needs a
+       compare of three keys in the snapshot cycle.
+     - ``make synth-sxb_tile`` (register count)
    * - DR-30
      - An admission's owner test made one cycle before its decision. Lane
        (1,1) released its hold at output 2 and leaves the fields behind.
@@ -351,109 +455,5 @@ of the RTL. The last column names the test or run that covers the case.
        ends, never in it. The unit is idle only from the next cycle.
      - No test aims at this cycle.
 
-   * - DR-19
-     - Grant keys registered in the tile (later change). With one iteration,
-       input 0 saturates output 0. Its accept in phase 1 is also the
-       snapshot. If the load after that accept step gates the keys with the
-       row's take, grant step 1 of the next round sees no request and the
-       output is matched only every other cell time.
-     - medium
-     - In the snapshot cycle only the snapshot loads the keys. The take
-       gating applies in the other cycles, where the row's matched and lock
-       state start from their reset values after the snapshot.
-     - ``sched_back_to_back`` at 1, 2, 4 and 8 iterations, bound assertion
-       ``a_keys_registered``
-   * - DR-20
-     - With two iterations, input 0 accepts lane 1 of a multicast cell at
-       output 0 in iteration 1 and still has output 1 in the residue. A
-       one-bit "row accepted" gate clears its lane 1 key, and a lock taken
-       before the edge leaves its unicast key in, so output 1 stays idle or
-       output 2 grants an input that must refuse.
-     - medium
-     - The row sends the take of each cast (unicast, lane 0, lane 1). The
-       tile keeps a lane open unless the row took unicast or the other lane,
-       gates the lane with its residue after the accept, and keeps the
-       unicast key only while nothing was taken.
-     - ``sched_r8_random_mc_it2``, ``sched_r8_random_mc``,
-       ``a_keys_registered``
-   * - DR-21
-     - With one iteration, lane 1 promotes a packet of another class in the
-       snapshot cycle, and the iteration 1 accept is reported after the
-       snapshot. Keys that keep the old class position, turn or pointer grant
-       the lane ahead of a unicast request of the same class.
-     - high
-     - The snapshot load takes the lane 1 class after the promotion. The turn
-       and pointer copies follow the report in phase 2, and with one iteration
-       every cycle between the snapshot and grant step 1 loads the keys again
-       from the copies.
-     - ``sched_r8_random_mc_it1``, ``sched_mc_turns_it1``,
-       ``sched_many_to_one_it1``, ``top_dr_iter1_fair_r8``
-   * - DR-22
-     - The column's matched state gates only the end of the grant cycle. If
-       the flag of a first cell granted in the last iteration is taken from
-       the tree before that gate, a matched column lowers its rooms by
-       MAX_PKT_CELLS at the next snapshot.
-     - medium
-     - The gate stays in the tile's own test, in front of the grant
-       registers, so the row, the reports and the room cut all see the gated
-       grant.
-     - ``sched_overcommit_k2``, ``sched_jumbo_hold``, ``a_grant_rule``
-   * - DR-23
-     - A register between the credit and the snapshot hides an admission
-       decided in the cycle before the snapshot. A class 0 jumbo first cell
-       at the same output is then eligible with room for only one of the
-       two, and the credit goes negative.
-     - high
-     - No register is added in that path. The rooms still come from the
-       sequencer's own registers and the column's grant registers, and the
-       cut of MAX_PKT_CELLS is a second compare in the tile.
-     - ``top_dr_jumbo_last2_r8``, ``sched_overcommit``
-   * - DR-24
-     - The planned test of two jumbo first cells accepted at one output in
-       the last two iterations cannot be built, because an output accepts at
-       most once per round.
-     - low
-     - The test of DR-23 takes its place.
-     - ``top_dr_jumbo_last2_r8``
-   * - DR-25
-     - With one iteration, classes 1 and 2 saturate output 0 with weights
-       3:1. The snapshot never sees the class update of a last-iteration
-       accept, so the rank lags a round and the output serves 1,1,1,1,2.
-     - medium
-     - No RTL change. The interface specification states the lag and gives
-       the sequences at one iteration and at two or more.
-     - ``top_dr_wrr_31_it1_r8`` to ``top_dr_wrr_21_it4_r8``
-   * - DR-26
-     - The thermometer encode of the grant step 1 keys lands behind the class
-       choice of the snapshot, which already has the worst slack.
-     - medium
-     - The key and thermometer of every class are formed from the ranks,
-       turns and pointers alone, and the class one-hots of the snapshot only
-       select among them.
-     - ``make synth-sxb_xpt`` (architecture description, Timing)
-   * - DR-27
-     - The top key has no bit above it, and a tile with no request must send
-       nothing. An undefined bit would keep the best key from ever winning.
-     - low
-     - The better-key vector is the column's last element shifted down by one
-       with a zero on top. A tile with no candidate sends zeros, and the
-       element above tile 0 is zero.
-     - ``sched_nc1_mc``, ``sched_nc8_mc``, ``xpt_smoke_nc1``,
-       ``xpt_smoke_nc8``
-   * - DR-28
-     - Registering the row's accept tree does not help the accept step,
-       because the key gating sits after the accept decision.
-     - low
-     - Not done. The accept step keeps its tree as it was.
-     - ``make synth-sxb_xpt`` (accept step)
-   * - DR-29
-     - Three thermometers per tile cost about 393,000 flops at RADIX 64 and
-       eight classes.
-     - low
-     - Each candidate keeps a key number of ``log2(4 * NUM_CLASSES)`` bits
-       and a valid bit, and the tile keeps one thermometer. The suggested
-       two-bit field of the best candidate is not used, because it needs a
-       compare of three keys in the snapshot cycle.
-     - ``make synth-sxb_tile`` (register count)
 Not a fault: at CELL_BEATS 16 and DATA_W 64 the zero-load latency is about
 62 cycles. The 56-cycle target applies at the default parameters.
