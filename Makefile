@@ -313,8 +313,10 @@ SYNTH_RUNS := sxb_tile $(SYNTH_BLOCKS) sxb_seq sxb_csr sxb_xpt sxb_top
 SYNTH_FILES_sxb_tile := $(SCHED_F)
 SYNTH_FILES_sxb_xpt := $(SCHED_F)
 SYNTH_PARAMS_sxb_xpt := RADIX=64
-SYNTH_KEEP_sxb_xpt := sxb_tile
-SYNTH_KEEP_sxb_top := sxb_tile
+# Every node of the prefix trees is kept as well. Flattened, synthesis folds
+# the column prefix at RADIX 64 into a chain of 26 OR gates.
+SYNTH_KEEP_sxb_xpt := sxb_tile sxb_bk_node
+SYNTH_KEEP_sxb_top := sxb_tile sxb_bk_node
 SYNTH_MODELS_sxb_top := $(SYNTH_BLOCKS)
 
 # Registers of the grant and accept steps in a tile, the grant keys loaded
