@@ -745,7 +745,8 @@ never more than 4. Fields not listed read as zero.
 ======== ================== ====== ===================================================
 Offset   Name               Access Fields
 ======== ================== ====== ===================================================
-0x0000   ID                 RO     0x58420100
+0x0000   ID                 RO     0x58420100: [31:16] 0x5842 ("XB"), [15:8] major
+                                   release 1, [7:0] minor release 0
 0x0004   CONFIG0            RO     [7:0] RADIX, [11:8] NUM_CLASSES, [15:12] ITERATIONS,
                                    [20:16] CELL_BEATS, [29:24] DATA_W/8
 0x0008   CONFIG1            RO     [9:0] ING_CELLS, [25:16] EGR_CELLS

@@ -42,6 +42,9 @@
 #define SXB_PORT_BIT(p) ((unsigned)(p) % 32u)
 
 #define SXB_ID_VALUE 0x58420100u
+#define SXB_ID_MAGIC(id) (((unsigned)(id) >> 16) & 0xFFFFu)
+#define SXB_ID_MAJOR(id) (((unsigned)(id) >> 8) & 0xFFu)
+#define SXB_ID_MINOR(id) ((unsigned)(id) & 0xFFu)
 
 /* CONFIG0 */
 #define SXB_CONFIG0_RADIX_SHIFT 0u

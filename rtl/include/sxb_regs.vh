@@ -23,7 +23,11 @@ localparam REG_DROP_LOG = 16'h0108;
 localparam REG_STATS_BASE = 16'h1000;
 localparam REG_STATS_STRIDE = 16'h0040;
 
-localparam ID_VALUE = 32'h5842_0100;
+// Block code "XB", release 1.0
+localparam [15:0] ID_CODE = 16'h5842;
+localparam [7:0] ID_MAJOR = 8'd1;
+localparam [7:0] ID_MINOR = 8'd0;
+localparam [31:0] ID_VALUE = {ID_CODE, ID_MAJOR, ID_MINOR};
 
 // CTRL and STATUS bits
 localparam CTRL_APPLY_BIT = 0;
