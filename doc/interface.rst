@@ -379,33 +379,59 @@ leave pointers and turns unchanged.
 Progress bound
 ~~~~~~~~~~~~~~
 
-A unicast VOQ ``(i, o, c)`` is granted by ``o`` in at least one of any
-``B = (RADIX-1) * (RADIX * (RADIX-1) / 2 + 1) + 1`` consecutive rounds whose
-snapshots all see the following:
+A unicast VOQ ``(i, o, c)`` is granted by ``o`` in at least one of any ``B``
+consecutive rounds whose snapshots all see the following:
 
 * the VOQ's request is eligible, and ``i`` and ``o`` are enabled;
 * ``roomn[o]``, reduced as the round sees it, is at least ``MAX_PKT_CELLS``,
   so every first cell at ``o`` is eligible and no hold candidate can win
   there;
-* no multicast lane holds a packet at any input;
-* when ``c`` is not 0, no VOQ of another class requests at any input.
+* when ``c`` is not 0, no input has a class 0 request (a unicast VOQ or a
+  packet on lane 0), and no request of another class than ``c`` reaches
+  ``o`` (a unicast VOQ, or a lane 1 residue of a packet of another class).
 
-``B`` is 22 at RADIX 4, 204 at RADIX 8 and 127,072 at RADIX 64. The grant may
-come in any iteration of the round.
+Holds may stand at any output, multicast lanes may hold packets at any
+input, and classes other than ``c`` may request other outputs. With
+``R = RADIX``, and ``m`` equal to 1 when a multicast lane holds a packet in
+any of the rounds and 0 otherwise,
 
-The bound follows from the pointer rules. In iteration 1, ``o`` grants the
-first requesting input at or after ``gptr[o][c]``, which we call the leader.
-A leader that does not accept ``o`` accepts an output between its accept
-pointer and ``o``, so that pointer moves closer to ``o``, and the leader
-accepts ``o`` within ``RADIX`` rounds. Its accept moves ``gptr[o][c]`` past
-it, closer to ``i``. Before that, a leader can only be displaced by an input
-that becomes eligible nearer the pointer. With ``i`` at distance ``d`` from
-``gptr[o][c]``, the pointer moves at most ``d`` times before ``i`` leads,
-and the stage before a move that takes the pointer to distance ``k`` has at
-most ``k + 1`` leaders. Summing ``(k + 1) * (RADIX-1) + 1`` rounds over
-``k = RADIX-2`` down to 0 gives the ``B - 1`` rounds in which ``i`` can go
-without a grant. The other conditions keep the leader's grants in one tier
-and stop a hold from taking ``o`` in grant step 1.
+``B = (R-1) * ((R-1 + m*R) * R/2 + 1) + m * R * (R+1) + 1``
+
+``B`` is 22 without multicast and 66 with it at RADIX 4, 204 and 500 at
+RADIX 8, and 127,072 and 260,256 at RADIX 64. The grant may come in any
+iteration of the round.
+
+The bound follows from the pointer and turn rules. The class conditions put
+every grant that matters here in one tier, with class ``c`` ranked first at
+``o``, and the room condition keeps a hold from taking ``o`` in grant step 1.
+A hold that stands at ``o`` belongs to a packet whose first cell is then an
+ordinary request, eligible once the hold is reserved.
+
+In iteration 1, ``o`` grants the cast that ``oturn[o][c]`` names when both
+casts request. We call the first unicast requester at or after
+``gptr[o][c]`` the leader. A leader granted by ``o`` that does not accept it
+takes either another unicast grant, from an output between its accept
+pointer and ``o``, so that pointer moves closer to ``o``, or the multicast
+grants of its lane, which turns its own cast turn to unicast. It therefore
+accepts ``o`` within ``R-1 + m*R`` such rounds. That accept moves
+``gptr[o][c]`` past the leader, closer to ``i``, and turns ``oturn[o][c]`` to
+multicast. With ``i`` at distance ``d`` from ``gptr[o][c]``, the pointer
+moves at most ``d`` times before ``i`` leads. A leader can only be displaced
+by an input that becomes eligible nearer the pointer, so the stage before a
+move that takes the pointer to distance ``k`` has at most ``k + 1`` leaders
+and lasts at most ``(k + 1) * (R-1 + m*R) + 1`` rounds.
+
+At the start and after each move, ``oturn[o][c]`` may name multicast. The
+first input at or after ``mptr[o][c]`` with ``o`` in its residue is then
+granted. It declines at most once, by taking unicast, which turns its cast
+turn to multicast, and a nearer input can displace it, so within ``R + 1``
+rounds a multicast accept turns ``oturn[o][c]`` back to unicast. Summing the
+stages over ``k = R-2`` down to 0 and the ``R`` multicast phases gives the
+``B - 1`` rounds in which ``i`` can go without a grant.
+
+A VOQ of class 1 or up that shares ``o`` with requests of other classes of 1
+and up has no bound here. The favored class follows whichever class ``o``
+was last matched in, so a declined grant can move it away from ``c``.
 
 Class weights
 ~~~~~~~~~~~~~
