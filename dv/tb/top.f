@@ -8,6 +8,7 @@ dv/checkers/sxb_seq_chk.sv
 dv/checkers/sxb_voq_chk.sv
 dv/checkers/sxb_xbar_chk.sv
 dv/checkers/sxb_xpt_chk.sv
+dv/checkers/sxb_progress_chk.sv
 +define+SXB_REF_MATCHER
 dv/model/sxb_ref_matcher.sv
 dv/bfm/sxb_axis_source.sv

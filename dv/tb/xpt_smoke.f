@@ -5,4 +5,5 @@ rtl/units/sxb_aarb.v
 rtl/units/sxb_tile.v
 rtl/units/sxb_xpt.v
 dv/checkers/sxb_xpt_chk.sv
+dv/checkers/sxb_progress_chk.sv
 dv/tb/tb_xpt_smoke.sv
