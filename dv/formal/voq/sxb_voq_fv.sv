@@ -27,6 +27,11 @@ module sxb_voq_fv #(
     input wire sq_admit_lane,
     input wire sq_admit_other,
     input wire [1:0] sq_other_in,
+    input wire sq_retire,
+    input wire [1:0] sq_fanout,
+    input wire sq_accept_mc,
+    input wire sq_accept_lane,
+    input wire [1:0] sq_accept_cnt,
 
     // Watched cell, taken during reset
     input wire [3:0] watch_in
@@ -67,6 +72,7 @@ module sxb_voq_fv #(
   localparam [2:0] W_READING = 3'd3;
   localparam [2:0] W_MC_QUEUED = 3'd4;
   localparam [2:0] W_RETURNING = 3'd5;
+  localparam [2:0] W_LANE = 3'd6;
 
   // Reset in the first cycle only
   reg started_q = 1'b0;
@@ -140,13 +146,19 @@ module sxb_voq_fv #(
   reg [PORT_W-1:0] seq_adm_in;
   reg seq_adm_lane;
   reg seq_adm_retire;
+  reg [PORT_CNT_W-1:0] seq_adm_cnt;
+  reg [LEN_W-1:0] seq_adm_len;
   reg seq_deq_valid;
+  reg seq_deq_mc;
+  reg [PORT_CNT_W-1:0] seq_deq_cnt;
+  reg xpt_row_acc_mc;
   reg [2:0] seq_deq_class;
   reg [PORT_W-1:0] seq_deq_out;
   reg xpt_row_acc_valid;
   reg xpt_row_acc_first;
   reg [PORT_W-1:0] xpt_row_acc_out;
   reg [2:0] xpt_row_acc_class;
+  reg [8:0] xpt_row_acc_len;
   reg seq_reinit;
   reg seq_flush_valid;
   reg [PORT_W-1:0] seq_flush_port;
@@ -200,18 +212,20 @@ module sxb_voq_fv #(
       .seq_adm_valid(seq_adm_valid),
       .seq_adm_in(seq_adm_in),
       .seq_adm_lane(seq_adm_lane),
-      .seq_adm_cnt({PORT_CNT_W{1'b0}}),
+      .seq_adm_cnt(seq_adm_cnt),
+      .seq_adm_len(seq_adm_len),
       .seq_adm_retire(seq_adm_retire),
       .seq_deq_valid(seq_deq_valid),
-      .seq_deq_mc(1'b0),
+      .seq_deq_mc(seq_deq_mc),
       .seq_deq_class(seq_deq_class),
       .seq_deq_out(seq_deq_out),
-      .seq_deq_cnt({PORT_CNT_W{1'b0}}),
+      .seq_deq_cnt(seq_deq_cnt),
       .xpt_row_acc_valid(xpt_row_acc_valid),
-      .xpt_row_acc_mc(1'b0),
+      .xpt_row_acc_mc(xpt_row_acc_mc),
       .xpt_row_acc_first(xpt_row_acc_first),
       .xpt_row_acc_out(xpt_row_acc_out),
       .xpt_row_acc_class(xpt_row_acc_class),
+      .xpt_row_acc_len(xpt_row_acc_len),
       .voq_xb_valid(voq_xb_valid),
       .voq_xb_sop(voq_xb_sop),
       .voq_xb_data(voq_xb_data),
@@ -393,8 +407,12 @@ module sxb_voq_fv #(
   reg round_acc_q;
   reg round_first_q;
   reg [VOQ_W-1:0] round_voq_q;
+  reg round_mc_q;
+  reg round_lane_q;
+  reg [PORT_CNT_W-1:0] round_cnt_q;
   reg deq_first_q;
   reg [VOQ_W-1:0] deq_voq_q;
+  reg deq_lane_q;
 
   wire [VOQ_W-1:0] acc_voq = sq_accept_voq;
   wire [PORT_W-1:0] acc_out = acc_voq[VOQ_W-1:1];
@@ -402,8 +420,27 @@ module sxb_voq_fv #(
   wire acc_first = (tile_left_q[acc_voq] == {GHOST_W{1'b0}});
   wire acc_ready = (tile_pend_q[acc_voq] != {GHOST_W{1'b0}}) &&
       (!acc_first || (tile_slots_q[acc_voq] != 2'd0));
-  wire accept_now = sq_accept && accept_phase && !round_acc_q && port_en_q[acc_out] && !drain_q &&
-      acc_ready && !reinit_now;
+  wire mc_pick = sq_accept_mc && (MULTICAST != 0);
+  wire accept_now = sq_accept && !mc_pick && accept_phase && !round_acc_q && port_en_q[acc_out] &&
+      !drain_q && acc_ready && !reinit_now;
+
+  // Multicast lanes as the sequencer sees them: the active packet with its
+  // cells left, the residue count of its current cell and its fanout, and at
+  // most one admitted packet behind it. One accept per round takes 1 to 4
+  // outputs of the current cell's residue. A flush leaves the fanouts alone,
+  // as for an output in no group.
+  reg [1:0] lane_act_q;
+  reg [GHOST_W-1:0] lane_cells_q[0:1];
+  reg [PORT_CNT_W-1:0] lane_res_q[0:1];
+  reg [PORT_CNT_W-1:0] lane_fan_q[0:1];
+  reg [1:0] lane_next_q;
+  reg [GHOST_W-1:0] lane_next_cells_q[0:1];
+  reg [PORT_CNT_W-1:0] lane_next_fan_q[0:1];
+
+  wire [PORT_CNT_W-1:0] mc_cnt = {{(PORT_CNT_W - 2) {1'b0}}, sq_accept_cnt} + 1'b1;
+  wire accept_mc_now = sq_accept && mc_pick && accept_phase && !round_acc_q && !drain_q &&
+      !reinit_now && lane_act_q[sq_accept_lane] && (mc_cnt <= lane_res_q[sq_accept_lane]);
+  wire accept_any = accept_now || accept_mc_now;
   wire [VOQ_W-1:0] evt_voq = {voq_evt_out, voq_evt_class[0]};
 
   wire [GHOST_W-1:0] evt_cells = voq_evt_cells[GHOST_W-1:0];
@@ -438,20 +475,30 @@ module sxb_voq_fv #(
       round_acc_q <= 1'b0;
       round_first_q <= 1'b0;
       round_voq_q <= {VOQ_W{1'b0}};
+      round_mc_q <= 1'b0;
+      round_lane_q <= 1'b0;
+      round_cnt_q <= {PORT_CNT_W{1'b0}};
       seq_deq_valid <= 1'b0;
       deq_first_q <= 1'b0;
       deq_voq_q <= {VOQ_W{1'b0}};
+      seq_deq_mc <= 1'b0;
+      deq_lane_q <= 1'b0;
+      seq_deq_cnt <= {PORT_CNT_W{1'b0}};
       xpt_row_acc_valid <= 1'b0;
+      xpt_row_acc_mc <= 1'b0;
       xpt_row_acc_first <= 1'b0;
       xpt_row_acc_out <= {PORT_W{1'b0}};
       xpt_row_acc_class <= 3'd0;
+      xpt_row_acc_len <= 9'd0;
       quiet_q <= QUIET_CYCLES;
     end else begin
       // Row events and the accept, reported a cycle later
-      xpt_row_acc_valid <= accept_now;
+      xpt_row_acc_valid <= accept_any;
+      xpt_row_acc_mc <= accept_mc_now;
       xpt_row_acc_first <= accept_now && acc_first;
-      xpt_row_acc_out   <= acc_out;
-      xpt_row_acc_class <= {2'b00, acc_voq[0]};
+      xpt_row_acc_out <= acc_out;
+      xpt_row_acc_class <= accept_mc_now ? {2'b00, sq_accept_lane} : {2'b00, acc_voq[0]};
+      xpt_row_acc_len <= {{(9 - GHOST_W) {1'b0}}, tile_len0_q[acc_voq]};
       for (v = 0; v < NUM_VOQ; v = v + 1) begin
         tile_pend_q[v] <= tile_pend_q[v] + (evt_enq_at[v] ? evt_cells : GHOST_ZERO) -
             (acc_at[v] ? GHOST_ONE : GHOST_ZERO);
@@ -462,10 +509,13 @@ module sxb_voq_fv #(
         tile_len0_q[v] <= (evt_len_at[v] && (slots_popped[v] == 2'd0)) ? evt_cells : len0_popped[v];
         if (evt_len_at[v] && (slots_popped[v] == 2'd1)) tile_len1_q[v] <= evt_cells;
       end
-      if (accept_now) begin
+      if (accept_any) begin
         round_acc_q   <= 1'b1;
-        round_first_q <= acc_first;
+        round_first_q <= accept_now && acc_first;
         round_voq_q   <= acc_voq;
+        round_mc_q    <= accept_mc_now;
+        round_lane_q  <= sq_accept_lane;
+        round_cnt_q   <= mc_cnt;
       end
 
       // Matching handed over at the end of phase 0, held for a cell time
@@ -473,10 +523,13 @@ module sxb_voq_fv #(
         seq_deq_valid <= round_acc_q;
         deq_first_q <= round_first_q;
         deq_voq_q <= round_voq_q;
+        seq_deq_mc <= round_acc_q && round_mc_q;
+        deq_lane_q <= round_lane_q;
+        seq_deq_cnt <= round_cnt_q;
         round_acc_q <= 1'b0;
       end
 
-      if (accept_now) quiet_q <= {GHOST_W{1'b0}};
+      if (accept_any) quiet_q <= {GHOST_W{1'b0}};
       else if (quiet_q < QUIET_CYCLES) quiet_q <= quiet_q + 1'b1;
 
       // A flush forgets the output's requests, a reinitialization the row's
@@ -492,26 +545,87 @@ module sxb_voq_fv #(
 
   always @(*) begin
     seq_deq_out   = deq_voq_q[VOQ_W-1:1];
-    seq_deq_class = {2'b00, deq_voq_q[0]};
+    seq_deq_class = {2'b00, seq_deq_mc ? deq_lane_q : deq_voq_q[0]};
   end
 
   // ------------------------------------------------------------------
-  // Multicast admissions: ours retire the packet, others only pass by
+  // Multicast admissions: ours retire the packet or give it a fanout of 1
+  // to 4 outputs, others only pass by
   // ------------------------------------------------------------------
 
   reg [1:0] adm_req_q;
-  wire admit_ours = sq_admit && adm_req_q[sq_admit_lane] && (MULTICAST != 0);
+  wire admit_ours = sq_admit && adm_req_q[sq_admit_lane] && (MULTICAST != 0) &&
+      (sq_retire || !lane_next_q[sq_admit_lane]);
+  wire admit_keep = admit_ours && !sq_retire;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) adm_req_q <= 2'b00;
-    else adm_req_q <= voq_adm_req;
+    else adm_req_q <= reinit_now ? 2'b00 : voq_adm_req;
   end
 
   always @(*) begin
     seq_adm_valid = admit_ours || (sq_admit_other && (sq_other_in != 2'd0));
     seq_adm_in = admit_ours ? 2'd0 : sq_other_in;
     seq_adm_lane = sq_admit_lane;
-    seq_adm_retire = 1'b1;
+    seq_adm_retire = !admit_keep;
+    seq_adm_cnt = {{(PORT_CNT_W - 2) {1'b0}}, sq_fanout} + 1'b1;
+    seq_adm_len = sq_admit_lane ? voq_adm_len[17:9] : voq_adm_len[8:0];
+  end
+
+  // Sequencer's lanes: an accept that empties the residue ends the cell, and
+  // the last cell hands the lane to the admitted packet behind it
+  integer ln;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lane_act_q  <= 2'b00;
+      lane_next_q <= 2'b00;
+      for (ln = 0; ln < 2; ln = ln + 1) begin
+        lane_cells_q[ln] <= {GHOST_W{1'b0}};
+        lane_res_q[ln] <= {PORT_CNT_W{1'b0}};
+        lane_fan_q[ln] <= {PORT_CNT_W{1'b0}};
+        lane_next_cells_q[ln] <= {GHOST_W{1'b0}};
+        lane_next_fan_q[ln] <= {PORT_CNT_W{1'b0}};
+      end
+    end else if (reinit_now) begin
+      lane_act_q  <= 2'b00;
+      lane_next_q <= 2'b00;
+    end else begin
+      for (ln = 0; ln < 2; ln = ln + 1) begin
+        reg act;
+        reg next;
+        act  = lane_act_q[ln];
+        next = lane_next_q[ln];
+        if (accept_mc_now && (sq_accept_lane == ln)) begin
+          if (lane_res_q[ln] != mc_cnt) begin
+            lane_res_q[ln] <= lane_res_q[ln] - mc_cnt;
+          end else if (lane_cells_q[ln] != GHOST_ONE) begin
+            lane_cells_q[ln] <= lane_cells_q[ln] - 1'b1;
+            lane_res_q[ln]   <= lane_fan_q[ln];
+          end else if (next) begin
+            lane_cells_q[ln] <= lane_next_cells_q[ln];
+            lane_res_q[ln]   <= lane_next_fan_q[ln];
+            lane_fan_q[ln]   <= lane_next_fan_q[ln];
+            next = 1'b0;
+          end else begin
+            act = 1'b0;
+          end
+        end
+        if (admit_keep && (sq_admit_lane == ln)) begin
+          if (!act) begin
+            act = 1'b1;
+            lane_cells_q[ln] <= seq_adm_len[GHOST_W-1:0];
+            lane_res_q[ln]   <= seq_adm_cnt;
+            lane_fan_q[ln]   <= seq_adm_cnt;
+          end else begin
+            next = 1'b1;
+            lane_next_cells_q[ln] <= seq_adm_len[GHOST_W-1:0];
+            lane_next_fan_q[ln]   <= seq_adm_cnt;
+          end
+        end
+        lane_act_q[ln]  <= act;
+        lane_next_q[ln] <= next;
+      end
+    end
   end
 
   // ------------------------------------------------------------------
@@ -524,7 +638,11 @@ module sxb_voq_fv #(
   wire mc_commit = ing_commit && ing_pkt_mc && !reinit;
   wire abort_return = ing_abort && !ing_abort_keep && !reinit;
   wire [VOQ_W-1:0] commit_voq = {ing_pkt_dest[PORT_W-1:0], ing_pkt_class[0]};
-  wire deq_take = voq_ready && (phase_q == DEQ_PHASE) && seq_deq_valid;
+  wire deq_take = voq_ready && (phase_q == DEQ_PHASE) && seq_deq_valid && !seq_deq_mc;
+  wire mc_deq_slot = voq_ready && (phase_q == DEQ_PHASE) && seq_deq_valid && seq_deq_mc;
+  wire mc_read = u_dut.mc_take;
+  wire mc_done = mc_read && u_dut.mc_deq_done;
+  wire [ING_CELL_W-1:0] mc_cell = u_dut.mc_deq_cell;
   wire [VOQ_W-1:0] deq_voq = deq_voq_q;
   wire [ING_CELL_W-1:0] deq_cell = u_dut.deq_cell;
   wire free_start = u_dut.free_start;
@@ -532,6 +650,7 @@ module sxb_voq_fv #(
   wire splice_take = u_dut.splice_take;
   wire [VOQ_W-1:0] splice_voq = u_dut.u_queue.flush_voq;
   wire adm_take = u_dut.u_mc.adm_take;
+  wire adm_retire = adm_take && seq_adm_retire;
   wire adm_class = seq_adm_lane ? voq_adm_class[3] : 1'b0;
   wire [LEN_W-1:0] adm_len = seq_adm_lane ? voq_adm_len[17:9] : voq_adm_len[8:0];
   wire [ING_CELL_W-1:0] adm_first = u_dut.u_mc.adm_first;
@@ -569,8 +688,9 @@ module sxb_voq_fv #(
       mc_pkts_q[1] <= mc_pkts_q[1] + ((mc_commit && ing_pkt_class[0]) ? GHOST_ONE : GHOST_ZERO) -
           ((adm_take && adm_class) ? GHOST_ONE : GHOST_ZERO);
       mc_cells_q <= mc_cells_q + (mc_commit ? ing_pkt_cells[GHOST_W-1:0] : GHOST_ZERO) -
-          (adm_take ? adm_len[GHOST_W-1:0] : GHOST_ZERO);
-      reading_q <= reading_q + (deq_take ? GHOST_ONE : GHOST_ZERO) - (free_start ? GHOST_ONE : GHOST_ZERO);
+          (adm_retire ? adm_len[GHOST_W-1:0] : GHOST_ZERO) - (mc_done ? GHOST_ONE : GHOST_ZERO);
+      reading_q <= reading_q + ((deq_take || mc_done) ? GHOST_ONE : GHOST_ZERO) -
+          (free_start ? GHOST_ONE : GHOST_ZERO);
     end
   end
 
@@ -646,10 +766,12 @@ module sxb_voq_fv #(
         w_read_q  <= 1'b1;
       end
       if (w_adm_here) begin
-        if (w_ahead_q == {GHOST_W{1'b0}}) w_state_q <= W_RETURNING;
-        else w_ahead_q <= w_ahead_q - 1'b1;
+        if (w_ahead_q != {GHOST_W{1'b0}}) w_ahead_q <= w_ahead_q - 1'b1;
+        else if (seq_adm_retire) w_state_q <= W_RETURNING;
+        else w_state_q <= W_LANE;
       end
       if ((w_state_q == W_RETURNING) && ret_serve) w_state_q <= W_FREE;
+      if ((w_state_q == W_LANE) && mc_done && (mc_cell == watch)) w_state_q <= W_READING;
     end
   end
 
@@ -775,7 +897,11 @@ module sxb_voq_fv #(
                    (!phase_q[1] && (u_dut.u_read.rd_word_q == 1'b1)));
   a_deq_unicast :
   assert property (@(posedge clk) !rst_n || !u_dut.dq_valid_q ||
-                   (u_dut.dq_uc_q && u_dut.dq_free_q));
+                   ((u_dut.dq_uc_q || (MULTICAST != 0)) && (u_dut.dq_free_q || !u_dut.dq_uc_q)));
+
+  // A multicast dequeue finds its lane active
+  a_mc_deq_lane :
+  assert property (@(posedge clk) !rst_n || !mc_deq_slot || u_dut.mc_deq_ok);
   a_free_pend_phase :
   assert property (@(posedge clk) !rst_n || !u_dut.u_links.free_pend_q || phase_q[1]);
   a_pkt_state :
@@ -786,8 +912,8 @@ module sxb_voq_fv #(
   assert property (@(posedge clk) !rst_n || (u_dut.u_links.never_used_q <= ING_CELLS));
   // Nothing of a flushed output is accepted, dequeued or committed
   wire [PORT_W-1:0] flush_port = u_dut.u_queue.flush_port_q;
-  wire flush_port_busy = (round_acc_q && (round_voq_q[VOQ_W-1:1] == flush_port)) ||
-      (seq_deq_valid && (deq_voq_q[VOQ_W-1:1] == flush_port)) ||
+  wire flush_port_busy = (round_acc_q && !round_mc_q && (round_voq_q[VOQ_W-1:1] == flush_port)) ||
+      (seq_deq_valid && !seq_deq_mc && (deq_voq_q[VOQ_W-1:1] == flush_port)) ||
       (u_dut.u_queue.commit_q && (u_dut.u_queue.commit_voq_q[VOQ_W-1:1] == flush_port)) ||
       (tile_pend_q[{flush_port, 1'b0}] != GHOST_ZERO) ||
       (tile_pend_q[{flush_port, 1'b1}] != GHOST_ZERO);
@@ -798,9 +924,9 @@ module sxb_voq_fv #(
                     !flush_port_busy));
   a_accept_enabled :
   assert property (@(posedge clk) !rst_n ||
-                   ((!round_acc_q || ((off_age_q[round_voq_q[VOQ_W-1:1]] <= 6'd3) &&
-                                      (phase_q != DEQ_PHASE))) &&
-                    (!seq_deq_valid || (off_age_q[deq_voq_q[VOQ_W-1:1]] <= 6'd7))));
+                   ((!round_acc_q || round_mc_q || ((off_age_q[round_voq_q[VOQ_W-1:1]] <= 6'd3) &&
+                                                    (phase_q != DEQ_PHASE))) &&
+                    (!seq_deq_valid || seq_deq_mc || (off_age_q[deq_voq_q[VOQ_W-1:1]] <= 6'd7))));
   a_drain_quiet :
   assert property (@(posedge clk) !rst_n ||
                    ((!round_acc_q || (quiet_q <= 6'd3)) && (!seq_deq_valid || (quiet_q <= 6'd7)) &&
@@ -822,8 +948,9 @@ module sxb_voq_fv #(
     for (v = 0; v < NUM_VOQ; v = v + 1) begin
       commit_here = u_dut.u_queue.commit_q && (u_dut.u_queue.commit_voq_q == v[VOQ_W-1:0]);
       event_here = voq_evt_valid && voq_evt_enq && (evt_voq == v[VOQ_W-1:0]);
-      accept_here = round_acc_q && (round_voq_q == v[VOQ_W-1:0]);
-      deq_here = seq_deq_valid && (phase_q == DEQ_PHASE) && (deq_voq_q == v[VOQ_W-1:0]);
+      accept_here = round_acc_q && !round_mc_q && (round_voq_q == v[VOQ_W-1:0]);
+      deq_here = seq_deq_valid && !seq_deq_mc && (phase_q == DEQ_PHASE) &&
+          (deq_voq_q == v[VOQ_W-1:0]);
       tile_expected = wide(tile_pend_q[v]) + wide({{(GHOST_W - 1) {1'b0}}, accept_here}) +
           wide({{(GHOST_W - 1) {1'b0}}, deq_here});
       if (commit_here)
@@ -867,5 +994,11 @@ module sxb_voq_fv #(
   cover property (@(posedge clk) rst_n && reinit && (w_state_q == W_QUEUED));
   c_retire :
   cover property (@(posedge clk) rst_n && (w_state_q == W_RETURNING) && ret_serve);
+  c_mc_read :
+  cover property (@(posedge clk) rst_n && (w_state_q == W_LANE) && mc_done && (mc_cell == watch));
+  c_mc_split :
+  cover property (@(posedge clk) rst_n && mc_read && !u_dut.mc_deq_done);
+  c_free_abort :
+  cover property (@(posedge clk) rst_n && u_dut.u_links.free_pend_q && abort_return && !alloc_take);
 
 endmodule

@@ -16,7 +16,7 @@ opt -full
 techmap
 opt -fast
 setundef -anyseq
-select -set keep c:a_conserve c:a_chain_cells c:a_queue_cells c:a_mc_packets c:a_deq_queued c:a_flush_cells c:a_flush_report c:a_flush_bound c:a_len_slot
+select -set keep c:a_conserve c:a_chain_cells c:a_queue_cells c:a_mc_packets c:a_deq_queued c:a_flush_cells c:a_flush_report c:a_flush_bound c:a_len_slot c:a_mc_deq_lane
 chformal -assert -remove c:a_* c:*.a_* %u @keep %d
 
 [files]
