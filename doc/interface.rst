@@ -413,7 +413,7 @@ casts request. We call the first unicast requester at or after
 takes either another unicast grant, from an output between its accept
 pointer and ``o``, so that pointer moves closer to ``o``, or the multicast
 grants of its lane, which turns its own cast turn to unicast. It therefore
-accepts ``o`` within ``R-1 + m*R`` such rounds. That accept moves
+declines ``o`` in at most ``R-1 + m*R`` such rounds. Its accept moves
 ``gptr[o][c]`` past the leader, closer to ``i``, and turns ``oturn[o][c]`` to
 multicast. With ``i`` at distance ``d`` from ``gptr[o][c]``, the pointer
 moves at most ``d`` times before ``i`` leads. A leader can only be displaced
