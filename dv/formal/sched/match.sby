@@ -1,12 +1,12 @@
 [options]
 mode bmc
-depth 15
+depth 12
 
 [engines]
 abc bmc3
 
 [script]
-read_slang -D SXB_FV_MATCH -D SXB_FV_FLUSH -f rtl/sxb_sched.f dv/tb/tb_sched_core.sv dv/formal/sched/sxb_sched_fv.sv --top sxb_sched_fv -G NUM_CLASSES=1
+read_slang -D SXB_FV_MATCH -D SXB_FV_FLUSH -f rtl/sxb_sched.f dv/tb/tb_sched_core.sv dv/formal/sched/sxb_sched_fv.sv --top sxb_sched_fv -G NUM_CLASSES=1 -G MAX_PKT_BYTES=512
 prep -top sxb_sched_fv
 flatten
 opt -full

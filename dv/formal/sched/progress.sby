@@ -1,12 +1,12 @@
 [options]
 mode bmc
-depth 16
+depth 10
 
 [engines]
-abc bmc3
+smtbmc yices
 
 [script]
-read_slang -D SXB_FV_PROGRESS -D SXB_FV_UNICAST -f rtl/sxb_sched.f dv/tb/tb_sched_core.sv dv/formal/sched/sxb_sched_fv.sv --top sxb_sched_fv -G NUM_CLASSES=1
+read_slang -D SXB_FV_PROGRESS -f rtl/sxb_sched.f dv/tb/tb_sched_core.sv dv/formal/sched/sxb_sched_fv.sv --top sxb_sched_fv -G NUM_CLASSES=2 -G MAX_PKT_BYTES=384
 prep -top sxb_sched_fv
 flatten
 opt -full

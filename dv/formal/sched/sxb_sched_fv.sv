@@ -706,21 +706,45 @@ module sxb_sched_fv #(
 
 `ifdef SXB_FV_PROGRESS
   // Progress: a VOQ eligible at every snapshot, at an output with room for a
-  // packet of every class and with no multicast or other class in the array,
-  // is granted within PROGRESS_BOUND rounds
+  // packet of every class, is granted within the bound. A VOQ of class 1 or
+  // up counts only while no class 0 request is anywhere and no other class
+  // requests at its output. Multicast in the window lengthens the bound.
+  wire [TILES*2-1:0] gnt_mc = u_core.u_xpt.xpt_gnt_mc_q;
+  wire [LANES-1:0] lane_valid = u_core.u_xpt.xpt_lane_valid_q;
+  wire [LANES-1:0] lane_next_valid = u_core.u_xpt.xpt_lane_next_valid_q;
+  wire [RADIX*CLASS_W-1:0] lane_class = u_core.u_xpt.xpt_lane_class_q;
+  localparam integer BOUND_MC = (RADIX - 1) * ((2 * RADIX - 1) * RADIX / 2 + 1) +
+      RADIX * (RADIX + 1) + 1;
+
   reg [TILES-1:0] round_gnt_q;
   reg [VOQS-1:0] active_q;
+  reg [VOQS-1:0] mc_seen_q;
+  reg mc_window_q;
   reg [VOQS*WAIT_W-1:0] wait_q;
   reg [VOQS-1:0] active;
-  reg [NC-1:0] class_req;
+  reg [RADIX*NC-1:0] col_class;
+  reg class0_any;
+  reg mc_any;
   reg progress_ok;
 
   always_comb begin
-    class_req = '0;
+    col_class = '0;
+    class0_any = 1'b0;
+    mc_any = lane_valid != '0 || lane_next_valid != '0 || tile_res != '0;
     for (int v = 0; v < VOQS; v++) begin
       if (tile_pend[v*ING_CNT_W+:ING_CNT_W] != 0 &&
-          (tile_left[v*LEN_W+:LEN_W] != 0 || tile_slot0[v*LEN_W+:LEN_W] != 0))
-        class_req[v%NC] = 1'b1;
+          (tile_left[v*LEN_W+:LEN_W] != 0 || tile_slot0[v*LEN_W+:LEN_W] != 0)) begin
+        col_class[((v/NC)%RADIX)*NC+v%NC] = 1'b1;
+        if (v % NC == 0) class0_any = 1'b1;
+      end
+    end
+    for (int i = 0; i < RADIX; i++) begin
+      if (lane_valid[2*i] || lane_next_valid[2*i]) class0_any = 1'b1;
+      for (int o = 0; o < RADIX; o++) begin
+        if (tile_res[(i*RADIX+o)*2]) col_class[o*NC] = 1'b1;
+        if (tile_res[(i*RADIX+o)*2+1] && lane_class[i*CLASS_W+:CLASS_W] < NC)
+          col_class[o*NC+lane_class[i*CLASS_W+:CLASS_W]] = 1'b1;
+      end
     end
     for (int v = 0; v < VOQS; v++) begin
       integer i;
@@ -729,6 +753,7 @@ module sxb_sched_fv #(
       logic request;
       logic owner;
       logic eligible;
+      logic [NC-1:0] others;
       logic [CRED_W-1:0] room;
       i = v / (RADIX * NC);
       o = (v / NC) % RADIX;
@@ -740,8 +765,9 @@ module sxb_sched_fv #(
           seq_col_hold_in[o*PORT_W+:PORT_W] == i && seq_col_hold_class[o*CLASS_W+:CLASS_W] == c;
       eligible = request && seq_row_en[i] && seq_col_en[o] && (tile_left[v*LEN_W+:LEN_W] != 0 ||
           (owner ? seq_col_hold_rsv[o] : tile_slot0[v*LEN_W+:LEN_W] <= room));
+      others = col_class[o*NC+:NC] & ~(1 << c);
       active[v] = eligible && col_roomn[o*CRED_W+:CRED_W] >= MAX_PKT_CELLS &&
-          (c == 0 || (class_req & ~(1 << c)) == '0);
+          (c == 0 || (!class0_any && others == '0));
     end
   end
 
@@ -749,14 +775,21 @@ module sxb_sched_fv #(
     if (init_q) begin
       round_gnt_q <= '0;
       active_q <= '0;
+      mc_seen_q <= '0;
+      mc_window_q <= 1'b0;
       wait_q <= '0;
     end else if (seq_phase == PHASE_SNAP) begin
       round_gnt_q <= '0;
       active_q <= active;
+      mc_window_q <= mc_any;
       for (int v = 0; v < VOQS; v++) begin
-        if (active_q[v] && !(round_gnt_q[v/NC] || gnt_uc[v/NC]))
+        if (active_q[v] && !(round_gnt_q[v/NC] || gnt_uc[v/NC])) begin
           wait_q[v*WAIT_W+:WAIT_W] <= wait_q[v*WAIT_W+:WAIT_W] + 1'b1;
-        else wait_q[v*WAIT_W+:WAIT_W] <= '0;
+          mc_seen_q[v] <= mc_seen_q[v] || mc_window_q;
+        end else begin
+          wait_q[v*WAIT_W+:WAIT_W] <= '0;
+          mc_seen_q[v] <= 1'b0;
+        end
       end
     end else begin
       round_gnt_q <= round_gnt_q | gnt_uc;
@@ -765,20 +798,25 @@ module sxb_sched_fv #(
 
   always_comb begin
     progress_ok = 1'b1;
-    for (int v = 0; v < VOQS; v++)
-    if (wait_q[v*WAIT_W+:WAIT_W] >= PROGRESS_BOUND) progress_ok = 1'b0;
+    for (int v = 0; v < VOQS; v++) begin
+      if (wait_q[v*WAIT_W+:WAIT_W] >= BOUND_MC) progress_ok = 1'b0;
+      if (!mc_seen_q[v] && wait_q[v*WAIT_W+:WAIT_W] >= PROGRESS_BOUND) progress_ok = 1'b0;
+    end
   end
 
   // The two round rules the bound rests on. In grant step 1 an output grants
   // the first input at or after its pointer among the snapshot's requests of
   // the best class, and an input granted in iteration 1 accepts the first
-  // granting output at or after its accept pointer in the best tier.
+  // granting output at or after its accept pointer in the best tier. An
+  // output that grants multicast and an input with a multicast grant are
+  // left out, because the cast turns decide there.
   wire [TILES-1:0] snap_valid;
   wire [TILES*CLASS_W-1:0] snap_class;
   wire [TILES-1:0] offer_hold;
   reg [TILES-1:0] offer_hold_q;
   reg [TILES-1:0] grant1_q;
   reg [TILES-1:0] grant1_tier0_q;
+  reg [TILES*2-1:0] grant1_mc_q;
   reg grant_rule_ok;
   reg accept_rule_ok;
 
@@ -815,6 +853,7 @@ module sxb_sched_fv #(
     offer_hold_q <= offer_hold;
     if (seq_phase == 1) begin
       grant1_q <= gnt_uc;
+      grant1_mc_q <= gnt_mc;
       for (int t = 0; t < TILES; t++) grant1_tier0_q[t] <= snap_class[t*CLASS_W+:CLASS_W] == 0;
     end
   end
@@ -837,7 +876,7 @@ module sxb_sched_fv #(
         grant[i] = gnt_uc[t];
       end
       held = 1'b0;
-      for (int i = 0; i < RADIX; i++) held = held || offer_hold_q[i*RADIX+o];
+      for (int i = 0; i < RADIX; i++) held = held || offer_hold_q[i*RADIX+o] || (|gnt_mc[(i*RADIX+o)*2+:2]);
       best0 = request0 != '0;
       for (int i = 0; i < RADIX; i++) therm[i] = tile_gptr[(i*RADIX+o)*NC+(best0?0 : NC-1)];
       expect_grant = first_from(best0 ? request0 : request, pointer_of(therm));
@@ -862,7 +901,7 @@ module sxb_sched_fv #(
       for (int o = 0; o < RADIX; o++)
       therm[o] = best0 ? tile_aptr0[i*RADIX+o] : tile_aptrn[i*RADIX+o];
       expect_accept = first_from(best0 ? granted0 : granted, pointer_of(therm));
-      if (accepted != expect_accept) accept_rule_ok = 1'b0;
+      if (grant1_mc_q[i*RADIX*2+:RADIX*2] == '0 && accepted != expect_accept) accept_rule_ok = 1'b0;
     end
   end
 
@@ -871,7 +910,75 @@ module sxb_sched_fv #(
     if (rst_n && seq_phase == 1) assert (grant_rule_ok);
     if (rst_n && seq_phase == 2) assert (accept_rule_ok);
   end
+
+  // Cases the waits reach: a hold in the array, a multicast residue at the
+  // output, a class 1 VOQ, and a round of wait
+  reg wait_hold;
+  reg wait_residue;
+  reg wait_class1;
+  reg wait_one;
+
+  always_comb begin
+    wait_hold = 1'b0;
+    wait_residue = 1'b0;
+    wait_class1 = 1'b0;
+    wait_one = 1'b0;
+    for (int v = 0; v < VOQS; v++) begin
+      integer o;
+      o = (v / NC) % RADIX;
+      if (active_q[v] && seq_col_hold_valid != '0) wait_hold = 1'b1;
+      if (active_q[v] && v % NC != 0) wait_class1 = 1'b1;
+      if (wait_q[v*WAIT_W+:WAIT_W] != 0) wait_one = 1'b1;
+      for (int i = 0; i < RADIX; i++) if (active_q[v] && (|tile_res[(i*RADIX+o)*2+:2])) wait_residue = 1'b1;
+    end
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      cover (wait_hold);
+      cover (wait_residue);
+      cover (wait_class1);
+      cover (wait_one);
+    end
+  end
 `endif
+
+  // Cases the proofs reach: a unicast hold set, a hold reserved, a class 0
+  // first cell eligible only through the class 0 reserve, and a multicast
+  // cell left with a residue after an accept
+  reg reserve_used;
+  reg residue_left;
+
+  always_comb begin
+    reserve_used = 1'b0;
+    residue_left = 1'b0;
+    for (int v = 0; v < VOQS; v++) begin
+      integer o;
+      o = (v / NC) % RADIX;
+      if (v % NC == 0 && tile_pend[v*ING_CNT_W+:ING_CNT_W] != 0 && tile_left[v*LEN_W+:LEN_W] == 0 &&
+          tile_slot0[v*LEN_W+:LEN_W] != 0 && tile_slot0[v*LEN_W+:LEN_W] <= col_room0[o*CRED_W+:CRED_W] &&
+          tile_slot0[v*LEN_W+:LEN_W] > col_roomn[o*CRED_W+:CRED_W] && seq_col_en[o])
+        reserve_used = 1'b1;
+    end
+    for (int t = 0; t < TILES; t++) begin
+      if (acc_mc[t*2+:2] != '0) begin
+        for (int o = 0; o < RADIX; o++)
+        if ((tile_res[((t/RADIX)*RADIX+o)*2+:2] & acc_mc[t*2+:2]) != '0 && o != t % RADIX)
+          residue_left = 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      cover (xpt_col_hold_set != '0);
+      cover (seq_col_hold_valid != '0 && seq_col_hold_rsv != '0);
+      cover (reserve_used && seq_phase == PHASE_SNAP);
+`ifndef SXB_FV_UNICAST
+      cover (residue_left);
+`endif
+    end
+  end
 
 endmodule
 
