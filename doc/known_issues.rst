@@ -42,24 +42,34 @@ Targets missed
   by k-induction, and run with port disable, flushes and reinitialization
   (verification plan, Formal). The proof that every accept is of a queued
   cell, with the check of the tiles against the buffer model, is bounded at
-  15 cycles, and the progress proof at 16 cycles with fixed enables and no
-  reinitialization. A flush strobe comes at least 31 cycles after its
-  request, so neither bounded proof reaches one, and no output runs short
-  of credit within their depths, so they reach no hold or class 0 reserve.
-  The progress bound of 22 rounds at RADIX 4 is checked only through the
-  round rules it rests on. The matching and progress proofs run with one
-  class.
+  12 cycles with one class, and the progress proof at 10 cycles with two
+  classes, multicast requests, fixed enables and no reinitialization. They
+  run with packets of up to 16 and 12 cells and reach holds and the class 0
+  reserve (their cover runs show it), but the matching proof reaches no
+  multicast residue left after an accept. Both were cut from deeper runs
+  whose frame times grew too fast. A flush strobe comes at least 31 cycles after its
+  request, so neither bounded proof reaches one, and only the induction
+  proofs see flushes. The progress bound (22 rounds at RADIX 4, 66 with
+  multicast) lies beyond the depth and is checked through the round rules
+  it rests on. Those are checked only at outputs that grant no multicast and
+  inputs that hold no multicast grant in iteration 1, so the steps of the
+  bound that rest on the cast turns are proved by no proof. In simulation
+  ``a_progress_bound`` checks the whole bound.
 * The induction proofs rest on two helper invariants of the harness (flush
   strobes only after a snapshot, and multicast idle where its requests are
   tied off). They are proved with the properties but are not among the
   simulation checkers.
-* ``make formal`` runs twelve proofs side by side, five of the scheduler
-  and seven of the input buffer, using about 2,200 s of CPU time together.
-  In the last rehearsal of CI it passed in 621 s beside coverage and lint
-  on eight cores. At a load average of 30 to 40 its bounded proofs ran past
-  the former limit of 1,200 s and were cut, so the limit
-  (``FORMAL_TIMEOUT``) is now 3,600 s and a loaded machine cuts only a
-  proof that hangs.
+* ``make formal`` runs fourteen proofs side by side, seven of the
+  scheduler (two of them cover runs) and seven of the input buffer. In the
+  last rehearsal of CI, with the twelve proofs of that time, it passed in
+  621 s beside coverage and lint on eight cores. At a load average of 30 to
+  40 its bounded proofs ran past the former limit of 1,200 s and were cut,
+  so the limit (``FORMAL_TIMEOUT``) is now 3,600 s and a loaded machine cuts
+  only a proof that hangs. The whole target has not been run since the
+  matching, progress and buffer proofs changed. Those proofs were run one
+  by one at a load average of about 50 (Verification plan, Formal). The
+  longest took 1,550 s of wall-clock time (voq_conserve_uc), and the one
+  with most CPU time took 424 s (sched_progress).
 
 Mutants
 -------
@@ -170,9 +180,13 @@ Weaknesses
 * The specification gives no bound on how long a group table write can be
   deferred while the table's read port is busy. Under multicast load a write
   took up to 1,516 cycles at RADIX 8 (``top_group_rewrite_*``).
-* The specification gives no bound within which a unicast VOQ competing
-  with a multicast residue is granted beyond the case of one competitor of
-  the same class, where the two casts alternate (``top_mc_split_r8``).
+* The progress bound (interface specification, Progress bound) covers
+  multicast residues, holds and every class that strict priority allows,
+  but not a VOQ of class 1 or up whose output also has requests of another
+  class of 1 or up. The favored class follows the class last matched, so
+  declined grants can keep moving it. It also does not cover an output
+  short of room, where hold candidates win grant step 1 and an unreserved
+  hold waits for credits that only the egress returns.
 * The scoreboard keeps the input buffer's occupancy as a lower and an upper
   bound that differ by the cells read in the last two cell times. A
   ``DROP_THRESH`` or ``DROP_NOBUF`` decided inside that window is taken from
@@ -233,14 +247,16 @@ Weaknesses
   cell that comes back through a read is first allocated again at step 16,
   which the unicast proofs reach and the proof of conservation with
   multicast does not. The proofs replace the SECDED code by error-free
-  stand-ins and dequeue no multicast cell, so the never-used allocation
-  after an uncorrectable error and the multicast lanes are checked only by
+  stand-ins, so the never-used allocation after an uncorrectable error is
+  checked only by simulation. The proofs with multicast dequeue cells
+  through the lanes, but a flush leaves every fanout alone there, so the
+  lanes' flush counts and the chains they give up are checked only by
   simulation.
-* The input buffer's proofs do not make a freed cell wait for the free list
-  in the same cycle as an abort's return, and a planted fault that drops the
-  freed cell there survived the 17-cycle conservation proof. tb_voq now
-  reaches the case in every test of its suite and fails on that fault
-  (Verification plan, Input buffer). The proofs were not run again with it.
+* A freed cell that waits for the free list in the cycle of an abort's
+  return is reached at step 16 of voq_cover. The unicast conservation proof
+  now runs to depth 18 and fails on the planted fault that drops the cell
+  there (Verification plan, Input buffer). The conservation proof with
+  multicast stops at depth 15 and does not reach the case.
 * Every flush pass walks all RADIX rows, a reinitialization pass included,
   so a pass takes ``4 * CELL_BEATS + RADIX + 15`` cycles.
 * Between ``voq_reinit_req`` and the reinitialization, a whole copy that got

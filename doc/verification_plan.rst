@@ -972,8 +972,16 @@ The harness (dv/formal/sched/sxb_sched_fv.sv) holds ``sxb_seq`` and
 ``sxb_xpt`` as ``tb_sched_core`` wires them, at RADIX 4, CELL_BEATS 4,
 ITERATIONS 2, DATA_W 64, ING_CELLS 16, EGR_CELLS 32 and MAX_PKT_BYTES 64, so
 ``MAX_PKT_CELLS`` is 2 and packets of one and two cells, with continuation
-cells, occur. Each proof sets NUM_CLASSES as the table gives. Every input of
-the pair is free except for these assumptions:
+cells, occur. Each proof sets NUM_CLASSES as the table gives. The matching
+proof and its cover run raise MAX_PKT_BYTES to 512, so ``MAX_PKT_CELLS`` is
+16. The class 0 reserve and the pending first cell then take half of an
+output's 32 credits each, and the second round of a trace can already meet
+a short output, a hold and the reserve. The progress proof and its cover
+run use 384 (``MAX_PKT_CELLS`` 12). That still makes an output short in the
+second round, and it leaves room for a multicast admission of up to 8 cells
+at an output where a VOQ is counted by the bound, which needs ``roomn`` of
+at least ``MAX_PKT_CELLS``. Every input of the pair is free except for these
+assumptions:
 
 * reset is asserted in the first cycle only and the class weights keep
   their first value;
@@ -995,7 +1003,7 @@ the pair is free except for these assumptions:
 * a multicast request stays up with the same class and length until its
   admission is shown or its input is reinitialized, lane 0 carries class 0
   and lane 1 class 1, and the group table returns any member set. The
-  unicast proofs tie the requests off.
+  unicast pointer proof ties the requests off.
 
 The harness keeps its own model of the buffer: per VOQ the cells queued, the
 committed cells and packets whose lengths have not gone to the tile, and the
@@ -1028,54 +1036,107 @@ unicast matching proof failed at ``k = 11`` on an accept of a VOQ that the
 model held empty, both in states that reset never reaches. ``sched_match``
 therefore stays bounded.
 
-The other two proofs are bounded and run abc bmc3. A flush pass takes at
+The other two proofs are bounded. sched_match runs abc bmc3 and
+sched_progress smtbmc with yices. A flush pass takes at
 least 31 cycles from a disable or a reinitialization request to its strobe
 (a drain of 21 cycles, a walk of RADIX rows and two waits for a snapshot),
 so within their depths the bounded proofs see the disabled ports and masked
 rows but never a strobe. Only the induction proofs reach the strobes.
+Starting the bounded proofs from an arbitrary state was not tried, because
+the model check fails in states that reset never reaches (see above). Two
+cover runs with the same settings show at which step the bounded proofs
+first meet each case. A case lies within a proof when its step is below
+the proof's depth, so sched_match (12 cycles) reaches the holds and the
+reserve but not the multicast residue, and sched_progress (10 cycles)
+reaches every case of its column but the unicast hold candidate and the
+residue after an accept. Its holds within the depth are those of
+multicast admissions.
 
-The times come from one ``make formal`` run with the twelve proofs side by
-side on the shared machine, at a load average of 25 to 38 on its 8 cores
-that fell to 7 near its end, as wall-clock time and, in parentheses, CPU
-time. That run had ``FORMAL_TIMEOUT`` raised to 3000 s (Known issues,
-Targets missed), and the limit is now 3,600 s. Each proof got about a sixth of a core. Yosys takes 42 to
-77 s of CPU time per proof before the engine starts.
+============================================= ============= ================
+Case                                          match_cover   progress_cover
+============================================= ============= ================
+a unicast hold candidate wins and sets a hold 10            10
+a hold is reserved                            11            8
+a class 0 first cell is eligible only through 8             8
+the class 0 reserve
+a multicast cell keeps a residue after an     15            11
+accept
+a VOQ counted by the bound waits while a hold n/a           7
+stands in the array
+a VOQ counted by the bound waits beside a     n/a           9
+multicast residue at its output
+a class 1 VOQ is counted by the bound         n/a           5
+a counted VOQ goes a round without a grant    n/a           9
+a flush strobe                                not reached   no flushes
+============================================= ============= ================
 
-================= =============================================== ======= ========== =============== ======
-Proof             Property                                        Classes Kind       Time            Result
-================= =============================================== ======= ========== =============== ======
-sched_permutation every round's accepts are a partial permutation 2       induction, 781 s (151 s)   PASS
-                  (an output once, a unicast input once, a                k = 8
-                  multicast input on one lane), and the matching
-                  register presents exactly the round's accepts
-sched_match       the same, and every accept is of a queued       1       bounded,   1048 s (153 s)  PASS
-                  unicast cell or of an output owed a cell by an          15 cycles
-                  admitted multicast packet, and the tiles'
-                  request state agrees with the buffer model
-sched_pointer     every grant and accept pointer, per class and   2       induction, 823 s (126 s)   PASS
-                  tier, equals a reference that moves only on an          k = 4
-                  iteration 1 accept, to one past the accepted
-                  port (unicast traffic)
-sched_mc_pointer  the same for every pointer, the multicast grant 2       induction, 810 s (121 s)   PASS
-                  pointers included, with multicast traffic               k = 4
-sched_progress    the progress bound of the interface             1       bounded,   1062 s (151 s)  PASS
-                  specification and the two round rules it rests          16 cycles
-                  on (unicast traffic, fixed enables)
-================= =============================================== ======= ========== =============== ======
+The times of sched_match, sched_progress and the two cover runs come from
+runs of one proof at a time, beside at most two other proofs of ours on the
+shared machine at a load average of about 50. The other rows come from one
+``make formal`` run with the twelve proofs of that time side by side, at a
+load average of 25 to 38 on its 8 cores that fell to 7 near its end. That
+run had ``FORMAL_TIMEOUT`` raised to 3000 s (Known issues, Targets missed),
+and the limit is now 3,600 s. Each proof got about a sixth of a core.
+Times are wall-clock time and, in parentheses, CPU time. Yosys takes 42 to
+77 s of CPU time per proof before the engine starts. The three induction
+proofs were not run again after the harness gained its cover points, the
+only change they compile.
 
-Step 0 is the reset cycle and the first cell time takes steps 1 to 4, so 15
-cycles hold two full rounds and the matching of the second, and 16 cycles
-hold three full rounds. Within these depths no output runs short of credit,
-so holds, reserved holds and the class 0 reserve are not reached by the
-bounded proofs. The induction proofs cover them, because their result holds
-in every reachable state. The bound ``B`` of 22 rounds also lies far beyond
+==================== =============================================== ======= ========== =============== ======
+Proof                Property                                        Classes Kind       Time            Result
+==================== =============================================== ======= ========== =============== ======
+sched_permutation    every round's accepts are a partial permutation 2       induction, 781 s (151 s)   PASS
+                     (an output once, a unicast input once, a                k = 8
+                     multicast input on one lane), and the matching
+                     register presents exactly the round's accepts
+sched_match          the same, and every accept is of a queued       1       bounded,   894 s (227 s)   PASS
+                     unicast cell or of an output owed a cell by an          12 cycles
+                     admitted multicast packet, and the tiles'
+                     request state agrees with the buffer model
+                     (16-cell packets)
+sched_pointer        every grant and accept pointer, per class and   2       induction, 823 s (126 s)   PASS
+                     tier, equals a reference that moves only on an          k = 4
+                     iteration 1 accept, to one past the accepted
+                     port (unicast traffic)
+sched_mc_pointer     the same for every pointer, the multicast grant 2       induction, 810 s (121 s)   PASS
+                     pointers included, with multicast traffic               k = 4
+sched_progress       the progress bound of the interface             2       bounded,   896 s (424 s)   PASS
+                     specification and the two round rules it rests          10 cycles
+                     on (multicast requests, 12-cell packets, fixed
+                     enables)
+sched_match_cover    the cases of sched_match in the table above     1       cover,     399 s (160 s)   PASS
+                                                                             16 cycles
+sched_progress_cover the cases of sched_progress in the table above  2       cover,     883 s (282 s)   PASS
+                                                                             24 cycles
+==================== =============================================== ======= ========== =============== ======
+
+Step 0 is the reset cycle and the first cell time takes steps 1 to 4, so 12
+cycles hold two full rounds and the matching of the second, and 10 cycles
+hold two full rounds. With 12- and 16-cell packets an output runs short of
+room in the second round, so the bounded proofs reach holds and the class 0
+reserve as the table above shows. The induction proofs cover them as well,
+because their result holds in every reachable state. sched_match ran at 15
+cycles before (with 2-cell packets). At a load average of 50, abc needed
+646 s for the first 12 frames of sched_match with 16-cell packets, 420 s of
+them for the 12th, and 247 s for the first 9 frames of sched_progress, 180
+s of them for the 9th. With frame times growing that fast, both were cut to
+the depths given, and sched_progress moved to smtbmc, which took 424 s of
+CPU time for all 10 steps.
+
+The bound ``B`` (22 rounds at RADIX 4, 66 with multicast) lies far beyond
 these depths, so the progress proof checks the bound directly only where it
-can be reached and relies on its two round rules for the rest: in grant step
-1 every output grants the first input at or after its pointer among the best
+can be reached and relies on two round rules for the rest: in grant step 1
+every output grants the first input at or after its pointer among the best
 class's requests, and an input granted in iteration 1 accepts the first
-granting output at or after its accept pointer in its best tier. With the
-pointer rule these give ``B`` as the interface specification shows
-(Scheduling, Progress bound).
+granting output at or after its accept pointer in its best tier. An output
+that grants multicast in grant step 1, and an input that holds a multicast
+grant in iteration 1, are left out of these rules, because the cast turns
+decide there. The steps of the bound that rest on the cast turns
+(interface specification, Scheduling, Progress bound) are therefore proved
+by no proof and are checked only as the whole bound in simulation. A VOQ
+counts for the bound under the conditions of the specification, with ``B``
+taken with multicast whenever a lane held a packet at one of the window's
+snapshots.
 
 abc pdr ran 8 minutes on the unicast pointer proof, before the helper
 invariants were added, and had reached frame 5 without closing.
@@ -1087,7 +1148,9 @@ was caught at step 8 by the earlier bounded form of ``sched_pointer``. It
 lies beyond the four cycles of the induction's base case, and the
 induction step fails on it. The grant fault lies beyond the eight cycles of
 ``sched_permutation``'s base case, and its induction step fails on the
-matching check.
+matching check. These faults were run against sched_match at 15 cycles with
+2-cell packets and sched_progress at 16 cycles with one class, and not
+against the changed forms of these two proofs.
 
 ================================================= ================= =========
 Fault                                             Proof             Step
@@ -1118,6 +1181,7 @@ sxb_xpt_garb_chk             ``a_pointer_rule``
 sxb_xpt_aarb_chk             ``a_pointer_rule``
 sxb_seq_chk                  ``a_match_consistent``, ``a_match_from_reports``,
                              ``a_round_report_once``
+sxb_progress_chk             ``a_progress_bound``
 ============================ ===================================================
 
 The pointer rule is split in simulation: the array checker ties each update
@@ -1134,6 +1198,22 @@ tests at RADIX 4 and 8 (``top_random_r4``, ``top_fairness_r4``,
 Verilator. The wide loops of these checks run only at the clock edges that
 need them. ``top_fairness_r64`` took 195 s with them, and 145 s without
 them in a run at another machine load.
+
+``a_progress_bound`` checks the whole bound of the interface specification
+(Scheduling, Progress bound), with multicast, holds and the class
+conditions, where ``a_progress`` covers only rounds without multicast and
+with one class in the array. It counts a VOQ's wait from the snapshots and
+takes ``B`` with multicast when a lane held a packet at any snapshot of the
+window. It was run in the seven ``xpt_smoke_*`` tests, in twelve ``sched_*``
+tests (``sched_mc_turns``, ``sched_mc_class0``, ``sched_mc_pend``,
+``sched_hold_round``, ``sched_class0_reserve``, ``sched_class_weights``,
+``sched_r8_reweight``, ``sched_nc8``, ``sched_pointers``,
+``sched_jumbo_hold``, ``sched_r8_random_mc``, ``sched_r4_random_seed7``) and
+in ``top_mc_split_r8``, ``top_random_r4``, ``top_jumbo_hold_r8``,
+``top_multicast_r8`` and ``top_fairness_r4``, and all pass. A copy of the
+checker with ``B`` lowered to 2 and 3 rounds, in the build folder, fails in
+``sched_r4_random_seed7`` and ``sched_r8_random_mc``, so the counted waits
+do occur there. The other tests of the suites were not run with it.
 
 Yosys's slang frontend takes a write indexed by a signal as a driver of the
 whole vector, so the row's write of its cast turn (``xpt_row_turn_uc_q``)
@@ -1167,10 +1247,17 @@ row. They are driven by free inputs and keep to these rules:
   cell times without an accept. The tiles forget the output, or the row, at
   the strobe.
 * Multicast packets are committed to the class queues. An admission for this
-  input is presented only for a lane that requested in the cycle before, and
-  it always retires the packet, as for a group with no enabled member.
-  Admissions of other inputs may come in any cycle. No multicast cell is
-  dequeued, so the lanes and the flush counts of multicast are not covered.
+  input is presented only for a lane that requested in the cycle before. It
+  either retires the packet, as for a group with no enabled member, or
+  gives it a fanout of 1 to 4 outputs. The sequencer's side of each lane is
+  modelled as the active packet, the residue count of its current cell and
+  at most one admitted packet behind it, and a packet is admitted only into
+  a free place there. One accept per round, unicast or multicast, takes 1
+  to 4 outputs of a lane's residue, and the dequeue that follows names the
+  lane's class and the count. Admissions of other inputs may come in any
+  cycle. A flush leaves every fanout alone, as for an output in no group,
+  so the multicast flush counts (``xpt_row_flush_adj``) stay at zero and
+  are covered only by simulation.
 
 The proofs read the buffer's RTL with two changes, both in the harness's
 script. The data memory's output is a free value, because no property reads
@@ -1192,19 +1279,28 @@ Each proof is a bounded model check of the depth given, in cycles from
 reset, and is run as ``sby -f -d <build dir> <name>.sby`` from
 dv/formal/voq/. The proofs marked unicast leave multicast out, which keeps
 them fast enough to reach a cell that comes back through a read (step 16 of
-voq_cover). The times come from the same ``make formal`` run as the
-scheduler's, as wall-clock time and, in parentheses, CPU time.
+voq_cover). The others dequeue multicast cells through the lanes. The rows
+marked with a star were run again on the harness with multicast dequeue,
+alone with at most two other proofs on the shared machine at a load
+average of about 50, and their times come from those runs. The other rows
+keep their times from the earlier ``make formal`` run of the scheduler's
+table and were not run again on the changed harness. voq_conserve_uc ran on
+the harness as it was before the lanes were added. For unicast traffic the
+two differ only in ``xpt_row_acc_len``, which was left free and now carries
+the accepted packet's length, so its result holds for the new harness too.
+Times are wall-clock time and, in parentheses, CPU time.
 
 =============================== ========================= ============ ===== ============== ======
 Property                        Harness                   Engine       Depth Time           Result
 =============================== ========================= ============ ===== ============== ======
-free-list conservation          voq_conserve              smtbmc yices 15    1390 s (311 s) pass
-free-list conservation          voq_conserve_uc (unicast) smtbmc yices 17    1354 s (284 s) pass
+free-list conservation          voq_conserve *            smtbmc yices 15    1354 s (291 s) pass
+free-list conservation          voq_conserve_uc           smtbmc yices 18    1550 s (400 s) pass
+                                (unicast) *
 exclusive ownership             voq_alloc (unicast)       smtbmc yices 18    1165 s (168 s) pass
 order within a VOQ              voq_order (unicast)       smtbmc yices 17    1124 s (160 s) pass
-multicast queue order           voq_mc_order              smtbmc yices 17    1264 s (217 s) pass
+multicast queue order           voq_mc_order *            smtbmc yices 17    938 s (266 s)  pass
 read and drain invariants       voq_invariants (unicast)  smtbmc yices 17    1389 s (306 s) pass
-reachability                    voq_cover                 smtbmc yices 20    429 s (58 s)   pass
+reachability                    voq_cover *               smtbmc yices 20    187 s (62 s)   pass
 =============================== ========================= ============ ===== ============== ======
 
 The harness assertions behind each row are these:
@@ -1218,7 +1314,9 @@ The harness assertions behind each row are these:
   queued cells and ends within 12 cycles (``a_flush_cells``,
   ``a_flush_bound``), ``voq_flush_cells`` reports exactly the spliced cells
   or, at a reinitialization, the cells in use (``a_flush_report``), and the
-  tile is never given a third length (``a_len_slot``).
+  tile is never given a third length (``a_len_slot``). With multicast, every
+  multicast dequeue finds its lane active (``a_mc_deq_lane``), and a cell
+  leaves the multicast count when it is read for its last output.
 * voq_alloc: the watched cell is allocated only while free, never while it
   is in a packet, a queue or a read (``a_alloc_free``), and it is released
   after a read only once and only while being read (``a_release_once``).
@@ -1236,8 +1334,11 @@ The harness assertions behind each row are these:
   ``a_mc_idle``).
 * voq_cover: a cell is allocated again after an abort (step 7) and after a
   read (step 16), a flush (step 12) and a reinitialization (step 4) find the
-  watched cell queued, and a retired multicast packet reaches the free list
-  (step 7).
+  watched cell queued, a retired multicast packet reaches the free list
+  (step 7), a multicast cell is read for some of its outputs and kept
+  (step 11) and the watched cell is read for its last output and freed
+  (step 11), and a freed cell waits for the free list while an abort
+  returns its chain (step 16).
 
 An unbounded proof of conservation for unicast traffic was tried by
 k-induction at k = 8, with the invariants of voq_invariants as its
@@ -1339,8 +1440,22 @@ the first fault, with tb_voq as it was before the step  pass (the fault survives
 ======================================================= =================================
 
 The first assertion fires in the new step in every failing run. The product
-holds no switch for either fault. The conservation proofs were not run again
-with the fault.
+holds no switch for either fault.
+
+The proofs reach the case too. voq_cover shows a freed cell waiting while an
+abort returns its chain at step 16 (``c_free_abort``), so a dropped cell
+shows in the conservation sum at step 17, and voq_conserve_uc now runs to
+depth 18 for it. We planted the first fault again as a deliberate test bug,
+on a copy of rtl/units/sxb_voq_links.v in the build folder with the harness
+unchanged, and ran voq_conserve_uc on it alone:
+
+==================================================== ========================================
+Planted fault in sxb_voq_links.v                     voq_conserve_uc, depth 18
+==================================================== ========================================
+``free_taken || abort_return`` for ``free_taken``    fail: ``a_conserve`` at step 17 (1,137 s,
+                                                     320 s of CPU time)
+none                                                 pass (see the table of the proofs)
+==================================================== ========================================
 
 Not covered yet
 ---------------
