@@ -66,10 +66,10 @@ Targets missed
   40 its bounded proofs ran past the former limit of 1,200 s and were cut,
   so the limit (``FORMAL_TIMEOUT``) is now 3,600 s and a loaded machine cuts
   only a proof that hangs. The whole target has not been run since the
-  matching, progress and buffer proofs changed. Those proofs were run one
-  by one at a load average of about 50 (Verification plan, Formal). The
-  longest took 1,550 s of wall-clock time (voq_conserve_uc), and the one
-  with most CPU time took 424 s (sched_progress).
+  matching, progress and buffer proofs changed. The proofs were run one to
+  three at a time at load averages of 17 to 50 (Verification plan, Formal).
+  The longest took 1,550 s of wall-clock time (voq_conserve_uc), and the
+  one with most CPU time took 424 s (sched_progress).
 
 Mutants
 -------

@@ -958,7 +958,9 @@ Formal
 proof, and passes only when every proof ends in PASS. An undecided proof, an
 error and a time-out (``FORMAL_TIMEOUT``, 3,600 s) all fail. It prints one
 line per proof with its result, its kind (bounded with its depth in cycles,
-or unbounded with the length ``k`` of its induction) and its time. Yosys
+unbounded with the length ``k`` of its induction, or a cover run, which
+passes only when every cover statement is reached within its depth) and
+its time. Yosys
 reads the design through its slang frontend, which takes immediate
 assertions and a clocked ``assert property`` of one expression, so the
 harnesses are written that way. Each property is also written as a
@@ -1070,22 +1072,18 @@ a counted VOQ goes a round without a grant    n/a           9
 a flush strobe                                not reached   no flushes
 ============================================= ============= ================
 
-The times of sched_match, sched_progress and the two cover runs come from
-runs of one proof at a time, beside at most two other proofs of ours on the
-shared machine at a load average of about 50. The other rows come from one
-``make formal`` run with the twelve proofs of that time side by side, at a
-load average of 25 to 38 on its 8 cores that fell to 7 near its end. That
-run had ``FORMAL_TIMEOUT`` raised to 3000 s (Known issues, Targets missed),
-and the limit is now 3,600 s. Each proof got about a sixth of a core.
-Times are wall-clock time and, in parentheses, CPU time. Yosys takes 42 to
-77 s of CPU time per proof before the engine starts. The three induction
-proofs were not run again after the harness gained its cover points, the
-only change they compile.
+Every proof of the table was run on the harness as it stands, one to three
+at a time beside the work of others on the shared machine. sched_match,
+sched_progress and the two cover runs met a load average of about 50, and
+the three induction proofs, run side by side, one of about 17. Times are
+wall-clock time and, in parentheses, CPU time. Yosys takes 42 to 77 s of
+CPU time per proof before the engine starts. ``FORMAL_TIMEOUT`` is
+3,600 s.
 
 ==================== =============================================== ======= ========== =============== ======
 Proof                Property                                        Classes Kind       Time            Result
 ==================== =============================================== ======= ========== =============== ======
-sched_permutation    every round's accepts are a partial permutation 2       induction, 781 s (151 s)   PASS
+sched_permutation    every round's accepts are a partial permutation 2       induction, 104 s (129 s)   PASS
                      (an output once, a unicast input once, a                k = 8
                      multicast input on one lane), and the matching
                      register presents exactly the round's accepts
@@ -1094,11 +1092,11 @@ sched_match          the same, and every accept is of a queued       1       bou
                      admitted multicast packet, and the tiles'
                      request state agrees with the buffer model
                      (16-cell packets)
-sched_pointer        every grant and accept pointer, per class and   2       induction, 823 s (126 s)   PASS
+sched_pointer        every grant and accept pointer, per class and   2       induction, 105 s (103 s)   PASS
                      tier, equals a reference that moves only on an          k = 4
                      iteration 1 accept, to one past the accepted
                      port (unicast traffic)
-sched_mc_pointer     the same for every pointer, the multicast grant 2       induction, 810 s (121 s)   PASS
+sched_mc_pointer     the same for every pointer, the multicast grant 2       induction, 95 s (101 s)    PASS
                      pointers included, with multicast traffic               k = 4
 sched_progress       the progress bound of the interface             2       bounded,   896 s (424 s)   PASS
                      specification and the two round rules it rests          10 cycles
