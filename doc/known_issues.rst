@@ -69,7 +69,8 @@ Targets missed
   matching, progress and buffer proofs changed. The proofs were run one to
   three at a time at load averages of 17 to 50 (Verification plan, Formal).
   The longest took 1,550 s of wall-clock time (voq_conserve_uc), and the
-  one with most CPU time took 424 s (sched_progress).
+  one with most CPU time took 424 s (sched_progress). These runs were made
+  on the RTL of commit ``f76b8d1``.
 
 Mutants
 -------

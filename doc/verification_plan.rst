@@ -960,12 +960,12 @@ error and a time-out (``FORMAL_TIMEOUT``, 3,600 s) all fail. It prints one
 line per proof with its result, its kind (bounded with its depth in cycles,
 unbounded with the length ``k`` of its induction, or a cover run, which
 passes only when every cover statement is reached within its depth) and
-its time. Yosys
-reads the design through its slang frontend, which takes immediate
-assertions and a clocked ``assert property`` of one expression, so the
-harnesses are written that way. Each property is also written as a
+its time. Yosys reads the design through its slang frontend, which takes
+immediate assertions and a clocked ``assert property`` of one expression,
+so the harnesses are written that way. Each property is also written as a
 concurrent SVA property in the bound checkers, so every simulation that
-binds them runs it as well.
+binds them runs it as well. The runs given in this section were made on the
+RTL of commit ``f76b8d1``.
 
 Scheduler
 ~~~~~~~~~
