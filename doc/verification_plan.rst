@@ -1277,28 +1277,26 @@ Each proof is a bounded model check of the depth given, in cycles from
 reset, and is run as ``sby -f -d <build dir> <name>.sby`` from
 dv/formal/voq/. The proofs marked unicast leave multicast out, which keeps
 them fast enough to reach a cell that comes back through a read (step 16 of
-voq_cover). The others dequeue multicast cells through the lanes. The rows
-marked with a star were run again on the harness with multicast dequeue,
-with at most two other proofs of ours on the shared machine at a load
-average of 17 to 50, and their times come from those runs. The other rows
-keep their times from an earlier ``make formal`` run and were not run
-again on the changed harness. voq_conserve_uc ran on
-the harness as it was before the lanes were added. For unicast traffic the
-two differ only in ``xpt_row_acc_len``, which was left free and now carries
-the accepted packet's length, so its result holds for the new harness too.
+voq_cover). The others dequeue multicast cells through the lanes. Every
+proof was run on the harness with multicast dequeue, with at most two other
+proofs of ours on the shared machine at a load average of 17 to 50, except
+voq_conserve_uc, which ran on the harness as it was before the lanes were
+added. For unicast traffic the two differ only in ``xpt_row_acc_len``,
+which was left free and now carries the accepted packet's length, so its
+result holds for the new harness too.
 Times are wall-clock time and, in parentheses, CPU time.
 
 =============================== ========================= ============ ===== ============== ======
 Property                        Harness                   Engine       Depth Time           Result
 =============================== ========================= ============ ===== ============== ======
-free-list conservation          voq_conserve *            smtbmc yices 15    1354 s (291 s) pass
+free-list conservation          voq_conserve              smtbmc yices 15    1354 s (291 s) pass
 free-list conservation          voq_conserve_uc           smtbmc yices 18    1550 s (400 s) pass
-                                (unicast) *
-exclusive ownership             voq_alloc (unicast) *     smtbmc yices 18    560 s (179 s)  pass
-order within a VOQ              voq_order (unicast) *     smtbmc yices 17    498 s (162 s)  pass
-multicast queue order           voq_mc_order *            smtbmc yices 17    938 s (266 s)  pass
-read and drain invariants       voq_invariants (unicast)  smtbmc yices 17    1389 s (306 s) pass
-reachability                    voq_cover *               smtbmc yices 20    187 s (62 s)   pass
+                                (unicast)
+exclusive ownership             voq_alloc (unicast)       smtbmc yices 18    560 s (179 s)  pass
+order within a VOQ              voq_order (unicast)       smtbmc yices 17    498 s (162 s)  pass
+multicast queue order           voq_mc_order              smtbmc yices 17    938 s (266 s)  pass
+read and drain invariants       voq_invariants (unicast)  smtbmc yices 17    686 s (293 s)  pass
+reachability                    voq_cover                 smtbmc yices 20    187 s (62 s)   pass
 =============================== ========================= ============ ===== ============== ======
 
 The harness assertions behind each row are these:
