@@ -47,9 +47,9 @@ Targets missed
   run with packets of up to 16 and 12 cells and reach holds and the class 0
   reserve (their cover runs show it), but the matching proof reaches no
   multicast residue left after an accept. Both were cut from deeper runs
-  whose frame times grew too fast. A flush strobe comes at least 31 cycles after its
-  request, so neither bounded proof reaches one, and only the induction
-  proofs see flushes. The progress bound (22 rounds at RADIX 4, 66 with
+  whose frame times grew too fast. A flush strobe comes at least 31 cycles
+  after its request, so neither bounded proof reaches one, and only the
+  induction proofs see flushes. The progress bound (22 rounds at RADIX 4, 66 with
   multicast) lies beyond the depth and is checked through the round rules
   it rests on. Those are checked only at outputs that grant no multicast and
   inputs that hold no multicast grant in iteration 1, so the steps of the
