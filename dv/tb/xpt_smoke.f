@@ -9,4 +9,5 @@ rtl/units/sxb_xpt_col.v
 rtl/units/sxb_xpt_row.v
 rtl/units/sxb_xpt.v
 dv/checkers/sxb_xpt_chk.sv
+dv/checkers/sxb_progress_chk.sv
 dv/tb/tb_xpt_smoke.sv
