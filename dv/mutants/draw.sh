@@ -31,7 +31,7 @@ test_for() {
   for suite in dv/tests/suite_*.txt; do
     while read -r name top list rest; do
       [[ -z "$name" || "$name" == \#* || ! -f "$list" ]] && continue
-      if expand_list "$list" | grep -qx "$1"; then
+      if expand_list "$list" | grep -x "$1" > /dev/null; then
         echo "$name"
         return
       fi
@@ -81,8 +81,8 @@ operators=(
 
 half=$(((count + 1) / 2))
 {
-  grep -P '^control\t' "$work/sites.tsv" | shuf --random-source="$random" | head -n $((half * 4))
-  grep -P '^data\t' "$work/sites.tsv" | shuf --random-source="$random" | head -n $((half * 4))
+  grep -P '^control\t' "$work/sites.tsv" | shuf --random-source="$random" | sed -n "1,$((half * 4))p"
+  grep -P '^data\t' "$work/sites.tsv" | shuf --random-source="$random" | sed -n "1,$((half * 4))p"
 } > "$work/candidates.tsv"
 
 printf 'id\tfile\tline\told\tnew\tunit\ttest\n' > "$table"
