@@ -169,27 +169,39 @@ Targets missed
 Mutants
 -------
 
-26 of the 30 faults in dv/mutants/table.tsv are killed by their tests. Six
-rows of the first draws left the table because their lines are gone (the
-input buffer was split into four modules and the grant arbiter was
-rewritten), four rows follow their lines into the files where these now
-stand, and six rows were drawn to take the place of those that left.
+26 of the 30 faults in dv/mutants/table.tsv are killed by their tests.
 dv/mutants/survivors.txt lists the survivors:
 
-* m023 and m036 widen a zero extension that is truncated on assignment.
-  eqy proves both equivalent at RADIX 4 (dv/mutants/equiv/).
-* m031 is of the same kind, and eqy proves it equivalent at RADIX 4 as
-  well. The proof was run again on this release and took 12 minutes on the
-  shared machine, for 3,423 partitions.
+* m023, m031 and m036 widen a zero extension that is truncated on
+  assignment. eqy proves each equivalent at RADIX 4 (dv/mutants/equiv/).
 * m030 is waived, because it changes the credit count only while its valid
   is low.
 
-m027 (an admission with an empty fanout taken by the lane) is killed by
-``top_disable_mc_only_r8``. The fault keeps a lane busy for a cell time
-after each retirement, and the testbench checks that a retirement leaves
-its lane free in the next cycle. Run through dv/mutants/run.sh with a
-one-row table naming ``top_mc_retire_adm_r8``, the fault is killed by that
-test as well.
+The split of the array, the registered input-side boundaries and the
+pipelined sequencer moved most lines. Eighteen rows follow their statements
+to new lines in their own files: m001, m022 (``sxb_ing``), m002
+(``sxb_voq_links``), m023 (``sxb_voq``), m034 (``sxb_voq_queue``), m003
+(``sxb_seq``), m006, m012, m021 (``sxb_seq_adm``), m009, m013, m026
+(``sxb_csr_grp``), m014, m031, m032, m037 (``sxb_csr``), m036
+(``sxb_csr_stats``) and m019 (``sxb_tile``). Where the old text stands more
+than once in a file (m003, m019, m022, m034), the row takes the copy that
+git history shows to be its statement.
+The other nine rows still stand on their lines.
+
+m018, m027 and m035 left the table. Their statements in ``sxb_xpt`` (the
+snapshot and accept-step decodes and the admission of a multicast lane)
+now stand in ``sxb_xpt_phase`` and ``sxb_xpt_row`` with new signal names,
+so their old text is in no file, and we do not rewrite the text of a row.
+A draw of six with seed 3 gave the rows that took their place, and its
+three datapath rows were added as m038 (the count of cells skipped in a
+drain, ``sxb_voq_links``), m039 (the first-cell flag of a multicast lane,
+``sxb_voq_mc``) and m040 (the ``CONFIG1`` address decode, ``sxb_csr``).
+m038 and m039 survived ``top_random_r4``, the test that the draw named,
+which injects no memory error and did not notice the flag. m038 now runs
+against ``top_ecc_link_double_r8``, where ``sxb_voq_chk`` and the
+``FLUSH_CELLS`` count catch the missing cells at the reinitialization, and
+m039 against ``top_multicast_r8``, where the egress checker sees a first
+cell over a partial packet.
 
 Verilator
 ---------

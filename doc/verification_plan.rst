@@ -2021,3 +2021,48 @@ Not measured
   Code inside a ``generate`` branch that only those build is in no figure.
 * The tests of the run that fail (above), the tests in
   dv/tests/known_fail.txt, and every test not named in dv/coverage/tests.txt.
+
+Mutants
+-------
+
+``make mutants`` checks that the tests notice small faults in the RTL. Each
+row of dv/mutants/table.tsv is a one-line fault (file, line, old text, new
+text) and names the test that must catch it. The fault is applied to a copy
+of rtl/ under ``build/mutants/``, and the test runs on that copy. Every test
+named in the table must first pass on the unchanged RTL, or its rows count
+as errors. A fault is killed when its test fails a check or an assertion or
+is stopped by the testbench's cycle watchdog. A fault that does not build,
+or whose test runs out of wall-clock time, is not killed.
+
+dv/mutants/draw.sh draws the lines with ``shuf`` from a random stream made
+from a seed, half from control lines (conditions and the valid, ready,
+pending, busy, done, state and enable signals) and half from datapath lines,
+outside the reset branches. Each line gets the first of a fixed list of
+operators (compare, logic and arithmetic swaps, a flipped constant bit, an
+inverted condition, a dropped term) that changes it, starting from a place
+drawn from the seed and the line. The table is committed before it is run.
+
+When an edit moves a line, the row follows the same statement, also into
+the file that a split moved it to. A row leaves the table only when its old
+text stands in no file or the fault no longer builds, and a draw with a new
+seed then adds rows in its place. A fault that survives its test gets a
+test that catches it, or is listed in dv/mutants/survivors.txt with its
+reason. That is an equivalence proved with eqy at RADIX 4 (dv/mutants/equiv/,
+run from the repository root after ``make mutants``) or a waiver, and at
+most two rows may be waived.
+
+The rows m038 to m040 are the three datapath rows of a draw of six with
+seed 3. They replaced three datapath rows of the array, so the table keeps
+16 control and 14 datapath rows, as before.
+
+The last run, on the RTL of this release, gave these results.
+
+================================= ===== ========================================
+Result                            Rows  Rows named
+================================= ===== ========================================
+killed by the named test          26    every row not named below
+proved equivalent with eqy        3     m023, m031, m036 (a zero extension
+                                        wider than its target, truncated)
+waived                            1     m030 (the credit count changes only
+                                        while ``egr_cred_valid`` is low)
+================================= ===== ========================================
