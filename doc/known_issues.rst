@@ -185,8 +185,8 @@ to new lines in their own files: m001, m022 (``sxb_ing``), m002
 (``sxb_csr_grp``), m014, m031, m032, m037 (``sxb_csr``), m036
 (``sxb_csr_stats``) and m019 (``sxb_tile``). Where the old text stands more
 than once in a file (m003, m019, m022, m034), the row takes the copy that
-git history shows to be its statement.
-The other nine rows still stand on their lines.
+git history shows to be its statement. The other nine rows still stand on
+their lines.
 
 m018, m027 and m035 left the table. Their statements in ``sxb_xpt`` (the
 snapshot and accept-step decodes and the admission of a multicast lane)
@@ -199,7 +199,7 @@ drain, ``sxb_voq_links``), m039 (the first-cell flag of a multicast lane,
 m038 and m039 survived ``top_random_r4``, the test that the draw named,
 which injects no memory error and did not notice the flag. m038 now runs
 against ``top_ecc_link_double_r8``, where ``sxb_voq_chk`` and the
-``FLUSH_CELLS`` count catch the missing cells at the reinitialization, and
+statistics check both find a wrong cell count at the reinitialization, and
 m039 against ``top_multicast_r8``, where the egress checker sees a first
 cell over a partial packet.
 
