@@ -141,10 +141,15 @@ Sequencer timing rules that follow from this:
   write is pending, so that the table is free in the apply cycle. A pick
   passes over the lanes of inputs that were disabled in the cycle before it
   or are masked by a flush pass.
-* ``pend[o]`` in the admission rule of the interface specification is
-  ``xpt_col_first_pend[o]``, registered at the snapshot for every output with
-  an eligible unicast first cell (hold candidates do not count), until any
-  accept at ``o`` in that round has been applied.
+* ``pend[o]`` in the admission and hold reservation rules of the interface
+  specification is ``xpt_col_first_pend[o]``, registered at the snapshot for
+  every output with an eligible unicast first cell (hold candidates do not
+  count), until any accept at ``o`` in that round has been applied. A
+  decision in cycle ``d`` reads the credit as of the start of ``d`` and
+  ``pend[o]`` of ``d``. An accept in cycle ``a`` is applied at the end of
+  ``a+1``, so ``pend[o]`` is still set in ``a+1`` and clear from ``a+2``.
+  The accept of the last iteration is reported in ``S+1``, where no
+  decision is made, and never clears ``pend`` of the next round.
 * A hold won in grant step 1 is dropped when the output already has a hold
   by the time it is recorded, for example one set by an admission after the
   snapshot. With ``K = 1`` the snapshot ignores a dropped win as well.

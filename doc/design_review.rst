@@ -9,7 +9,8 @@ changes of the architecture were reviewed the same way, each by a reviewer
 who saw only the interface specification, the architecture description and
 the change: the sequencer pipeline and the group table write slot (DR-30 to
 DR-35), the registered boundaries of the input side (DR-40 to DR-46)
-and the flush pass that waits for the purges (DR-50 to DR-53). Every finding
+and the flush pass that waits for the purges (DR-50 to DR-53). DR-36 was
+found by a top-level test after the sequencer change. Every finding
 below changed the plan, and the fix is part of the interface specification
 and the architecture description. The last column names the test or run that covers the
 case.
@@ -234,6 +235,20 @@ case.
      - Reset values are the decodes of phase 0, the rooms of a full credit
        and the rank of ``fav`` 1. Only ``sxb_egr`` takes a phase copy.
      - ``a_room0_exact``, ``a_roomn_exact``, ``seq_smoke``
+   * - DR-36
+     - RADIX 8, ``EGR_CELLS`` 64, 24-cell packets, ``credit[0]`` 35.
+       Input 1's class 0 jumbo (24 cells) sets ``pend[0]`` at the snapshot
+       and is accepted in iteration 1. Input 2's lane 0 packet of 22 cells
+       does not fit (35 - 24 < 22) and holds output 0. In the cycle that
+       charges the jumbo the hold is reserved as well, because 35 >= 22.
+       The credit falls to -11 and the egress commits 75 cells against 64.
+     - high
+     - A hold reservation keeps the margin of a pending first cell, as an
+       admission does: ``credit[o] - pend[o] >= L`` for a class 0 hold,
+       with ``MAX_PKT_CELLS`` more for any other. In the case above the
+       hold waits until 22 cells are free.
+     - ``top_dr_adm_jumbo_r8`` once the reference matcher follows the new
+       rule, ``a_credit_range`` and ``a_rsv_covered`` of ``sxb_seq_chk``
    * - DR-40
      - Registered ingress boundary. A reinitialization comes in the cycle a
        last beat opens a cell, and the next packet's first beat follows. If

@@ -446,9 +446,19 @@ the output frees after sending returns one credit.
 A hold is set by a winning hold candidate (unicast) or by a multicast
 admission (see below). While it is unreserved it reduces the room of other
 first cells as defined above. It is reserved as soon as ``credit[o]`` covers
-its length, taking class 0 room into account: a class 0 hold needs
-``credit[o] >= L`` and any other hold ``credit[o] - MAX_PKT_CELLS >= L``.
-Reserving lowers ``credit[o]`` by ``L``. A hold whose owner is flushed or
+its length with the margins of an admission, taking class 0 room and a
+pending first cell into account. With ``P`` equal to ``MAX_PKT_CELLS`` while
+``pend[o]`` is set and 0 otherwise, a class 0 hold (unicast class 0 or lane
+0) needs ``credit[o] - P >= L`` and any other hold
+``credit[o] - P - MAX_PKT_CELLS >= L``. ``pend[o]`` is the term of the
+admission rule (see Multicast), read in the cycle of the decision. The
+first-cell term is needed because the accepted first cell can be charged in
+the same cycle as the reservation. Reserving lowers ``credit[o]`` by ``L``.
+
+For example, with ``MAX_PKT_CELLS`` 24, ``credit[0]`` 35 and a pending class
+0 first cell of 24 cells at output 0, a lane 0 hold of 22 cells at output 0
+is not reserved (35 - 24 < 22). Once the first cell is charged the credit is
+11 and the hold waits for 22 cells to be returned. A hold whose owner is flushed or
 reinitialized is released and, if reserved, its credit returned.
 
 When the block is idle, with every queue empty and nothing in flight,

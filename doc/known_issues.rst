@@ -8,7 +8,15 @@ dv/tests/known_fail.txt, run in CI and are reported as known failures.
 Failing tests
 -------------
 
-No test of the suites fails at present.
+Five scheduler tests fail against the reference matcher because the matcher
+still reserves a hold by the old rule, without the pending first-cell margin
+of the interface specification (Credits, reservation and holds):
+``sched_r8_random``, ``sched_r8_reweight``, ``sched_r16_maximal``,
+``sched_hold_round_it1`` and ``sched_cb4_it2``. The sequencer now keeps the
+margin, so its reservations come later than the matcher expects. The five
+passed with a copy of the matcher changed to the new rule, outside the
+project. ``top_dr_adm_jumbo_r8``, the case of DR-36, is not in this branch
+and was not run here. It covers the fix once the matcher follows the rule.
 
 Three proofs of the input buffer fail in ``make formal``:
 ``voq_conserve`` and ``voq_conserve_uc`` at step 2 on ``a_conserve``, and

@@ -451,6 +451,7 @@ module sxb_seq_col_chk #(
     input wire hold_return,
     input wire hold_drop,
     input wire rsv_take,
+    input wire pend,
     input wire hold_valid_q,
     input wire hold_rsv_q,
     input wire hold_top_q,
@@ -498,7 +499,8 @@ module sxb_seq_col_chk #(
   a_rsv_covered :
   assert property (@(posedge clk) disable iff (!rst_n)
       rsv_take |-> seq_rsv_phase && hold_valid_q && !hold_rsv_q &&
-      int'(credit_q) >= int'(hold_len_q) + (hold_top_q ? 0 : MAX_PKT_CELLS));
+      int'(credit_q) >= int'(hold_len_q) + (hold_top_q ? 0 : MAX_PKT_CELLS) +
+      (pend ? MAX_PKT_CELLS : 0));
 
   a_events_exclusive :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(

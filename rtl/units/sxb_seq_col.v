@@ -158,11 +158,13 @@ module sxb_seq_col #(
   wire hold_return = hold_rsv_q && (flush_release || adm_give_back);
   wire hold_drop = adm_release || acc_owner || flush_release;
 
-  // Hold reservation. The admission terms come last, and an admission that
-  // reserves here excludes a hold reservation by rule.
-  wire [CALC_W-1:0] rsv_need = hold_top_q ? hold_len_ext : hold_len_ext + MAX_CELLS;
-  wire rsv_ready = seq_rsv_phase && hold_open && (credit_ext >= rsv_need) && !acc_owner &&
-      !flush_release;
+  // Hold reservation. It keeps the margin of a pending first cell as an
+  // admission does, because that accept can be charged in the same cycle. An
+  // admission that reserves here excludes a hold reservation by rule.
+  wire [CALC_W-1:0] rsv_need_clear = hold_top_q ? hold_len_ext : hold_len_ext + MAX_CELLS;
+  wire [CALC_W-1:0] rsv_need_pend = rsv_need_clear + MAX_CELLS;
+  wire rsv_fit = pend ? (credit_ext >= rsv_need_pend) : (credit_ext >= rsv_need_clear);
+  wire rsv_ready = seq_rsv_phase && hold_open && rsv_fit && !acc_owner && !flush_release;
   wire rsv_take = rsv_ready && !adm_release && !adm_reserve;
 
   // Walk returns, summed a cycle ahead of the credit
