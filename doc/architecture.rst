@@ -271,8 +271,10 @@ The credit and the two rooms of a slice are sums of flop terms (credit,
 walk return, hold length, admission length, ``MAX_PKT_CELLS``) and of terms
 that arrive late in the cycle (the credit return, the charged accept and a
 new unicast hold). The slice forms the flop part for every outcome of the
-hold and the admission, adds the late terms to each in a carry-save adder
-with a parallel-prefix carry (``sxb_seq_sum``), and the admission decision
+hold and the admission. We keep each flop part as a carry-save pair and
+never resolve it, so the pair and the late terms meet in one carry-save
+adder with a parallel-prefix carry (``sxb_seq_sum``) and only one carry
+chain lies between the flops and the next credit. The admission decision
 and the accept of the hold's owner, which come last, only pick a finished
 sum. A hold reservation and an admission that reserves at the same output
 exclude each other by rule, so the hold reservation needs no term from the

@@ -78,14 +78,19 @@ Targets missed
   which the unit run does not assume. Synthesis shares the two class-count
   adders behind the late abort select, so the select sits ahead of the
   adders.
-* After the sequencer's column signals
-  became flops, ``make synth-sxb_seq`` misses by 232 ps from the port budget
-  of ``xpt_col_acc_*`` into the registered rooms and by 105 ps between the
-  sequencer's own registers, through the flop part of a room sum and its
-  final sum. Synthesis builds both adders as ripple-carry chains. The
-  admission read now starts at the buffer requests and misses by 96 ps
-  against their port budget, and ``make synth-sxb_csr`` has no failing path
-  in the group table. The default build was not synthesized again.
+* ``make synth-sxb_seq`` misses by 39 ps between the sequencer's own
+  registers, from the hold length through the hold reservation test and the
+  room sum into ``room0_q``. It missed by 84 ps before the flop parts of the
+  room sums were kept in carry-save form (105 ps in an earlier run). Two
+  further forms missed by more and were not kept: the reservation test as
+  three signed sums (66 ps), and separate sums for the reservation case
+  (61 ps with the signed sums, 90 ps without). The paths from the
+  port budget of ``xpt_col_acc_*`` into the rooms miss by 217 ps (222 ps
+  before). These ports leave flops in the array, so in the default build
+  they start at the beginning of the cycle, which the unit run does not
+  assume. The admission read misses by 87 ps against the budget of
+  ``voq_adm_req``. ``sxb_seq`` grew from 143,000 to 161,000 cells. The
+  default build was not synthesized again.
 * Verilator does not lint the default build or the tile array at RADIX 64
   in CI. Run alone under a limit of 10 GB, its lint of the array at RADIX
   64 reached the limit after 2.8 minutes and was stopped. The lint of the
@@ -247,9 +252,9 @@ Weaknesses
   mask flops of ``sxb_seq_flush``, not a flop of its own. The admission
   broadcast (``seq_adm_*``) leaves one set of flops for every ``sxb_voq``
   and the array, without copies per group of ports.
-* Each output slice of the sequencer forms its credit and rooms from 11
-  sums in parallel, so ``sxb_seq`` grew from about 65,000 to 141,000 cells
-  in the default build.
+* Each output slice of the sequencer forms its credit and rooms from 10
+  sums in parallel, fed by 15 carry-save parts, so ``sxb_seq`` grew from
+  about 65,000 to 161,000 cells in the default build.
 * The specification gives no bound within which a unicast VOQ competing
   with a multicast residue is granted beyond the case of one competitor of
   the same class, where the two casts alternate (``top_mc_split_r8``).

@@ -200,25 +200,122 @@ module sxb_seq_col #(
   wire [CALC_W-1:0] held_all_minus = hold_set_xpt ? ~xpt_hold_len_ext : {CALC_W{1'b0}};
 
   // Flop parts, one per outcome of the hold and admission. The accept and
-  // flush terms of this cycle pick among them before the sums.
+  // flush terms of this cycle pick among them before the sums. Each part adds
+  // credit, walk return and two more flop terms in carry-save form, a
+  // subtrahend taken as its complement with a carry-in.
+  localparam [CALC_W-1:0] NEG_MAX_CELLS = ~MAX_CELLS + 1'b1;
+  localparam integer PART_STORED = 0;
+  localparam integer PART_STORED_UP = 1;
+  localparam integer PART_STORED_DOWN = 2;
+  localparam integer PART_STORED_KEEP = 3;
+  localparam integer PART_STORED_ADM = 4;
+  localparam integer PART_STORED_ADM_UP = 5;
+  localparam integer PART_STORED_ADM_KEEP = 6;
+  localparam integer PART_STORED_ADM_TOP = 7;
+  localparam integer PART_SPARE = 8;
+  localparam integer PART_SPARE_UP = 9;
+  localparam integer PART_SPARE_DOWN = 10;
+  localparam integer PART_SPARE_KEEP = 11;
+  localparam integer PART_SPARE_ADM = 12;
+  localparam integer PART_SPARE_ADM_UP = 13;
+  localparam integer PART_SPARE_ADM_KEEP = 14;
+  localparam integer PARTS = 15;
+
   wire [CALC_W-1:0] held_top = (hold_open && hold_top_q) ? hold_len_ext : {CALC_W{1'b0}};
   wire [CALC_W-1:0] held_all = hold_open ? hold_len_ext : {CALC_W{1'b0}};
   wire [CALC_W-1:0] adm_top = adm_dec_lane ? {CALC_W{1'b0}} : adm_len_ext;
-  wire [CALC_W-1:0] stored = credit_ext + walk_ret_q;
-  wire [CALC_W-1:0] stored_up = credit_ext + walk_ret_q + hold_len_ext;
-  wire [CALC_W-1:0] stored_down = credit_ext + walk_ret_q - hold_len_ext;
-  wire [CALC_W-1:0] stored_keep = credit_ext + walk_ret_q - held_top;
-  wire [CALC_W-1:0] stored_adm = credit_ext + walk_ret_q - adm_len_ext;
-  wire [CALC_W-1:0] stored_adm_up = credit_ext + walk_ret_q + hold_len_ext - adm_len_ext;
-  wire [CALC_W-1:0] stored_adm_keep = credit_ext + walk_ret_q - adm_len_ext - held_top;
-  wire [CALC_W-1:0] stored_adm_top = credit_ext + walk_ret_q - adm_top;
-  wire [CALC_W-1:0] spare = credit_ext + walk_ret_q - MAX_CELLS;
-  wire [CALC_W-1:0] spare_up = credit_ext + walk_ret_q + hold_len_ext - MAX_CELLS;
-  wire [CALC_W-1:0] spare_down = credit_ext + walk_ret_q - hold_len_ext - MAX_CELLS;
-  wire [CALC_W-1:0] spare_keep = credit_ext + walk_ret_q - held_all - MAX_CELLS;
-  wire [CALC_W-1:0] spare_adm = credit_ext + walk_ret_q - adm_len_ext - MAX_CELLS;
-  wire [CALC_W-1:0] spare_adm_up = credit_ext + walk_ret_q + hold_len_ext - adm_len_ext - MAX_CELLS;
-  wire [CALC_W-1:0] spare_adm_keep = credit_ext + walk_ret_q - adm_len_ext - held_all - MAX_CELLS;
+  wire [CALC_W-1:0] zero = {CALC_W{1'b0}};
+
+  // Carry-save level, the carry-in in the free low bit of the carry vector
+  function [2*CALC_W-1:0] save_three;
+    input [CALC_W-1:0] term_a;
+    input [CALC_W-1:0] term_b;
+    input [CALC_W-1:0] term_c;
+    input carry_in;
+    reg [CALC_W-1:0] major;
+    begin
+      major = (term_a & term_b) | (term_a & term_c) | (term_b & term_c);
+      save_three = {major[CALC_W-2:0], carry_in, term_a ^ term_b ^ term_c};
+    end
+  endfunction
+
+  // Five-term parts save their three flop terms first
+  wire [2*CALC_W-1:0] adm_up_saved = save_three(hold_len_ext, ~adm_len_ext, NEG_MAX_CELLS, 1'b1);
+  wire [2*CALC_W-1:0] adm_keep_saved = save_three(~adm_len_ext, ~held_all, NEG_MAX_CELLS, 1'b1);
+
+  wire [CALC_W-1:0] part_c[0:PARTS-1];
+  wire [CALC_W-1:0] part_d[0:PARTS-1];
+  wire [PARTS-1:0] part_carry_first;
+  wire [PARTS-1:0] part_carry_second;
+  wire [2*CALC_W-1:0] part[0:PARTS-1];
+
+  assign part_c[PART_STORED] = zero;
+  assign part_d[PART_STORED] = zero;
+  assign part_c[PART_STORED_UP] = hold_len_ext;
+  assign part_d[PART_STORED_UP] = zero;
+  assign part_c[PART_STORED_DOWN] = ~hold_len_ext;
+  assign part_d[PART_STORED_DOWN] = zero;
+  assign part_c[PART_STORED_KEEP] = ~held_top;
+  assign part_d[PART_STORED_KEEP] = zero;
+  assign part_c[PART_STORED_ADM] = ~adm_len_ext;
+  assign part_d[PART_STORED_ADM] = zero;
+  assign part_c[PART_STORED_ADM_UP] = hold_len_ext;
+  assign part_d[PART_STORED_ADM_UP] = ~adm_len_ext;
+  assign part_c[PART_STORED_ADM_KEEP] = ~adm_len_ext;
+  assign part_d[PART_STORED_ADM_KEEP] = ~held_top;
+  assign part_c[PART_STORED_ADM_TOP] = ~adm_top;
+  assign part_d[PART_STORED_ADM_TOP] = zero;
+  assign part_c[PART_SPARE] = NEG_MAX_CELLS;
+  assign part_d[PART_SPARE] = zero;
+  assign part_c[PART_SPARE_UP] = hold_len_ext;
+  assign part_d[PART_SPARE_UP] = NEG_MAX_CELLS;
+  assign part_c[PART_SPARE_DOWN] = ~hold_len_ext;
+  assign part_d[PART_SPARE_DOWN] = NEG_MAX_CELLS;
+  assign part_c[PART_SPARE_KEEP] = ~held_all;
+  assign part_d[PART_SPARE_KEEP] = NEG_MAX_CELLS;
+  assign part_c[PART_SPARE_ADM] = ~adm_len_ext;
+  assign part_d[PART_SPARE_ADM] = NEG_MAX_CELLS;
+  assign part_c[PART_SPARE_ADM_UP] = adm_up_saved[CALC_W-1:0];
+  assign part_d[PART_SPARE_ADM_UP] = adm_up_saved[2*CALC_W-1:CALC_W];
+  assign part_c[PART_SPARE_ADM_KEEP] = adm_keep_saved[CALC_W-1:0];
+  assign part_d[PART_SPARE_ADM_KEEP] = adm_keep_saved[2*CALC_W-1:CALC_W];
+
+  // Carry-ins, one per complemented term
+  assign part_carry_first = 15'b101_1100_1111_1100;
+  assign part_carry_second = 15'b000_0000_0100_0000;
+
+  // The pairs are never resolved here. Each final sum takes its pair, so only
+  // one carry chain lies between the flops and the credit.
+  genvar part_index;
+  generate
+    for (part_index = 0; part_index < PARTS; part_index = part_index + 1) begin : g_part
+      wire [2*CALC_W-1:0] first_save = save_three(
+          credit_ext, walk_ret_q, part_c[part_index], part_carry_first[part_index]
+      );
+      assign part[part_index] = save_three(
+          first_save[CALC_W-1:0],
+          first_save[2*CALC_W-1:CALC_W],
+          part_d[part_index],
+          part_carry_second[part_index]
+      );
+    end
+  endgenerate
+
+  wire [2*CALC_W-1:0] stored = part[PART_STORED];
+  wire [2*CALC_W-1:0] stored_up = part[PART_STORED_UP];
+  wire [2*CALC_W-1:0] stored_down = part[PART_STORED_DOWN];
+  wire [2*CALC_W-1:0] stored_keep = part[PART_STORED_KEEP];
+  wire [2*CALC_W-1:0] stored_adm = part[PART_STORED_ADM];
+  wire [2*CALC_W-1:0] stored_adm_up = part[PART_STORED_ADM_UP];
+  wire [2*CALC_W-1:0] stored_adm_keep = part[PART_STORED_ADM_KEEP];
+  wire [2*CALC_W-1:0] stored_adm_top = part[PART_STORED_ADM_TOP];
+  wire [2*CALC_W-1:0] spare = part[PART_SPARE];
+  wire [2*CALC_W-1:0] spare_up = part[PART_SPARE_UP];
+  wire [2*CALC_W-1:0] spare_down = part[PART_SPARE_DOWN];
+  wire [2*CALC_W-1:0] spare_keep = part[PART_SPARE_KEEP];
+  wire [2*CALC_W-1:0] spare_adm = part[PART_SPARE_ADM];
+  wire [2*CALC_W-1:0] spare_adm_up = part[PART_SPARE_ADM_UP];
+  wire [2*CALC_W-1:0] spare_adm_keep = part[PART_SPARE_ADM_KEEP];
 
   // Accept and flush terms. A returned hold is dropped, a reserved one no
   // longer counts, and a new hold is set only where none is valid.
@@ -227,22 +324,22 @@ module sxb_seq_col #(
   wire release_return = hold_rsv_q && (flush_release || !adm_dec_member);
 
   // No admission here
-  wire [CALC_W-1:0] none_credit = flush_return ? stored_up : rsv_ready ? stored_down : stored;
-  wire [CALC_W-1:0] none_room0 = flush_return ? stored_up : rsv_ready ? stored_down :
+  wire [2*CALC_W-1:0] none_credit = flush_return ? stored_up : rsv_ready ? stored_down : stored;
+  wire [2*CALC_W-1:0] none_room0 = flush_return ? stored_up : rsv_ready ? stored_down :
       (drop_early || hold_set_xpt) ? stored : stored_keep;
-  wire [CALC_W-1:0] none_roomn = flush_return ? spare_up : rsv_ready ? spare_down :
+  wire [2*CALC_W-1:0] none_roomn = flush_return ? spare_up : rsv_ready ? spare_down :
       (drop_early || hold_set_xpt) ? spare : spare_keep;
 
   // Admission reserving here, which may end its own open hold
-  wire [CALC_W-1:0] rsv_credit = flush_return ? stored_adm_up : stored_adm;
-  wire [CALC_W-1:0] rsv_room0 = flush_return ? stored_adm_up :
+  wire [2*CALC_W-1:0] rsv_credit = flush_return ? stored_adm_up : stored_adm;
+  wire [2*CALC_W-1:0] rsv_room0 = flush_return ? stored_adm_up :
       (drop_early || adm_own || hold_set_xpt) ? stored_adm : stored_adm_keep;
-  wire [CALC_W-1:0] rsv_roomn = flush_return ? spare_adm_up :
+  wire [2*CALC_W-1:0] rsv_roomn = flush_return ? spare_adm_up :
       (drop_early || adm_own || hold_set_xpt) ? spare_adm : spare_adm_keep;
 
   // Admission ending its own hold without reserving here
-  wire [CALC_W-1:0] end_credit = release_return ? stored_up : stored;
-  wire [CALC_W-1:0] end_roomn = release_return ? spare_up : spare;
+  wire [2*CALC_W-1:0] end_credit = release_return ? stored_up : stored;
+  wire [2*CALC_W-1:0] end_roomn = release_return ? spare_up : spare;
 
   // Sums with the credit return, the accept and a new unicast hold
   wire [CALC_W-1:0] sum_none_credit;
@@ -260,72 +357,84 @@ module sxb_seq_col #(
   sxb_seq_sum #(
       .WIDTH(CALC_W)
   ) u_none_credit (
-      .in_a(none_credit),
-      .in_b(ret_ext),
-      .in_c(acc_minus),
-      .in_d({CALC_W{1'b0}}),
+      .in_a(none_credit[CALC_W-1:0]),
+      .in_b(none_credit[2*CALC_W-1:CALC_W]),
+      .in_c(ret_ext),
+      .in_d(acc_minus),
+      .in_e({CALC_W{1'b0}}),
       .carry_first(1'b1),
       .carry_second(1'b0),
+      .carry_third(1'b0),
       .sum(sum_none_credit)
   );
 
   sxb_seq_sum #(
       .WIDTH(CALC_W)
   ) u_none_room0 (
-      .in_a(none_room0),
-      .in_b(ret_ext),
-      .in_c(acc_minus),
-      .in_d(held_top_minus),
+      .in_a(none_room0[CALC_W-1:0]),
+      .in_b(none_room0[2*CALC_W-1:CALC_W]),
+      .in_c(ret_ext),
+      .in_d(acc_minus),
+      .in_e(held_top_minus),
       .carry_first(1'b1),
       .carry_second(held_top_new),
+      .carry_third(1'b0),
       .sum(sum_none_room0)
   );
 
   sxb_seq_sum #(
       .WIDTH(CALC_W)
   ) u_none_roomn (
-      .in_a(none_roomn),
-      .in_b(ret_ext),
-      .in_c(acc_minus),
-      .in_d(held_all_minus),
+      .in_a(none_roomn[CALC_W-1:0]),
+      .in_b(none_roomn[2*CALC_W-1:CALC_W]),
+      .in_c(ret_ext),
+      .in_d(acc_minus),
+      .in_e(held_all_minus),
       .carry_first(1'b1),
       .carry_second(hold_set_xpt),
+      .carry_third(1'b0),
       .sum(sum_none_roomn)
   );
 
   sxb_seq_sum #(
       .WIDTH(CALC_W)
   ) u_rsv_credit (
-      .in_a(rsv_credit),
-      .in_b(ret_ext),
-      .in_c(acc_minus),
-      .in_d({CALC_W{1'b0}}),
+      .in_a(rsv_credit[CALC_W-1:0]),
+      .in_b(rsv_credit[2*CALC_W-1:CALC_W]),
+      .in_c(ret_ext),
+      .in_d(acc_minus),
+      .in_e({CALC_W{1'b0}}),
       .carry_first(1'b1),
       .carry_second(1'b0),
+      .carry_third(1'b0),
       .sum(sum_rsv_credit)
   );
 
   sxb_seq_sum #(
       .WIDTH(CALC_W)
   ) u_rsv_room0 (
-      .in_a(rsv_room0),
-      .in_b(ret_ext),
-      .in_c(acc_minus),
-      .in_d(held_top_minus),
+      .in_a(rsv_room0[CALC_W-1:0]),
+      .in_b(rsv_room0[2*CALC_W-1:CALC_W]),
+      .in_c(ret_ext),
+      .in_d(acc_minus),
+      .in_e(held_top_minus),
       .carry_first(1'b1),
       .carry_second(held_top_new),
+      .carry_third(1'b0),
       .sum(sum_rsv_room0)
   );
 
   sxb_seq_sum #(
       .WIDTH(CALC_W)
   ) u_rsv_roomn (
-      .in_a(rsv_roomn),
-      .in_b(ret_ext),
-      .in_c(acc_minus),
-      .in_d(held_all_minus),
+      .in_a(rsv_roomn[CALC_W-1:0]),
+      .in_b(rsv_roomn[2*CALC_W-1:CALC_W]),
+      .in_c(ret_ext),
+      .in_d(acc_minus),
+      .in_e(held_all_minus),
       .carry_first(1'b1),
       .carry_second(hold_set_xpt),
+      .carry_third(1'b0),
       .sum(sum_rsv_roomn)
   );
 
@@ -334,24 +443,28 @@ module sxb_seq_col #(
   sxb_seq_sum #(
       .WIDTH(CALC_W)
   ) u_end_credit (
-      .in_a(end_credit),
-      .in_b(ret_ext),
-      .in_c(acc_minus),
-      .in_d({CALC_W{1'b0}}),
+      .in_a(end_credit[CALC_W-1:0]),
+      .in_b(end_credit[2*CALC_W-1:CALC_W]),
+      .in_c(ret_ext),
+      .in_d(acc_minus),
+      .in_e({CALC_W{1'b0}}),
       .carry_first(1'b1),
       .carry_second(1'b0),
+      .carry_third(1'b0),
       .sum(sum_end_credit)
   );
 
   sxb_seq_sum #(
       .WIDTH(CALC_W)
   ) u_end_roomn (
-      .in_a(end_roomn),
-      .in_b(ret_ext),
-      .in_c(acc_minus),
-      .in_d({CALC_W{1'b0}}),
+      .in_a(end_roomn[CALC_W-1:0]),
+      .in_b(end_roomn[2*CALC_W-1:CALC_W]),
+      .in_c(ret_ext),
+      .in_d(acc_minus),
+      .in_e({CALC_W{1'b0}}),
       .carry_first(1'b1),
       .carry_second(1'b0),
+      .carry_third(1'b0),
       .sum(sum_end_roomn)
   );
 
@@ -362,24 +475,28 @@ module sxb_seq_col #(
   sxb_seq_sum #(
       .WIDTH(CALC_W)
   ) u_hold_room0 (
-      .in_a(stored_adm_top),
-      .in_b(ret_ext),
-      .in_c(acc_minus),
-      .in_d({CALC_W{1'b0}}),
+      .in_a(stored_adm_top[CALC_W-1:0]),
+      .in_b(stored_adm_top[2*CALC_W-1:CALC_W]),
+      .in_c(ret_ext),
+      .in_d(acc_minus),
+      .in_e({CALC_W{1'b0}}),
       .carry_first(1'b1),
       .carry_second(1'b0),
+      .carry_third(1'b0),
       .sum(sum_hold_room0)
   );
 
   sxb_seq_sum #(
       .WIDTH(CALC_W)
   ) u_hold_roomn (
-      .in_a(spare_adm),
-      .in_b(ret_ext),
-      .in_c(acc_minus),
-      .in_d({CALC_W{1'b0}}),
+      .in_a(spare_adm[CALC_W-1:0]),
+      .in_b(spare_adm[2*CALC_W-1:CALC_W]),
+      .in_c(ret_ext),
+      .in_d(acc_minus),
+      .in_e({CALC_W{1'b0}}),
       .carry_first(1'b1),
       .carry_second(1'b0),
+      .carry_third(1'b0),
       .sum(sum_hold_roomn)
   );
 

@@ -1,4 +1,4 @@
-// Four-operand adder with two carry-ins: two carry-save levels, then a
+// Five-operand adder with three carry-ins: three carry-save levels, then a
 // Kogge-Stone carry network, so that a late operand passes few gates.
 module sxb_seq_sum #(
     parameter WIDTH = 12
@@ -7,8 +7,10 @@ module sxb_seq_sum #(
     input wire [WIDTH-1:0] in_b,
     input wire [WIDTH-1:0] in_c,
     input wire [WIDTH-1:0] in_d,
+    input wire [WIDTH-1:0] in_e,
     input wire carry_first,
     input wire carry_second,
+    input wire carry_third,
     output wire [WIDTH-1:0] sum
 );
 
@@ -18,9 +20,12 @@ module sxb_seq_sum #(
   wire [WIDTH-1:0] save_sum = in_a ^ in_b ^ in_c;
   wire [WIDTH-1:0] save_major = (in_a & in_b) | (in_a & in_c) | (in_b & in_c);
   wire [WIDTH-1:0] save_carry = {save_major[WIDTH-2:0], carry_first};
-  wire [WIDTH-1:0] last_sum = save_sum ^ save_carry ^ in_d;
-  wire [WIDTH-1:0] last_major = (save_sum & save_carry) | (save_sum & in_d) | (save_carry & in_d);
-  wire [WIDTH-1:0] last_carry = {last_major[WIDTH-2:0], carry_second};
+  wire [WIDTH-1:0] next_sum = save_sum ^ save_carry ^ in_d;
+  wire [WIDTH-1:0] next_major = (save_sum & save_carry) | (save_sum & in_d) | (save_carry & in_d);
+  wire [WIDTH-1:0] next_carry = {next_major[WIDTH-2:0], carry_second};
+  wire [WIDTH-1:0] last_sum = next_sum ^ next_carry ^ in_e;
+  wire [WIDTH-1:0] last_major = (next_sum & next_carry) | (next_sum & in_e) | (next_carry & in_e);
+  wire [WIDTH-1:0] last_carry = {last_major[WIDTH-2:0], carry_third};
 
   // Carry network
   wire [WIDTH-1:0] gen[0:LEVELS];
@@ -42,6 +47,7 @@ module sxb_seq_sum #(
 
   assign sum = prop[0] ^ {gen[LEVELS][WIDTH-2:0], 1'b0};
 
-  wire unused_top = &{1'b0, save_major[WIDTH-1], last_major[WIDTH-1], gen[LEVELS][WIDTH-1]};
+  wire unused_top = &{1'b0, save_major[WIDTH-1], next_major[WIDTH-1], last_major[WIDTH-1],
+      gen[LEVELS][WIDTH-1]};
 
 endmodule
