@@ -232,10 +232,11 @@ module sxb_seq_col #(
     input [CALC_W-1:0] term_b;
     input [CALC_W-1:0] term_c;
     input carry_in;
-    reg [CALC_W-1:0] major;
+    reg [CALC_W-2:0] major;
     begin
-      major = (term_a & term_b) | (term_a & term_c) | (term_b & term_c);
-      save_three = {major[CALC_W-2:0], carry_in, term_a ^ term_b ^ term_c};
+      major = (term_a[CALC_W-2:0] & term_b[CALC_W-2:0]) | (term_a[CALC_W-2:0] & term_c[CALC_W-2:0]) |
+          (term_b[CALC_W-2:0] & term_c[CALC_W-2:0]);
+      save_three = {major, carry_in, term_a ^ term_b ^ term_c};
     end
   endfunction
 
