@@ -67,7 +67,7 @@ sxb_param_check #(
   wire [PHASE_GROUPS*PHASE_W-1:0] seq_phase_group;
 
   // Active configuration and group table
-  wire [  RADIX-1:0] csr_port_en;
+  wire [RADIX-1:0] csr_port_en;
   localparam CFG_COPY_PORTS = 8;
   localparam CFG_COPIES = (RADIX + CFG_COPY_PORTS - 1) / CFG_COPY_PORTS;
   wire [CFG_COPIES*RADIX-1:0] csr_port_en_copy;
