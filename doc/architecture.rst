@@ -141,10 +141,15 @@ Sequencer timing rules that follow from this:
   write is pending, so that the table is free in the apply cycle. A pick
   passes over the lanes of inputs that were disabled in the cycle before it
   or are masked by a flush pass.
-* ``pend[o]`` in the admission rule of the interface specification is
-  ``xpt_col_first_pend[o]``, registered at the snapshot for every output with
-  an eligible unicast first cell (hold candidates do not count), until any
-  accept at ``o`` in that round has been applied.
+* ``pend[o]`` in the admission and hold reservation rules of the interface
+  specification is ``xpt_col_first_pend[o]``, registered at the snapshot for
+  every output with an eligible unicast first cell (hold candidates do not
+  count), until any accept at ``o`` in that round has been applied. A
+  decision in cycle ``d`` reads the credit as of the start of ``d`` and
+  ``pend[o]`` of ``d``. An accept in cycle ``a`` is applied at the end of
+  ``a+1``, so ``pend[o]`` is still set in ``a+1`` and clear from ``a+2``.
+  The accept of the last iteration is reported in ``S+1``, where no
+  decision is made, and never clears ``pend`` of the next round.
 * A hold won in grant step 1 is dropped when the output already has a hold
   by the time it is recorded, for example one set by an admission after the
   snapshot. With ``K = 1`` the snapshot ignores a dropped win as well.
@@ -314,8 +319,10 @@ The credit and the two rooms of a slice are sums of flop terms (credit,
 walk return, hold length, admission length, ``MAX_PKT_CELLS``) and of terms
 that arrive late in the cycle (the credit return, the charged accept and a
 new unicast hold). The slice forms the flop part for every outcome of the
-hold and the admission, adds the late terms to each in a carry-save adder
-with a parallel-prefix carry (``sxb_seq_sum``), and the admission decision
+hold and the admission. We keep each flop part as a carry-save pair and
+never resolve it, so the pair and the late terms meet in one carry-save
+adder with a parallel-prefix carry (``sxb_seq_sum``) and only one carry
+chain lies between the flops and the next credit. The admission decision
 and the accept of the hold's owner, which come last, only pick a finished
 sum. A hold reservation and an admission that reserves at the same output
 exclude each other by rule, so the hold reservation needs no term from the

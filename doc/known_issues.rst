@@ -8,30 +8,15 @@ dv/tests/known_fail.txt, run in CI and are reported as known failures.
 Failing tests
 -------------
 
-* ``top_dr_adm_jumbo_r8`` and ``top_dr_adm_jumbo_it2_r8`` find an output
-  committed beyond its memory. Output 0 has 35 free cells when a 24-cell
-  class 0 jumbo is accepted there in iteration 1. The 22-cell lane 0
-  multicast packet for it does not fit beside the pending first cell, so
-  its admission sets a hold. The hold is reserved from the credit of 35
-  before the jumbo's accept is applied, and the credit falls to -11 in the
-  matcher and in the sequencer's checker (``a_credit_range``), with 75 cells
-  committed against 64 at the egress. Matcher and design agree on every
-  matching, because the rule for reserving a hold (Credits, reservation and
-  holds, in the interface specification) has no term for a first cell
-  accepted and not yet applied, as ``pend`` is for admissions.
-* ``top_group_write_bound_r8`` and ``_r16`` test the bound on a group table
-  write that a write slot in the sequencer gives (a write takes effect at
-  most ``CELL_BEATS + 1`` cycles after its access). The slot is not on this
-  branch. On this RTL a write is
-  still deferred while admissions read the table, so under multicast load
-  ``BUSY`` stays set past the bound and admissions use the old entry after
-  it. The eight writes on a quiet block meet the bound.
-* ``top_pass_order_r8``, ``_it2_r8`` and ``_load_r8`` follow the pass rule
-  in which a pass picks its port at the snapshot that starts it. This RTL
-  picks the port in the first idle cycle and then waits for the snapshot,
-  so when an input's reinitialization request comes two cycles before a
-  disable's wait begins, the RTL serves the input first and the rule serves
-  the port after the last one served.
+Five scheduler tests fail against the reference matcher because the matcher
+still reserves a hold by the old rule, without the pending first-cell margin
+of the interface specification (Credits, reservation and holds):
+``sched_r8_random``, ``sched_r8_reweight``, ``sched_r16_maximal``,
+``sched_hold_round_it1`` and ``sched_cb4_it2``. The sequencer now keeps the
+margin, so its reservations come later than the matcher expects. The five
+passed with a copy of the matcher changed to the new rule, outside the
+project. ``top_dr_adm_jumbo_r8``, the case of DR-36, is not in this branch
+and was not run here. It covers the fix once the matcher follows the rule.
 
 Three proofs of the input buffer fail in ``make formal``:
 ``voq_conserve`` and ``voq_conserve_uc`` at step 2 on ``a_conserve``, and
@@ -103,14 +88,19 @@ Targets missed
   which the unit run does not assume. Synthesis shares the two class-count
   adders behind the late abort select, so the select sits ahead of the
   adders.
-* After the sequencer's column signals
-  became flops, ``make synth-sxb_seq`` misses by 232 ps from the port budget
-  of ``xpt_col_acc_*`` into the registered rooms and by 105 ps between the
-  sequencer's own registers, through the flop part of a room sum and its
-  final sum. Synthesis builds both adders as ripple-carry chains. The
-  admission read now starts at the buffer requests and misses by 96 ps
-  against their port budget, and ``make synth-sxb_csr`` has no failing path
-  in the group table. The default build was not synthesized again.
+* ``make synth-sxb_seq`` misses by 39 ps between the sequencer's own
+  registers, from the hold length through the hold reservation test and the
+  room sum into ``room0_q``. It missed by 84 ps before the flop parts of the
+  room sums were kept in carry-save form (105 ps in an earlier run). Two
+  further forms missed by more and were not kept: the reservation test as
+  three signed sums (66 ps), and separate sums for the reservation case
+  (61 ps with the signed sums, 90 ps without). The paths from the
+  port budget of ``xpt_col_acc_*`` into the rooms miss by 217 ps (222 ps
+  before). These ports leave flops in the array, so in the default build
+  they start at the beginning of the cycle, which the unit run does not
+  assume. The admission read misses by 87 ps against the budget of
+  ``voq_adm_req``. ``sxb_seq`` grew from 143,000 to 161,000 cells. The
+  default build was not synthesized again.
 * Verilator does not lint the default build or the tile array at RADIX 64
   in CI. Run alone under a limit of 10 GB, its lint of the array at RADIX
   64 reached the limit after 2.8 minutes and was stopped. The lint of the
@@ -307,9 +297,9 @@ Weaknesses
   mask flops of ``sxb_seq_flush``, not a flop of its own. The admission
   broadcast (``seq_adm_*``) leaves one set of flops for every ``sxb_voq``
   and the array, without copies per group of ports.
-* Each output slice of the sequencer forms its credit and rooms from 11
-  sums in parallel, so ``sxb_seq`` grew from about 65,000 to 141,000 cells
-  in the default build.
+* Each output slice of the sequencer forms its credit and rooms from 10
+  sums in parallel, fed by 15 carry-save parts, so ``sxb_seq`` grew from
+  about 65,000 to 161,000 cells in the default build.
 * The progress bound (interface specification, Progress bound) covers
   multicast residues, holds and every class that strict priority allows,
   but not a VOQ of class 1 or up whose output also has requests of another
