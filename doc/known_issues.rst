@@ -164,6 +164,9 @@ dv/mutants/survivors.txt lists the survivors:
 
 * m023, m031 and m036 widen a zero extension that is truncated on
   assignment. eqy proves each equivalent at RADIX 4 (dv/mutants/equiv/).
+  The three proofs ran again on this RTL, side by side on the loaded
+  shared machine, and took 20 to 25 minutes each for 2,410 to 3,761
+  partitions.
 * m030 is waived, because it changes the credit count only while its valid
   is low.
 
@@ -191,7 +194,9 @@ which injects no memory error and did not notice the flag. m038 now runs
 against ``top_ecc_link_double_r8``, where ``sxb_voq_chk`` and the
 statistics check both find a wrong cell count at the reinitialization, and
 m039 against ``top_multicast_r8``, where the egress checker sees a first
-cell over a partial packet.
+cell over a partial packet. The carry-save room sums of the sequencer
+changed no file that holds a row, and ``make mutants`` passed again after
+them with the same counts.
 
 Verilator
 ---------
