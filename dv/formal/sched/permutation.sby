@@ -6,7 +6,7 @@ depth 8
 smtbmc yices
 
 [script]
-read_slang -D SXB_FV_MATCH -D SXB_FV_PERMUTATION -D SXB_FV_FLUSH -f rtl/sxb_sched.f dv/tb/tb_sched_core.sv dv/formal/sched/sxb_sched_fv.sv --top sxb_sched_fv
+read_slang -D SXB_FV_KEYS -D SXB_FV_MATCH -D SXB_FV_PERMUTATION -D SXB_FV_FLUSH -f rtl/sxb_sched.f dv/tb/tb_sched_core.sv dv/formal/sched/sxb_sched_fv.sv --top sxb_sched_fv
 prep -top sxb_sched_fv
 flatten
 opt -full

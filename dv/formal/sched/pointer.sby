@@ -1,12 +1,12 @@
 [options]
 mode prove
-depth 4
+depth 8
 
 [engines]
 smtbmc yices
 
 [script]
-read_slang -D SXB_FV_POINTER -D SXB_FV_UNICAST -D SXB_FV_FLUSH -f rtl/sxb_sched.f dv/tb/tb_sched_core.sv dv/formal/sched/sxb_sched_fv.sv --top sxb_sched_fv
+read_slang -D SXB_FV_KEYS -D SXB_FV_POINTER -D SXB_FV_UNICAST -D SXB_FV_FLUSH -f rtl/sxb_sched.f dv/tb/tb_sched_core.sv dv/formal/sched/sxb_sched_fv.sv --top sxb_sched_fv
 prep -top sxb_sched_fv
 flatten
 opt -full

@@ -704,6 +704,133 @@ module sxb_sched_fv #(
   always_comb if (rst_n) assert (pointer_ok);
 `endif
 
+`ifdef SXB_FV_KEYS
+  // The induction step may start from grant keys that the registers of the
+  // tile never give, so we assert, as a helper invariant, that the keys read
+  // in a grant step equal those of the step's own row state and requests
+  localparam KEY_W = $clog2(NC * 4);
+
+  function automatic logic [NC*4-1:0] key_bit(input bit request, input logic [2:0] pos, input bit turn,
+                                              input bit ptr);
+    key_bit = '0;
+    if (request && pos < NC) key_bit[(NC-1-pos)*4+2*turn+ptr] = 1'b1;
+  endfunction
+
+  function automatic logic [NC*4-1:0] key_onehot(input logic [KEY_W:0] key);
+    key_onehot = '0;
+    if (key[KEY_W]) key_onehot[key[KEY_W-1:0]] = 1'b1;
+  endfunction
+
+  function automatic logic [NC*4-1:0] key_therm(input logic [NC*4-1:0] onehot);
+    key_therm = '0;
+    for (int k = 0; k < NC * 4; k++) if (onehot[k]) key_therm = key_therm | ((NC * 4)'(1) << (k + 1)) - 1;
+  endfunction
+
+  generate
+    for (gi = 0; gi < RADIX; gi = gi + 1) begin : g_key_row
+      for (go = 0; go < RADIX; go = go + 1) begin : g_key_col
+        reg [NC*4-1:0] step_uc;
+        reg [NC*4-1:0] step_mc0;
+        reg [NC*4-1:0] step_mc1;
+        reg keys_ok;
+
+        always_comb begin
+          step_uc = '0;
+          if (u_core.u_xpt.g_row_tiles[gi].g_tile[go].u_tile.u_garb.row_open_uc) begin
+            if (u_core.u_xpt.g_row_tiles[gi].g_tile[go].u_tile.u_garb.garb_use_hc_q)
+              step_uc = key_bit(1'b1, u_core.u_xpt.g_row_tiles[gi].g_tile[go].u_tile.u_garb.tile_hc_pos,
+                                u_core.u_xpt.g_row_tiles[gi].g_tile[go].u_tile.u_garb.garb_hc_turn_q,
+                                u_core.u_xpt.g_row_tiles[gi].g_tile[go].u_tile.u_garb.garb_hc_ptr_q);
+            else
+              step_uc = key_bit(u_core.u_xpt.g_row_tiles[gi].g_tile[go].u_tile.u_garb.tile_uc_valid,
+                                u_core.u_xpt.g_row_tiles[gi].g_tile[go].u_tile.u_garb.tile_uc_pos,
+                                u_core.u_xpt.g_row_tiles[gi].g_tile[go].u_tile.u_garb.garb_el_turn_q,
+                                u_core.u_xpt.g_row_tiles[gi].g_tile[go].u_tile.u_garb.garb_el_ptr_q);
+          end
+          step_mc0 = key_bit(u_core.u_xpt.g_row_tiles[gi].g_tile[go].u_tile.u_garb.tile_mc_req[0] &&
+                             u_core.u_xpt.g_row_tiles[gi].g_tile[go].u_tile.u_garb.row_open_mc[0],
+                             u_core.u_xpt.g_row_tiles[gi].g_tile[go].u_tile.u_garb.col_rank[2:0],
+                             !u_core.u_xpt.g_row_tiles[gi].g_tile[go].u_tile.u_garb.col_turn_uc[0],
+                             u_core.u_xpt.g_row_tiles[gi].g_tile[go].u_tile.u_garb.garb_mptr_q[0]);
+          step_mc1 = key_bit(u_core.u_xpt.g_row_tiles[gi].g_tile[go].u_tile.u_garb.tile_mc_req[1] &&
+                             u_core.u_xpt.g_row_tiles[gi].g_tile[go].u_tile.u_garb.row_open_mc[1],
+                             u_core.u_xpt.g_row_tiles[gi].g_tile[go].u_tile.u_garb.garb_mc1_pos_q,
+                             u_core.u_xpt.g_row_tiles[gi].g_tile[go].u_tile.u_garb.garb_mc1_turn_q,
+                             u_core.u_xpt.g_row_tiles[gi].g_tile[go].u_tile.u_garb.garb_mc1_ptr_q);
+          keys_ok =
+              key_onehot(u_core.u_xpt.g_row_tiles[gi].g_tile[go].u_tile.u_garb.garb_uc_key_q) == step_uc &&
+              key_onehot(u_core.u_xpt.g_row_tiles[gi].g_tile[go].u_tile.u_garb.garb_mc0_key_q) == step_mc0 &&
+              key_onehot(u_core.u_xpt.g_row_tiles[gi].g_tile[go].u_tile.u_garb.garb_mc1_key_q) == step_mc1 &&
+              u_core.u_xpt.g_row_tiles[gi].g_tile[go].u_tile.u_garb.garb_therm_q ==
+              (key_therm(step_uc) | key_therm(step_mc0) | key_therm(step_mc1));
+        end
+
+        // Turn and pointer copies of an open grant step, as a_el_copy,
+        // a_hc_copy and a_mc1_copy check them in simulation
+        reg copies_ok;
+
+        always_comb begin
+          copies_ok = 1'b1;
+          for (int c = 0; c < NC; c++) begin
+            if (u_core.u_xpt.g_row_tiles[gi].g_tile[go].u_tile.u_garb.tile_uc_valid &&
+                !u_core.u_xpt.g_row_tiles[gi].g_tile[go].u_tile.u_garb.garb_use_hc_q &&
+                u_core.u_xpt.g_row_tiles[gi].g_tile[go].u_tile.u_garb.tile_uc_class == c &&
+                (u_core.u_xpt.g_row_tiles[gi].g_tile[go].u_tile.u_garb.garb_el_turn_q !=
+                 u_core.u_xpt.g_row_tiles[gi].g_tile[go].u_tile.u_garb.col_turn_uc[c] ||
+                 u_core.u_xpt.g_row_tiles[gi].g_tile[go].u_tile.u_garb.garb_el_ptr_q !=
+                 u_core.u_xpt.g_row_tiles[gi].g_tile[go].u_tile.u_garb.garb_gptr_q[c]))
+              copies_ok = 1'b0;
+            if (u_core.u_xpt.g_row_tiles[gi].g_tile[go].u_tile.u_garb.garb_use_hc_q &&
+                u_core.u_xpt.g_row_tiles[gi].g_tile[go].u_tile.u_garb.tile_hc_class == c &&
+                (u_core.u_xpt.g_row_tiles[gi].g_tile[go].u_tile.u_garb.garb_hc_turn_q !=
+                 u_core.u_xpt.g_row_tiles[gi].g_tile[go].u_tile.u_garb.col_turn_uc[c] ||
+                 u_core.u_xpt.g_row_tiles[gi].g_tile[go].u_tile.u_garb.garb_hc_ptr_q !=
+                 u_core.u_xpt.g_row_tiles[gi].g_tile[go].u_tile.u_garb.garb_gptr_q[c]))
+              copies_ok = 1'b0;
+            if (u_core.u_xpt.g_row_tiles[gi].g_tile[go].u_tile.u_garb.tile_mc_req[1] &&
+                u_core.u_xpt.g_row_tiles[gi].g_tile[go].u_tile.u_garb.row_lane_class == c &&
+                (u_core.u_xpt.g_row_tiles[gi].g_tile[go].u_tile.u_garb.garb_mc1_turn_q ==
+                 u_core.u_xpt.g_row_tiles[gi].g_tile[go].u_tile.u_garb.col_turn_uc[c] ||
+                 u_core.u_xpt.g_row_tiles[gi].g_tile[go].u_tile.u_garb.garb_mc1_ptr_q !=
+                 u_core.u_xpt.g_row_tiles[gi].g_tile[go].u_tile.u_garb.garb_mptr_q[c] ||
+                 u_core.u_xpt.g_row_tiles[gi].g_tile[go].u_tile.u_garb.garb_mc1_pos_q !=
+                 u_core.u_xpt.g_row_tiles[gi].g_tile[go].u_tile.u_garb.col_rank[c*3+:3]))
+              copies_ok = 1'b0;
+          end
+        end
+
+        always_comb begin
+          if (rst_n && u_core.u_xpt.g_row_tiles[gi].g_tile[go].u_tile.u_garb.garb_step) begin
+            assert (keys_ok);
+            if (u_core.u_xpt.g_row_tiles[gi].g_tile[go].u_tile.u_garb.col_open) assert (copies_ok);
+          end
+        end
+      end
+    end
+  endgenerate
+
+  // The sequencer's class ranks of every column are a permutation with
+  // class 0 first. Two equal ranks would make the
+  // class choice of a snapshot pick two classes at once.
+  reg ranks_ok;
+
+  always_comb begin
+    ranks_ok = 1'b1;
+    for (int o = 0; o < RADIX; o++) begin
+      for (int c = 0; c < NC; c++) begin
+        if (seq_col_rank[(o*NC+c)*CLASS_W+:CLASS_W] >= NC) ranks_ok = 1'b0;
+        if (c == 0 && seq_col_rank[o*NC*CLASS_W+:CLASS_W] != 0) ranks_ok = 1'b0;
+        for (int d = 0; d < c; d++) begin
+          if (seq_col_rank[(o*NC+c)*CLASS_W+:CLASS_W] == seq_col_rank[(o*NC+d)*CLASS_W+:CLASS_W])
+            ranks_ok = 1'b0;
+        end
+      end
+    end
+  end
+
+  always_comb if (rst_n) assert (ranks_ok);
+`endif
+
 `ifdef SXB_FV_PROGRESS
   // Progress: a VOQ eligible at every snapshot, at an output with room for a
   // packet of every class, is granted within the bound. A VOQ of class 1 or

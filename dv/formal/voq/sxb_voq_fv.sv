@@ -295,7 +295,9 @@ module sxb_voq_fv #(
   end
 
   // ------------------------------------------------------------------
-  // Ingress: cells at least a cell time apart, header in an even phase
+  // Ingress: cells at least a cell time apart. The header word is taken in
+  // a write slot (even phase) and presented for one cycle in the odd phase
+  // after it.
   // ------------------------------------------------------------------
 
   reg pkt_open_q;
@@ -311,6 +313,10 @@ module sxb_voq_fv #(
   reg [ING_CELL_W-1:0] hdr_cell_q;
   reg hdr_first_q;
   reg hdr_last_q;
+  reg hdr_we_q;
+  reg [ING_CELL_W-1:0] hdr_we_cell_q;
+  reg hdr_we_first_q;
+  reg hdr_we_last_q;
 
   wire pkt_start = !pkt_open_q;
   wire cur_mc = pkt_start ? (in_mc && (MULTICAST != 0)) : pkt_mc_q;
@@ -339,13 +345,13 @@ module sxb_voq_fv #(
     ing_pkt_dest = cur_mc ? cur_group : {6'd0, cur_dest};
     ing_pkt_class = {2'b00, cur_class};
     ing_pkt_cells = {{(LEN_W - ING_CNT_W) {1'b0}}, cells_now};
-    ing_hdr_we = hdr_pend_q;
-    ing_hdr_cell = hdr_cell_q;
+    ing_hdr_we = hdr_we_q;
+    ing_hdr_cell = hdr_we_cell_q;
     ing_hdr_data = {HDR_W{1'b0}};
     ing_hdr_data[HDR_CLASS_LSB+:HDR_CLASS_W] = {2'b00, pkt_class_q};
     ing_hdr_data[HDR_MC_BIT] = pkt_mc_q;
-    ing_hdr_data[HDR_FIRST_BIT] = hdr_first_q;
-    ing_hdr_data[HDR_LAST_BIT] = hdr_last_q;
+    ing_hdr_data[HDR_FIRST_BIT] = hdr_we_first_q;
+    ing_hdr_data[HDR_LAST_BIT] = hdr_we_last_q;
   end
 
   always @(posedge clk or negedge rst_n) begin
@@ -363,7 +369,17 @@ module sxb_voq_fv #(
       hdr_cell_q <= {ING_CELL_W{1'b0}};
       hdr_first_q <= 1'b0;
       hdr_last_q <= 1'b0;
+      hdr_we_q <= 1'b0;
+      hdr_we_cell_q <= {ING_CELL_W{1'b0}};
+      hdr_we_first_q <= 1'b0;
+      hdr_we_last_q <= 1'b0;
     end else begin
+      hdr_we_q <= hdr_pend_q && voq_wr_ready;
+      if (hdr_pend_q && voq_wr_ready) begin
+        hdr_we_cell_q  <= hdr_cell_q;
+        hdr_we_first_q <= hdr_first_q;
+        hdr_we_last_q  <= hdr_last_q;
+      end
       if (alloc_now) alloc_gap_q <= GHOST_ONE;
       else if (alloc_gap_q < CELL_BEATS) alloc_gap_q <= alloc_gap_q + 1'b1;
       if (pkt_ends) begin
@@ -706,6 +722,7 @@ module sxb_voq_fv #(
   reg w_class_q;
   reg [GHOST_W-1:0] w_len_q;
   reg w_read_q;
+  reg w_used_q;
 
   wire w_alloc = alloc_take && (voq_free_cell == watch);
   wire w_deq_here = deq_take && (w_state_q == W_QUEUED) && (deq_voq == w_voq_q);
@@ -732,11 +749,13 @@ module sxb_voq_fv #(
       w_class_q <= 1'b0;
       w_len_q   <= {GHOST_W{1'b0}};
       w_read_q  <= 1'b0;
+      w_used_q  <= 1'b0;
     end else if (reinit) begin
       w_state_q <= W_FREE;
       w_read_q  <= 1'b0;
     end else begin
       if (w_alloc) begin
+        w_used_q  <= 1'b1;
         w_state_q <= W_ARRIVING;
         w_index_q <= w_index_now;
         w_first_q <= w_pkt_first;
@@ -801,7 +820,12 @@ module sxb_voq_fv #(
       {{(SUM_W - ING_CNT_W) {1'b0}}, u_dut.u_links.ret_cells_q} : {SUM_W{1'b0}};
   wire [SUM_W-1:0] retiring = u_dut.u_mc.retire_q ?
       {{(SUM_W - LEN_W) {1'b0}}, u_dut.u_mc.retire_cells_q} : {SUM_W{1'b0}};
-  wire [SUM_W-1:0] free_all = SUM_CELLS - never_used + listed + pending + returning + retiring;
+  wire [SUM_W-1:0] offered = {{(SUM_W - 1) {1'b0}}, u_dut.u_links.offer0_valid_q} +
+      {{(SUM_W - 1) {1'b0}}, u_dut.u_links.offer1_valid_q};
+  wire [SUM_W-1:0] splicing = u_dut.u_links.splice_pend_q ?
+      {{(SUM_W - ING_CNT_W) {1'b0}}, u_dut.u_links.splice_cells_q} : {SUM_W{1'b0}};
+  wire [SUM_W-1:0] free_all = SUM_CELLS - never_used + offered + listed + pending + returning +
+      retiring + splicing;
   wire [SUM_W-1:0] arriving = wide({1'b0, pkt_cells_q});
 
   a_conserve :
@@ -841,17 +865,25 @@ module sxb_voq_fv #(
   assert property (@(posedge clk) !rst_n || !splice_take ||
                    (u_dut.splice_cells == queued_q[splice_voq][ING_CNT_W-1:0]));
 
+  // The reinitialization count goes out two cycles after seq_reinit, a
+  // flush count one cycle after its splice
   reg report_q;
   reg [SUM_W-1:0] report_cells_q;
+  reg reinit_q;
+  reg [SUM_W-1:0] reinit_cells_q;
   wire [SUM_W-1:0] in_use = queued_all + (ing_abort && !ing_abort_keep ? {SUM_W{1'b0}} : arriving);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       report_q <= 1'b0;
       report_cells_q <= {SUM_W{1'b0}};
+      reinit_q <= 1'b0;
+      reinit_cells_q <= {SUM_W{1'b0}};
     end else begin
-      report_q <= reinit || splice_take;
-      report_cells_q <= reinit ? in_use : wide(queued_q[splice_voq]);
+      reinit_q <= reinit;
+      if (reinit) reinit_cells_q <= in_use;
+      report_q <= reinit_q || splice_take;
+      report_cells_q <= reinit_q ? reinit_cells_q : wide(queued_q[splice_voq]);
     end
   end
 
@@ -985,9 +1017,12 @@ module sxb_voq_fv #(
 
   // Environment reaches the interesting states
   c_reuse :
-  cover property (@(posedge clk) rst_n && w_alloc && !u_dut.u_links.alloc_from_new);
+  cover property (@(posedge clk) rst_n && w_alloc && w_used_q);
+  // A cell just read goes to an offer before it can be allocated again, and
+  // that allocation lies beyond the depth of the cover run
   c_reuse_read :
-  cover property (@(posedge clk) rst_n && w_alloc && w_read_q);
+  cover property (@(posedge clk) rst_n && w_read_q && u_dut.u_links.alloc_from_free &&
+                  (u_dut.u_links.free_cell_q == watch));
   c_flush :
   cover property (@(posedge clk) rst_n && splice_take && (w_state_q == W_QUEUED));
   c_reinit :
@@ -999,6 +1034,7 @@ module sxb_voq_fv #(
   c_mc_split :
   cover property (@(posedge clk) rst_n && mc_read && !u_dut.mc_deq_done);
   c_free_abort :
-  cover property (@(posedge clk) rst_n && u_dut.u_links.free_pend_q && abort_return && !alloc_take);
+  cover property (@(posedge clk) rst_n && u_dut.u_links.free_pend_q && abort_return &&
+                 !u_dut.u_links.alloc_from_free);
 
 endmodule
