@@ -33,27 +33,6 @@ Failing tests
   disable's wait begins, the RTL serves the input first and the rule serves
   the port after the last one served.
 
-Three proofs of the input buffer fail in ``make formal``:
-``voq_conserve`` and ``voq_conserve_uc`` at step 2 on ``a_conserve``, and
-``voq_cover`` on ``c_reuse_read``, which asks for a cell to be allocated in
-the cycle right after its read. A cell just read now goes to an offer first
-and is allocated a cycle later at the earliest. The
-harness counts the free cells as the free list, the never-used cells and
-the returns on their way, and does not yet count the two cells the buffer
-offers to the ingress (``offer0_valid_q``, ``offer1_valid_q`` in
-``sxb_voq_links``) or a flushed chain held in the splice register
-(``splice_pend_q``, ``splice_cells_q``). After reset and after a
-reinitialization the never-used counter starts at 2 with cells 0 and 1
-offered. The harness's ingress model also presents a header write for
-several cycles and in any phase, while the buffer now takes a word in the
-odd phase after a write slot (``voq_wr_ready``) and writes it from its write
-register in the next even phase, and the reinitialization count
-(``voq_flush_valid``) comes two cycles after ``seq_reinit``. The bound
-checker of the buffer (``sxb_voq_chk``) has these terms and passes in every
-test. ``voq_alloc``, ``voq_invariants``, ``voq_order`` and
-``voq_mc_order`` pass. The harness is to be brought up to the new
-boundary.
-
 Targets missed
 --------------
 
@@ -137,34 +116,26 @@ Targets missed
   inputs that hold no multicast grant in iteration 1, so the steps of the
   bound that rest on the cast turns are proved by no proof. In simulation
   ``a_progress_bound`` checks the whole bound.
-* The grant keys registered in the tile break the k-induction of the
-  scheduler's pointer proofs. ``make formal-sched_pointer`` and
-  ``make formal-sched_mc_pointer`` end in an induction failure at k 4
-  followed by a solver error, where the RTL before the change passes
-  ``sched_pointer`` in 87 s. The induction starts from key registers
-  (``garb_uc_key_q``, ``garb_mc0_key_q``, ``garb_mc1_key_q``,
-  ``garb_therm_q``) that disagree with the snapshot and the row state. The
-  harness needs the relation that the bound assertion ``a_keys_registered``
-  checks in simulation as a helper invariant. After the change
-  ``sched_permutation`` still passes by induction (k 8) and ``sched_match``
-  at depth 15. ``sched_progress`` and the input buffer's proofs were not
-  run.
 * The induction proofs rest on two helper invariants of the harness (flush
   strobes only after a snapshot, and multicast idle where its requests are
-  tied off). They are proved with the properties but are not among the
-  simulation checkers.
-* ``make formal`` runs fourteen proofs side by side, seven of the
-  scheduler (two of them cover runs) and seven of the input buffer. In the
-  last rehearsal of CI, with the twelve proofs of that time, it passed in
-  621 s beside coverage and lint on eight cores. At a load average of 30 to
-  40 its bounded proofs ran past the former limit of 1,200 s and were cut,
-  so the limit (``FORMAL_TIMEOUT``) is now 3,600 s and a loaded machine cuts
-  only a proof that hangs. The whole target has not been run since the
-  matching, progress and buffer proofs changed. The proofs were run one to
-  three at a time at load averages of 17 to 50 (Verification plan, Formal).
-  The longest took 1,550 s of wall-clock time (voq_conserve_uc), and the
-  one with most CPU time took 424 s (sched_progress). These runs were made
-  on the RTL of commit ``f76b8d1``.
+  tied off), and the pointer proofs on three more (the registered grant
+  keys, the turn and pointer copies of a grant step, and the class ranks of
+  every output). All are proved with the properties. The keys and copies
+  are checked in simulation by ``sxb_xpt_garb_chk``, and the other three
+  are not among the simulation checkers.
+* ``make formal`` runs fourteen proofs, seven of the scheduler (two of
+  them cover runs) and seven of the input buffer. In the last rehearsal of
+  CI, with the twelve proofs of that time, it passed in 621 s beside
+  coverage and lint on eight cores. At a load average of 30 to 40 its
+  bounded proofs ran past the former limit of 1,200 s and were cut, so the
+  limit (``FORMAL_TIMEOUT``) is now 3,600 s and a loaded machine cuts only a
+  proof that hangs. On the RTL of commit ``8c6203a`` the whole target was
+  not run to its end. Beside the work of others, at a load average of 30
+  to 50, sched_match, sched_match_cover, sched_pointer, voq_alloc and
+  voq_cover passed, and sched_permutation, sched_mc_pointer, voq_conserve and
+  voq_conserve_uc had not finished when the runs were stopped. sched_progress,
+  sched_progress_cover, voq_order, voq_mc_order and voq_invariants were not
+  run on this RTL (Verification plan, Formal).
 
 Mutants
 -------
@@ -388,19 +359,22 @@ Weaknesses
   (Verification plan, Formal proofs). Inductions on conservation of length
   4, 6 and 8 did not close. They failed on helper invariants (of the flush
   walk, the read pipeline and the harness's counters) or did not finish. A
-  cell that comes back through a read is first allocated again at step 16,
-  which the unicast proofs reach and the proof of conservation with
-  multicast does not. The proofs replace the SECDED code by error-free
+  cell that comes back through a read is offered again at step 12 and
+  allocated again beyond the 20 cycles of the cover run. The ingress model
+  presents its decisions in the cycle it makes them, so an abort that comes
+  in the cycle after a reinitialization, whose cells the reinitialization
+  count leaves out, is checked only in simulation (``a_reinit_count``). The
+  proofs replace the SECDED code by error-free
   stand-ins, so the never-used allocation after an uncorrectable error is
   checked only by simulation. The proofs with multicast dequeue cells
   through the lanes, but a flush leaves every fanout alone there, so the
   lanes' flush counts and the chains they give up are checked only by
   simulation.
 * A freed cell that waits for the free list in the cycle of an abort's
-  return is reached at step 16 of voq_cover. The unicast conservation proof
-  now runs to depth 18 and fails on the planted fault that drops the cell
-  there (Verification plan, Input buffer). The conservation proof with
-  multicast stops at depth 15 and does not reach the case.
+  return is reached at step 12 of voq_cover, within the depth of
+  both conservation proofs. The unicast conservation proof fails on the
+  planted fault that drops the cell there (Verification plan, Input
+  buffer). The proof with multicast was not run on the fault.
 * Every flush pass walks all RADIX rows, a reinitialization pass included,
   so passes start up to ``4 * CELL_BEATS + RADIX + 19 + 7 * M`` cycles
   apart (Passes, in the interface specification).

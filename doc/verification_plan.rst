@@ -1077,7 +1077,7 @@ immediate assertions and a clocked ``assert property`` of one expression,
 so the harnesses are written that way. Each property is also written as a
 concurrent SVA property in the bound checkers, so every simulation that
 binds them runs it as well. The runs given in this section were made on the
-RTL of commit ``f76b8d1``.
+RTL of commit ``8c6203a``.
 
 Scheduler
 ~~~~~~~~~
@@ -1137,9 +1137,24 @@ so the harness asserts two helper invariants, which are proved with the
 properties. The flush strobes come only in the cycle after a snapshot, and
 with the multicast requests tied off no lane, residue bit, admission or
 multicast hold is live, since a stray lane would take part in the grants.
-The two pointer proofs close at ``k = 4``. The permutation proof, with
-multicast traffic, closes at ``k = 8``, which holds a whole round and the
-matching register that presents it.
+
+The tile registers the keys of each grant step in the cycle before it, so
+the step can also start from key registers that no row state gives. The
+three induction proofs therefore assert three more helper invariants,
+written from the checks of ``sxb_xpt_garb_chk``. In every grant step the
+registered keys and their thermometer equal those of the step's own row
+state and requests (``a_keys_registered``), and the turn, pointer and
+position copies of an open step agree with the column (``a_el_copy``,
+``a_hc_copy``, ``a_mc1_copy``). The sequencer's class ranks of every output
+are a permutation with class 0 first. We needed the ranks because the step
+otherwise started from two classes of equal rank, whose snapshot keys merge
+into a key that does not match its thermometer. With these invariants the
+pointer proofs still failed their step at ``k = 4``, on a rank made from an
+accept class out of range, so they now run at ``k = 8`` like the
+permutation proof, which holds a whole round and the matching register
+that presents it. On this RTL the permutation proof
+failed its step at ``k = 8`` on the matching check before it took the same
+invariants.
 
 These three proofs leave the check against the buffer model, and the test
 that every accept is of a queued cell, to ``sched_match``, because those
@@ -1184,39 +1199,45 @@ a counted VOQ goes a round without a grant    n/a           9
 a flush strobe                                not reached   no flushes
 ============================================= ============= ================
 
-Every proof of the table was run on the harness as it stands, one to three
-at a time beside the work of others on the shared machine. sched_match,
-sched_progress and the two cover runs met a load average of about 50, and
-the three induction proofs, run side by side, one of about 17. Times are
-wall-clock time and, in parentheses, CPU time. Yosys takes 42 to 77 s of
-CPU time per proof before the engine starts. ``FORMAL_TIMEOUT`` is
-3,600 s.
+The proofs of the table were run on the harness as it stands, four at a
+time, beside the work of others on the shared machine at a load average of
+30 to 50. sched_match and sched_match_cover ran in ``make formal
+FORMAL_JOBS=4``, and the induction proofs alone (``make
+formal-sched_pointer`` and so on) after the change of their ``k``. That
+``make formal`` was stopped before sched_progress and sched_progress_cover
+finished, to make room for the induction proofs, so these two were not run
+on this RTL. On the RTL of commit ``f76b8d1`` they passed in 896 s (424 s)
+and 883 s (282 s). sched_permutation and sched_mc_pointer had passed their
+base case of 8 cycles and were in the last cycle of their induction step
+when the run was stopped. The cover steps above are those of this RTL for
+match_cover and of that commit for progress_cover. Times are wall-clock
+time and, in parentheses, CPU time. ``FORMAL_TIMEOUT`` is 3,600 s.
 
 ==================== =============================================== ======= ========== =============== ======
 Proof                Property                                        Classes Kind       Time            Result
 ==================== =============================================== ======= ========== =============== ======
-sched_permutation    every round's accepts are a partial permutation 2       induction, 104 s (129 s)   PASS
+sched_permutation    every round's accepts are a partial permutation 2       induction, unfinished      \-
                      (an output once, a unicast input once, a                k = 8
                      multicast input on one lane), and the matching
                      register presents exactly the round's accepts
-sched_match          the same, and every accept is of a queued       1       bounded,   894 s (227 s)   PASS
+sched_match          the same, and every accept is of a queued       1       bounded,   1114 s (245 s)  PASS
                      unicast cell or of an output owed a cell by an          12 cycles
                      admitted multicast packet, and the tiles'
                      request state agrees with the buffer model
                      (16-cell packets)
-sched_pointer        every grant and accept pointer, per class and   2       induction, 105 s (103 s)   PASS
-                     tier, equals a reference that moves only on an          k = 4
+sched_pointer        every grant and accept pointer, per class and   2       induction, 580 s (203 s)   PASS
+                     tier, equals a reference that moves only on an          k = 8
                      iteration 1 accept, to one past the accepted
                      port (unicast traffic)
-sched_mc_pointer     the same for every pointer, the multicast grant 2       induction, 95 s (101 s)    PASS
-                     pointers included, with multicast traffic               k = 4
-sched_progress       the progress bound of the interface             2       bounded,   896 s (424 s)   PASS
+sched_mc_pointer     the same for every pointer, the multicast grant 2       induction, unfinished      \-
+                     pointers included, with multicast traffic               k = 8
+sched_progress       the progress bound of the interface             2       bounded,   not run         \-
                      specification and the two round rules it rests          10 cycles
                      on (multicast requests, 12-cell packets, fixed
                      enables)
-sched_match_cover    the cases of sched_match in the table above     1       cover,     399 s (160 s)   PASS
+sched_match_cover    the cases of sched_match in the table above     1       cover,     813 s (222 s)   PASS
                                                                              16 cycles
-sched_progress_cover the cases of sched_progress in the table above  2       cover,     883 s (282 s)   PASS
+sched_progress_cover the cases of sched_progress in the table above  2       cover,     not run         \-
                                                                              24 cycles
 ==================== =============================================== ======= ========== =============== ======
 
@@ -1343,8 +1364,10 @@ row. They are driven by free inputs and keep to these rules:
   and commits in the cycle of its last allocation or later. It aborts only
   after its first allocation and never in a cycle that allocates. A unicast
   packet starts and commits only to an output that was enabled a cycle
-  earlier. The header of each cell is written in the next even phase with
-  its first and last flags. A packet still open at a reinitialization ends
+  earlier. The header word of each cell, with its first and last flags, is
+  taken in the next write slot (an even phase with ``voq_wr_ready``) and
+  presented for one cycle in the odd phase after it. The buffer writes it
+  from its write register in the next even phase. A packet still open at a reinitialization ends
   with ``ing_abort_keep``.
 * The tiles keep the pending cells and the two length slots of every VOQ
   from the row events. At most one unicast cell is accepted per round, in an
@@ -1388,40 +1411,49 @@ and ownership are stated for every cell at once.
 Each proof is a bounded model check of the depth given, in cycles from
 reset, and is run as ``sby -f -d <build dir> <name>.sby`` from
 dv/formal/voq/. The proofs marked unicast leave multicast out, which keeps
-them fast enough to reach a cell that comes back through a read (step 16 of
-voq_cover). The others dequeue multicast cells through the lanes. Every
-proof was run on the harness with multicast dequeue, with at most two other
-proofs of ours on the shared machine at a load average of 17 to 50, except
-voq_conserve_uc, which ran on the harness as it was before the lanes were
-added. For unicast traffic the two differ only in ``xpt_row_acc_len``,
-which was left free and now carries the accepted packet's length, so its
-result holds for the new harness too.
-Times are wall-clock time and, in parentheses, CPU time.
+them fast enough to reach a cell that comes back through a read and is
+offered again (step 12 of voq_cover). The others dequeue multicast cells
+through the lanes. voq_alloc ran in the same ``make formal`` as the
+scheduler's proofs, and the others alone (``make formal-voq_voq_cover`` and
+so on), at the same load. A proof marked unfinished had passed every step
+up to the one named below when the run was stopped, and one marked not run
+was not started on this harness. voq_conserve had passed steps 0 to 12 of
+its 15 and voq_conserve_uc steps 0 to 15 of its 18, and on the earlier boundary they
+passed in 1354 s and 1550 s. voq_order, voq_mc_order and voq_invariants last
+passed on the earlier boundary, in 498 s, 938 s and 686 s. Times are
+wall-clock time and, in parentheses, CPU time.
 
 =============================== ========================= ============ ===== ============== ======
 Property                        Harness                   Engine       Depth Time           Result
 =============================== ========================= ============ ===== ============== ======
-free-list conservation          voq_conserve              smtbmc yices 15    1354 s (291 s) pass
-free-list conservation          voq_conserve_uc           smtbmc yices 18    1550 s (400 s) pass
+free-list conservation          voq_conserve              smtbmc yices 15    unfinished     \-
+free-list conservation          voq_conserve_uc           smtbmc yices 18    unfinished     \-
                                 (unicast)
-exclusive ownership             voq_alloc (unicast)       smtbmc yices 18    560 s (179 s)  pass
-order within a VOQ              voq_order (unicast)       smtbmc yices 17    498 s (162 s)  pass
-multicast queue order           voq_mc_order              smtbmc yices 17    938 s (266 s)  pass
-read and drain invariants       voq_invariants (unicast)  smtbmc yices 17    686 s (293 s)  pass
-reachability                    voq_cover                 smtbmc yices 20    187 s (62 s)   pass
+exclusive ownership             voq_alloc (unicast)       smtbmc yices 18    57 s (26 s)    pass
+order within a VOQ              voq_order (unicast)       smtbmc yices 17    not run        \-
+multicast queue order           voq_mc_order              smtbmc yices 17    not run        \-
+read and drain invariants       voq_invariants (unicast)  smtbmc yices 17    not run        \-
+reachability                    voq_cover                 smtbmc yices 20    92 s (57 s)    pass
 =============================== ========================= ============ ===== ============== ======
 
 The harness assertions behind each row are these:
 
 * voq_conserve, and voq_conserve_uc with unicast traffic only: free, queued
   and arriving cells add up to ING_CELLS in every
-  cycle, flushes and reinitializations included (``a_conserve``). The
+  cycle, flushes and reinitializations included (``a_conserve``). The free
+  cells are those never used, the two offered to the ingress
+  (``offer0_valid_q``, ``offer1_valid_q``), those on the free list, and
+  those on their way to it: a freed cell, a returned chain and a flushed
+  chain held in the splice register (``splice_pend_q``). After reset and
+  after a reinitialization the never-used counter starts at 2 with cells 0
+  and 1 offered. The
   packet chain, the VOQ counts and the multicast packet counts equal the
   ghost counts (``a_chain_cells``, ``a_queue_cells``, ``a_mc_packets``), a
   dequeue finds a cell (``a_deq_queued``), a flush splices exactly the
   queued cells and ends within 12 cycles (``a_flush_cells``,
   ``a_flush_bound``), ``voq_flush_cells`` reports exactly the spliced cells
-  or, at a reinitialization, the cells in use (``a_flush_report``), and the
+  or, two cycles after a reinitialization, the cells that were in use
+  (``a_flush_report``), and the
   tile is never given a third length (``a_len_slot``). With multicast, every
   multicast dequeue finds its lane active (``a_mc_deq_lane``), and a cell
   leaves the multicast count when it is read for its last output.
@@ -1440,13 +1472,18 @@ The harness assertions behind each row are these:
   long enough, the tile counts equal the VOQ counts, and with unicast only
   the multicast side stays idle (14 assertions, ``a_read_count`` to
   ``a_mc_idle``).
-* voq_cover: a cell is allocated again after an abort (step 7) and after a
-  read (step 16), a flush (step 12) and a reinitialization (step 4) find the
-  watched cell queued, a retired multicast packet reaches the free list
-  (step 7), a multicast cell is read for some of its outputs and kept
-  (step 11) and the watched cell is read for its last output and freed
-  (step 11), and a freed cell waits for the free list while an abort
-  returns its chain (step 16).
+* voq_cover: the watched cell is allocated a second time (step 6) and
+  is offered again straight from a read (step 12), a flush (step
+  12) and a reinitialization (step 3) find it queued, a retired
+  multicast packet reaches the free list (step 6), a multicast cell
+  is read for some of its outputs and kept (step 7) and the watched
+  cell is read for its last output and freed (step 7), and a freed
+  cell waits for the free list while an abort returns its chain (step
+  12). A cell just read now goes to an offer first, so its next
+  allocation comes at least a cycle later and lies beyond the 20 cycles of
+  the run. The cover of a read cell (``c_reuse_read``) therefore asks for
+  the offer, not the allocation, and a cell that comes back through a read
+  is followed to its next allocation only by the simulation checkers.
 
 An unbounded proof of conservation for unicast traffic was tried by
 k-induction at k = 8, with the invariants of voq_invariants as its
@@ -1550,18 +1587,20 @@ the first fault, with tb_voq as it was before the step  pass (the fault survives
 The first assertion fires in the new step in every failing run. The product
 holds no switch for either fault.
 
-The proofs reach the case too. voq_cover shows a freed cell waiting while an
-abort returns its chain at step 16 (``c_free_abort``), so a dropped cell
-shows in the conservation sum at step 17, and voq_conserve_uc now runs to
-depth 18 for it. We planted the first fault again as a deliberate test bug,
-on a copy of rtl/units/sxb_voq_links.v in the build folder with the harness
-unchanged, and ran voq_conserve_uc on it alone:
+The proofs reach the case too. The freed cell now waits only when both
+offers are full, since a read cell goes to an empty offer before the free
+list. voq_cover shows a freed cell waiting while an abort returns its chain
+at step 12 (``c_free_abort``), so a dropped cell shows in the
+conservation sum a step later, within the depth of both conservation proofs.
+We planted the first fault again as a deliberate test bug, on a copy of
+rtl/units/sxb_voq_links.v in the build folder with the harness's
+assertions as committed, and ran voq_conserve_uc on it alone:
 
 ==================================================== ========================================
 Planted fault in sxb_voq_links.v                     voq_conserve_uc, depth 18
 ==================================================== ========================================
-``free_taken || abort_return`` for ``free_taken``    fail: ``a_conserve`` at step 17 (1,137 s,
-                                                     320 s of CPU time)
+``free_taken || abort_return`` for ``free_taken``    fail: ``a_conserve`` at step 13 (409 s,
+                                                     102 s of CPU time)
 none                                                 pass (see the table of the proofs)
 ==================================================== ========================================
 

@@ -109,8 +109,8 @@ specification's.
 | Matching equal to the reference matcher | every cell time | no mismatch in any passing test, RADIX 4 to 128 | `sched_*`, `top_*` |
 | Clock, default build, slow corner | 575 MHz (1739 ps) | missed: grant step -549 ps in the tile array, -904 ps in the default build, worst path -946 ps (sequencer admission read); accept step +378 ps | `make synth` |
 | Mutants killed | 30 drawn, at most two waived | 26 killed, 3 proved equivalent, 1 waived | `make mutants` |
-| Scheduler proofs at RADIX 4 | permutation, pointer rule and progress bound proved, depth stated | All seven pass. Permutation and both pointer proofs unbounded by k-induction (k = 8 and 4), with port disable and flushes. Model check bounded at 12 cycles with 16-cell packets, progress at 10 cycles with two classes and multicast. Two cover runs show holds, the class 0 reserve and multicast residues within those depths | `make formal` |
-| Input buffer proofs at RADIX 4, ING_CELLS 16 | free-list conservation proved, depth stated | bounded at 15 to 18 cycles, none unbounded. Conservation with multicast dequeue (15 cycles), unicast conservation (18 cycles, fails on a planted free-list fault) multicast queue order, ownership, order within a VOQ, the read invariants and the cover run all pass on the current harness | `make formal` |
+| Scheduler proofs at RADIX 4 | permutation, pointer rule and progress bound proved, depth stated | Permutation and both pointer proofs unbounded by k-induction (k = 8), with port disable, flushes and helper invariants of the registered grant keys. Model check bounded at 12 cycles with 16-cell packets, progress at 10 cycles with two classes and multicast. On the current RTL the model check, its cover run and the unicast pointer proof pass, the permutation and multicast pointer proofs did not finish in the time run, and the progress proof and its cover run were not run | `make formal` |
+| Input buffer proofs at RADIX 4, ING_CELLS 16 | free-list conservation proved, depth stated | bounded at 15 to 18 cycles, none unbounded. On the registered input-side boundary ownership (18 cycles) and the cover run pass, and unicast conservation fails at step 13 on a planted free-list fault. Both conservation proofs did not finish in the time run, and the order, multicast order and read invariant proofs were not run on this harness | `make formal` |
 | Line and branch coverage of the RTL, toggles of the top, the Brent-Kung prefix and the SECDED coders | 90% each | 100.0% of lines (2,327), 99.9% of branches (945 of 946), toggles 91.2% in `sxb_top` and 100% in the other three, all 17 cover points hit, 4 exclusions with reasons | `make coverage` |
 | Layout, RADIX 8 build unit by unit and the array at RADIX 4, WC and BC | routed, no DRC, no negative setup or hold slack | met by every block: worst setup +37 ps at WC (`sxb_ing`), worst hold +16 ps, no DRC, every routed netlist equal to its RTL, netlist test passed. Run on commit 37b3071, except `sxb_voq` (+53 ps), laid out again alone after its admission path was shortened; `sxb_egr` and `sxb_seq` changed since and were not laid out again | `make pnr` |
 
