@@ -277,18 +277,12 @@ Weaknesses
   ``seq_flush_*`` and ``seq_reinit``. The matcher follows the reservation
   walk from ``seq_walk_valid`` and ``seq_walk_row``. The walk does not name
   its pass, so the matcher takes the pass's start from the cycle of walk
-  row 0 and picks the port by the rule that a pass serves the first port
-  after the last one served among those waiting at its starting snapshot.
-  That rule is not yet in the interface specification, and the offset from
-  the start to row 0 (``2 * CELL_BEATS + 14``) is the DRAIN time of the
-  architecture description plus one cycle. On this branch a reinitialized
-  row takes part again from the snapshot after its strobe. A sequencer whose
-  pass waits for the purge at every output keeps the row masked until no
-  output but those with their own flush open raises ``egr_flush_busy``, and
-  takes a request of the served port up to its strobe into the same pass.
-  The matcher follows both when tb_top's ``REF_PURGE_WAIT`` is 1. It is 0
-  here, and the setting has run only against this RTL (one disable test),
-  never against a sequencer with the purge wait.
+  row 0, which comes ``2 * CELL_BEATS + 14`` cycles after it (the DRAIN time
+  of the architecture description plus one cycle), and picks the port by
+  the pass rules of the interface specification. It does not predict the
+  cycle a pass ends and follows the row release from ``egr_flush_busy``
+  and ``seq_flush_done`` instead, so a release at the wrong cycle is seen
+  only through the matching that follows.
 * ``top_dr_jumbo_last2_r8`` runs at RADIX 8 with four iterations, where a
   jumbo accepted at its output in iteration 4 came too rarely to wait for
   (none in 100 bursts). It checks iteration 3, and ``top_dr_jumbo_last2_r16``

@@ -192,14 +192,19 @@ which none runs and serves the first waiting port after the last one served,
 in port order. The matcher does not predict when a pass ends. Row 0 of a
 pass's walk comes ``2 * CELL_BEATS + 14`` cycles after its start (the DRAIN
 state and one cycle), so the matcher picks the port there from the waits of
-the start cycle, and fails when the strobes name another. With
-``REF_PURGE_WAIT`` set, the reinitialized row stays masked until the pass's
-purge at the other outputs is over (``egr_flush_busy``), and a request of
-the served port up to its strobe is taken by that pass. A packet admitted
-after its row was walked is returned at the strobe. Other reservations come back from the egress purge on
-``egr_cred_*``. From a
-``voq_reinit_req`` until the reinitialization, the input is masked from
-every round.
+the start cycle, and fails when the strobes name another. A request of the
+served port raised up to and including its strobe is taken by that pass,
+and one raised later makes the port wait again. A packet admitted after its
+row was walked is returned at the strobe. Other reservations come back from
+the egress purge on ``egr_cred_*``.
+
+The input is masked from every round from the cycle after its
+``voq_reinit_req`` until the strobe. After the strobe the row stays masked
+until the first cycle in which no output raises ``egr_flush_busy``, leaving
+out the outputs whose own flush is open. An output's own flush is open from
+the second cycle after the apply that disabled it until the cycle before its
+``seq_flush_done``. The row takes part again from the next snapshot. A
+request raised after the strobe keeps the row masked for its own pass.
 
 Tests
 -----

@@ -7,9 +7,7 @@ module sxb_ref_matcher #(
     parameter ITERATIONS = 4,
     parameter ING_CELLS = 128,
     parameter EGR_CELLS = 256,
-    parameter MAX_PKT_BYTES = 9216,
-    // 1 for a sequencer whose pass waits for the purge at every output
-    parameter PURGE_WAIT = 0
+    parameter MAX_PKT_BYTES = 9216
 ) (
     input wire clk,
     input wire rst_n,
@@ -156,8 +154,8 @@ module sxb_ref_matcher #(
   int disable_from[RADIX][$];
   int reinit_from[RADIX][$];
 
-  // Purge wait: the reinitialized row stays masked until no output purges it,
-  // leaving out the outputs whose own flush is open
+  // The reinitialized row stays masked until no output purges it, leaving out
+  // the outputs whose own flush is open
   bit purge_open;
   int purge_act;
   int purge_row;
@@ -247,6 +245,7 @@ module sxb_ref_matcher #(
   logic [PORT_W-1:0] prev_walk_row;
   logic [RADIX-1:0] pass_port_en;
   bit reinit_mask[RADIX];
+  bit purge_mask[RADIX];
   logic [RADIX-1:0] port_en_seen;
   logic [NUM_CLASSES*WEIGHT_W-1:0] weight_seen;
   bit apply_seen;
@@ -349,6 +348,7 @@ module sxb_ref_matcher #(
       flush_cells[p]   = 0;
       flush_retired[p] = 0;
       reinit_mask[p]   = 0;
+      purge_mask[p]    = 0;
       disable_from[p].delete();
       reinit_from[p].delete();
       own_flush[p] = 0;
@@ -592,7 +592,7 @@ module sxb_ref_matcher #(
 
     // Snapshot
     for (int p = 0; p < RADIX; p++) begin
-      row_en[p] = prev_port_en[p] && !reinit_mask[p];
+      row_en[p] = prev_port_en[p] && !reinit_mask[p] && !purge_mask[p];
       col_en[p] = prev_port_en[p];
     end
     for (int o = 0; o < RADIX; o++) begin
@@ -1156,24 +1156,27 @@ module sxb_ref_matcher #(
     // cycle they are shown in
     if (prev_walk_valid === 1'b1 && prev_walk_row == 0) pass_start(t);
     if (prev_walk_valid === 1'b1) walk_row(t, int'(prev_walk_row));
-    if (PURGE_WAIT && purge_open && t > purge_act) begin
+
+    // An output takes part again in the cycle its own done is shown. A request
+    // raised after the strobe keeps its own mask when the purge ends.
+    if (purge_open && t > purge_act) begin
       bit busy;
       busy = 0;
-      for (int o = 0; o < RADIX; o++) if (prev_flush_busy[o] === 1'b1 && !own_flush[o]) busy = 1;
+      for (int o = 0; o < RADIX; o++)
+        if (prev_flush_busy[o] === 1'b1 && (!own_flush[o] || prev_flush_done[o] === 1'b1)) busy = 1;
       if (!busy) begin
-        reinit_mask[purge_row] = 0;
+        purge_mask[purge_row] = 0;
         purge_open = 0;
+        if (trace) $display("ref %0d purge of port %0d over", t, purge_row);
       end
     end
     for (int i = 0; i < RADIX; i++) begin
       if (prev_reinit[i] === 1'b1) begin
         reinit_row(i);
-        if (PURGE_WAIT) begin
-          reinit_mask[i] = 1;
-          purge_open = 1;
-          purge_act = t;
-          purge_row = i;
-        end
+        purge_mask[i] = 1;
+        purge_open = 1;
+        purge_act = t;
+        purge_row = i;
       end else if (prev_reinit_req[i] === 1'b1) begin
         reinit_mask[i] = 1;
       end
@@ -1507,11 +1510,11 @@ module sxb_ref_matcher #(
       end
       pass_busy = 0;
 
-      // With the purge wait, a request of the served port up to its strobe
-      // is taken by this pass
-      if (PURGE_WAIT && port != NONE) begin
+      // A request of the served port up to its strobe is taken by this pass
+      if (port != NONE) begin
         for (int k = reinit_from[port].size() - 1; k >= 0; k--)
           if (reinit_from[port][k] <= t + 1) reinit_from[port].delete(k);
+        reinit_mask[port] = 0;
       end
     end
   endtask

@@ -32,8 +32,6 @@ module tb_top;
   parameter ING_CELLS = 128;
   parameter EGR_CELLS = 256;
   parameter MAX_PKT_BYTES = 9216;
-  // 1 when the sequencer's pass waits for the purge at every output
-  parameter REF_PURGE_WAIT = 1;
 
   localparam BEAT_BYTES = DATA_W / 8;
   localparam CELL_BYTES = CELL_BEATS * BEAT_BYTES;
@@ -369,8 +367,7 @@ module tb_top;
       .ITERATIONS(ITERATIONS),
       .ING_CELLS(ING_CELLS),
       .EGR_CELLS(EGR_CELLS),
-      .MAX_PKT_BYTES(MAX_PKT_BYTES),
-      .PURGE_WAIT(REF_PURGE_WAIT)
+      .MAX_PKT_BYTES(MAX_PKT_BYTES)
   ) u_matcher (
       .clk(clk),
       .rst_n(rst_n),
