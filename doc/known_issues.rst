@@ -19,19 +19,15 @@ Failing tests
   matching, because the rule for reserving a hold (Credits, reservation and
   holds, in the interface specification) has no term for a first cell
   accepted and not yet applied, as ``pend`` is for admissions.
-* ``top_group_write_bound_r8`` and ``_r16`` test the bound on a group table
-  write that a write slot in the sequencer gives (a write takes effect at
-  most ``CELL_BEATS + 1`` cycles after its access). The slot is not on this
-  branch. On this RTL a write is
-  still deferred while admissions read the table, so under multicast load
-  ``BUSY`` stays set past the bound and admissions use the old entry after
-  it. The eight writes on a quiet block meet the bound.
-* ``top_pass_order_r8``, ``_it2_r8`` and ``_load_r8`` follow the pass rule
-  in which a pass picks its port at the snapshot that starts it. This RTL
-  picks the port in the first idle cycle and then waits for the snapshot,
-  so when an input's reinitialization request comes two cycles before a
-  disable's wait begins, the RTL serves the input first and the rule serves
-  the port after the last one served.
+* ``top_b2b_flow_cb4_it1`` sends 200 single-cell packets from one input to
+  one output at CELL_BEATS 4 and ITERATIONS 1. After the warm-up 58 cells
+  came 8 cycles after the one before instead of 4. The matcher makes the
+  same matching from the row events, so those events come too late for the
+  next snapshot. The architecture description (Row events) has the length
+  refill seen by the next snapshot at ITERATIONS 1, even when a commit
+  delays the release by a cycle. The test passed before the merge of the
+  registered input-side boundaries and the flush pass change, and the
+  other ``top_b2b_flow_*`` shapes still pass.
 
 Three proofs of the input buffer fail in ``make formal``:
 ``voq_conserve`` and ``voq_conserve_uc`` at step 2 on ``a_conserve``, and
