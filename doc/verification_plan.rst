@@ -532,10 +532,8 @@ top_group_write_bound_r16      the access, then 24 rewrites under 85% multicast
 ============================== ========================================================
 
 The group write bound and the three cycles from an admission's table read
-to ``seq_adm_*`` are those of a group write slot in the sequencer, which is
-not on this branch yet. The pass choice is the rule that picks the port at
-the starting snapshot. Tests that need either, and the failing adm_jumbo
-case, are listed in doc/known_issues.rst.
+to ``seq_adm_*`` are those of the sequencer's group write slot. The tests
+of this table that fail are listed in doc/known_issues.rst.
 
 Targets
 ~~~~~~~
