@@ -1100,12 +1100,14 @@ module sxb_ref_matcher #(
       end
     end
 
-    // Hold reservations decided in t
+    // Hold reservations decided in t. A unicast first cell still pending at
+    // the output keeps back the same margin as it does from an admission.
     for (int o = 0; o < RADIX; o++) begin
       rsv_now[o] = 0;
       if (phase == SNAP_PHASE || phase == (SNAP_PHASE + 1) % CELL_BEATS) continue;
       if (!hold_valid[o] || hold_rsv[o] || adm_members[o]) continue;
       need = hold_len[o] + ((hold_class[o] == 0) ? 0 : MAX_PKT_CELLS);
+      if (first_pend[o]) need += MAX_PKT_CELLS;
       if (credit[o] >= need) begin
         rsv_now[o] = 1;
         holds_reserved++;
