@@ -16,7 +16,11 @@ Failing tests
   refill seen by the next snapshot at ITERATIONS 1, even when a commit
   delays the release by a cycle. The test passed before the merge of the
   registered input-side boundaries and the flush pass change, and the
-  other ``top_b2b_flow_*`` shapes still pass.
+  other ``top_b2b_flow_*`` shapes still pass. It is a regression of the
+  ingress boundary: a commit now reaches the input buffer a cycle later,
+  and at ``CELL_BEATS`` 4 the refill then lands in the snapshot cycle. The
+  fix (a length event that does not wait for the registered commit, or a
+  rule that states the lag) was not made in this release.
 
 Targets missed
 --------------
