@@ -445,7 +445,9 @@ change. The last column names the test or run that covers the case.
        row comes back in the cycle after the first cycle from ACT+1 on in
        which every output without an open flush of its own shows
        ``egr_flush_busy`` low.
-     - Reference matcher not yet changed to follow it.
+     - The reference matcher follows the release, so every top-level test
+       with a reinitialization or a disable checks it (``top_ecc_*``,
+       ``top_port_disable_*``, ``top_purge_reenable_*``).
    * - DR-52
      - The pass bound had no term for packets dropped for ``ERR`` during a
        purge, and at ``CELL_BEATS`` 4 such drops in every cell time starve
