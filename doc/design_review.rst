@@ -351,8 +351,9 @@ change. The last column names the test or run that covers the case.
        admission does: ``credit[o] - pend[o] >= L`` for a class 0 hold,
        with ``MAX_PKT_CELLS`` more for any other. In the case above the
        hold waits until 22 cells are free.
-     - ``top_dr_adm_jumbo_r8`` once the reference matcher follows the new
-       rule, ``a_credit_range`` and ``a_rsv_covered`` of ``sxb_seq_chk``
+     - ``top_dr_adm_jumbo_r8``, ``top_dr_adm_jumbo_it2_r8``, with the
+       reference matcher on the new rule, and ``a_credit_range`` and
+       ``a_rsv_covered`` of ``sxb_seq_chk``
    * - DR-40
      - Registered ingress boundary. A reinitialization comes in the cycle a
        last beat opens a cell, and the next packet's first beat follows. If
