@@ -16,8 +16,10 @@ PNR_SOURCES = $(addprefix -G ,$(2)) $(addprefix --blackbox ,$(MACROS)) -f $(absp
 
 # Synthesis of one block at the slow corner:
 # $(call PNR_SYNTH_TOP_CMD,top,parameters,file list,folder) writes FOLDER/TOP.v,
-# and PNR_SYNTH_CMD also the stages that guide the equivalence check
-PNR_SYNTH_TOP_CMD = gatesyn --top $(1) $(addprefix --lib ,$(PNR_CELL_LIBS) $(PNR_MACRO_LIBS)) \
+# and PNR_SYNTH_CMD also the stages that guide the equivalence check. With
+# --run-record an SDC command that gatesyn cannot run (SDC-002, otherwise a
+# warning that drops the line) ends the run with exit code 2.
+PNR_SYNTH_TOP_CMD = gatesyn --run-record $(4)/$(1).run.json --top $(1) $(addprefix --lib ,$(PNR_CELL_LIBS) $(PNR_MACRO_LIBS)) \
   --dont-use '*x1p*_ASAP7*' --dont-use '*xp*_ASAP7*' --dont-use 'SDF*' --dont-use 'ICG*' \
   $(addprefix --sdc ,$(PNR_SDC) $(PNR_SYNTH_SDC)) --same-polarity --threads $(PNR_THREADS) \
   -o $(4)/$(1).v $(PNR_SOURCES)
