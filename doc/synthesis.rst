@@ -308,8 +308,9 @@ clock ``clk``               1739 ps
 port clock ``vclk``         virtual, 1739 ps, source latency kept at the
                             clock's arrival at the block's registers
 clock uncertainty           50 ps for setup, 10 ps for hold
-input and output delay      33% of the period at most, 2% at least, on
-                            ``vclk``
+ports between units         one arrival time per signal, see Port budgets
+ports of the block          33% of the period at most, 2% at least, on
+                            ``vclk`` (AXI4-Stream, APB, ``irq``, ``rst_n``)
 input drive, output load    ``BUFx2_ASAP7_75t_R``, 2 fF
 =========================== =================================================
 
@@ -320,9 +321,7 @@ block's registers, from placement to the final report, so that a port is
 timed as if the neighbour's register were clocked like the block's own.
 In an earlier run with the delays on ``clk`` itself, the insertion delay of
 the tree (about 120 to 250 ps) went against every input path in hold and
-every output path in setup. The crossbar then failed hold by 122 ps at WC
-on its input registers, and ``sxb_voq`` failed setup by 114 ps on its
-admission outputs, with 254 ps of its path spent in the clock tree.
+every output path in setup.
 
 Hold is checked on one clock edge, so jitter does not enter it and the
 propagated clock tree already carries the skew. We therefore keep 10 ps of
@@ -340,9 +339,72 @@ nanosecond slew. The floorplan's last hook puts it back
 global placement on the recovery and removal checks of the reset are timed
 like every other path. This is the only timing exception.
 
-The units are timed alone, so a path that crosses from one unit to another
-is timed as two halves against the port budgets, not in full. The failing
-paths between units in the synthesis results above are not covered here.
+Port budgets
+~~~~~~~~~~~~
+
+Every signal between two units is named after the unit that drives it
+(``voq_free_cell`` leaves ``sxb_voq``), so the constraints give each such
+signal one arrival time at the boundary. The receiving unit takes it as its
+input delay, and the driving unit gets the rest of the period as its output
+delay. A path that crosses a boundary is then split once, and the two
+halves add up to one period (each side still loses its own 50 ps of
+uncertainty). The earlier constraints gave every port a third of the
+period outside, so both halves of such a path together could use 134% of
+the cycle.
+
+We read the arrival from what the driver leaves. With the unit boundaries
+now registered, most signals leave a register of their unit, and the
+receiver gets the rest of the cycle. A signal that leaves through logic
+gets a later arrival, and then its receiver must reach a register in what
+is left. We read the structure of every port from the RTL at RADIX 8
+(which outputs come straight from a register, and how many levels of logic
+lie behind each input) on the changes to the ingress, input buffer,
+register block, sequencer and egress, and again on the released RTL.
+
+=========== ========================== ================================== ======== ==============================================
+Unit        Port group                 Driver, then receiver              Arrival  Reason
+                                                                          (ps)
+=========== ========================== ================================== ======== ==============================================
+every unit  every other signal between a register of the driving unit     400      clock to output of a register (92 ps at WC
+            units                                                                  with its output inverter), its wire to the
+                                                                                   port, the wire to the neighbour and the skew
+                                                                                   between the two trees
+``sxb_seq`` ``seq_row_en``,            a register and a few gates in      600      3 to 5 levels after the register, such as the
+            ``seq_reinit``,            ``sxb_seq``                                 enables masked by the flush pass
+            ``seq_flush_valid``,
+            ``seq_purge_valid``,
+            ``seq_walk_valid``,
+            ``seq_cfg_apply``
+``sxb_xpt`` ``xpt_col_*``,             tile registers and the OR over a   600      the accept and hold reports of a row or column
+            ``xpt_row_acc_*``          row or column of tiles                      are the OR of its tiles' registers, 3 to 8
+                                                                                   levels
+``sxb_voq`` ``voq_adm_group``,         the multicast record read and its  1150     the record leaves the link memory macro and is
+            ``voq_adm_len``            SECDED correction, then the lane            corrected on its way out, about 1050 ps after
+                                       select of ``sxb_seq``                       the clock in the last layout. ``sxb_seq``
+                                                                                   keeps 539 ps up to its flight registers
+``sxb_voq`` ``voq_adm_req``            logic from ``seq_adm_*``, then the 900      the admission of this cycle clears the
+                                       admission pick of ``sxb_seq``               request, and the pick behind it takes about 25
+                                                                                   levels
+``sxb_xpt`` ``xpt_row_adm_free``       logic from ``seq_adm_*``, then the 900      as ``voq_adm_req``, through the row's
+                                       admission pick of ``sxb_seq``               multicast lanes
+``sxb_xpt`` ``xpt_row_flush_adj``      logic from ``seq_flush_*``, then a 1300     the row's count of flushed cells (about 12
+                                       register of ``sxb_voq`` after 2             levels) starts at 600 ps, and the buffer only
+                                       levels                                      registers it
+``sxb_csr`` ``csr_grp_members``        the group table read from          1200     the 256-entry read select takes most of the
+                                       ``seq_grp_idx``, then member                cycle, and ``sxb_seq`` registers the members
+                                       registers of ``sxb_seq``                    after a few gates
+every unit  earliest change of every   a register of the driving unit at  20 (min) a register changes its output 35 to 40 ps
+            signal between units       BC                                          after the clock at BC. The driver must hold
+                                                                                   its output for 20 ps, and the receiver must
+                                                                                   accept a change after that
+=========== ========================== ================================== ======== ==============================================
+
+An arrival of 400 ps leaves the receiver 1289 ps up to its register and
+asks the driver to reach its port 350 ps after the clock. Because the
+virtual clock follows the clock's arrival at the registers, the clock tree
+cancels out of both checks. The ports of the block itself keep a third of
+the period outside at most and 2% at least, because the logic around the
+block is not ours.
 
 Netlist test
 ~~~~~~~~~~~~
