@@ -381,16 +381,25 @@ SYNTH_OWNERS_sxb_top := sxb_tile=*u_tile/* sxb_xpt=u_xpt.* sxb_seq=u_seq.* sxb_c
   sxb_ing=*u_ing/* sxb_voq=*u_voq/* sxb_egr=*u_egr/* sxb_xbar=u_xbar/* sxb_top=*
 SYNTH_OWNERS_sxb_xpt := sxb_tile=*u_tile/* sxb_xpt=*
 
+# The array run needs no model and takes about as long as all the others
+# together, so it runs beside them. Its output goes to a log of its own.
+SYNTH_BESIDE := sxb_xpt
+
 synth:
 	@rm -rf $(SYNTH_DIR)
 	@mkdir -p $(SYNTH_DIR)
-	@status=0; \
-	for run in $(SYNTH_RUNS); do \
+	@status=0; pids=; \
+	for run in $(SYNTH_BESIDE); do \
+	  $(MAKE) --no-print-directory synth-$$run > $(SYNTH_DIR)/beside_$$run.log 2>&1 & pids="$$pids $$!"; \
+	done; \
+	for run in $(filter-out $(SYNTH_BESIDE),$(SYNTH_RUNS)); do \
 	  $(MAKE) --no-print-directory synth-$$run || status=1; \
 	  if echo " $(SYNTH_BLOCKS) " | grep -q " $$run "; then \
 	    $(MAKE) --no-print-directory synth-model-$$run || status=1; \
 	  fi; \
 	done; \
+	for pid in $$pids; do wait $$pid || status=1; done; \
+	for run in $(SYNTH_BESIDE); do cat $(SYNTH_DIR)/beside_$$run.log; done; \
 	echo; for run in $(SYNTH_RUNS); do \
 	  cat $(SYNTH_DIR)/$$run.summary.txt 2>/dev/null || echo "$$run: failed"; \
 	done; \
