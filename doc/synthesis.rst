@@ -391,9 +391,10 @@ every unit  every other signal between a register of the driving unit     400   
                                                                                    levels
 ``sxb_xpt`` ``xpt_row_adm_free``       logic from ``seq_adm_*``, then the 900      as ``voq_adm_req``, through the row's
                                        admission pick of ``sxb_seq``               multicast lanes
-``sxb_xpt`` ``xpt_row_flush_adj``      logic from ``seq_flush_*``, then a 1300     the row's count of flushed cells (about 12
-                                       register of ``sxb_voq`` after 2             levels) starts at 600 ps, and the buffer only
-                                       levels                                      registers it
+``sxb_xpt`` ``xpt_row_flush_adj``      logic from ``seq_flush_*``, then a 1450     the select of the flushed column over the row
+                                       register of ``sxb_voq`` after 2             starts at 400 to 600 ps and crosses the whole
+                                       levels                                      array, and the buffer only registers it
+                                                                                   (adj_q), which needs the wire and 2 levels
 ``sxb_csr`` ``csr_grp_members``        the group table read from          1200     the 256-entry read select takes most of the
                                        ``seq_grp_idx``, then member                cycle, and ``sxb_seq`` registers the members
                                        registers of ``sxb_seq``                    after a few gates

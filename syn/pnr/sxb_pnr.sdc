@@ -32,7 +32,7 @@ set internal_arrivals {
   voq_adm_len*      1150
   voq_adm_req*      900
   xpt_row_adm_free* 900
-  xpt_row_flush_adj* 1300
+  xpt_row_flush_adj* 1450
   csr_grp_members*  1200
   seq_row_en*       600
   seq_reinit*       600
