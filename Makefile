@@ -382,15 +382,18 @@ SYNTH_OWNERS_sxb_top := sxb_tile=*u_tile/* sxb_xpt=u_xpt.* sxb_seq=u_seq.* sxb_c
 SYNTH_OWNERS_sxb_xpt := sxb_tile=*u_tile/* sxb_xpt=*
 
 # The array run needs no model and takes about as long as all the others
-# together, so it runs beside them. Its output goes to a log of its own.
+# together, so it runs beside them, with threads of its own. Its output goes
+# to a log of its own.
 SYNTH_BESIDE := sxb_xpt
+SYNTH_BESIDE_THREADS ?= $(SYNTH_THREADS)
 
 synth:
 	@rm -rf $(SYNTH_DIR)
 	@mkdir -p $(SYNTH_DIR)
 	@status=0; pids=; \
 	for run in $(SYNTH_BESIDE); do \
-	  $(MAKE) --no-print-directory synth-$$run > $(SYNTH_DIR)/beside_$$run.log 2>&1 & pids="$$pids $$!"; \
+	  $(MAKE) --no-print-directory synth-$$run SYNTH_THREADS=$(SYNTH_BESIDE_THREADS) \
+	    > $(SYNTH_DIR)/beside_$$run.log 2>&1 & pids="$$pids $$!"; \
 	done; \
 	for run in $(filter-out $(SYNTH_BESIDE),$(SYNTH_RUNS)); do \
 	  $(MAKE) --no-print-directory synth-$$run || status=1; \

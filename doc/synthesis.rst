@@ -16,7 +16,8 @@ Flow
 ``make synth`` runs these syntheses, each at the default parameters unless
 the table says otherwise. The tile array needs no model of another unit and
 takes about as long as all the other runs together, so it starts first and
-runs beside them, which takes two runs' memory at once (about 5 GB each).
+runs beside them on ``SYNTH_BESIDE_THREADS`` threads (``SYNTH_THREADS``
+unless given), which takes two runs' memory at once (about 5 GB each).
 The others run one after the other, because ``sxb_top`` reads the models
 that the runs before it write.
 
