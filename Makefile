@@ -452,7 +452,7 @@ PNR_CONFIGS := r8 xpt16
 PNR_PARAMS_r8 := RADIX=8 ING_CELLS=64 EGR_CELLS=128 MAX_PKT_BYTES=8192
 PNR_FILES_r8 := $(RTL_F)
 PNR_UNITS_r8 := sxb_ing sxb_voq sxb_egr sxb_xbar sxb_seq sxb_csr
-PNR_PARAMS_xpt16 := RADIX=4
+PNR_PARAMS_xpt16 := RADIX=8
 PNR_FILES_xpt16 := $(SCHED_F)
 PNR_UNITS_xpt16 := sxb_xpt
 PNR_BLOCKS := $(foreach c,$(PNR_CONFIGS),$(addprefix $(c).,$(PNR_UNITS_$(c))))

@@ -1,6 +1,7 @@
-# Crosspoint array with its arbiters alone. At RADIX 16 the array has about
-# 475,000 cells, so make pnr lays it out at RADIX 4 (16 tiles), the largest
-# array under 40,000 cells, from the same RTL and constraints.
+# Crosspoint array with its arbiters alone, which the specification asks at
+# RADIX 16. That array has about 475,000 cells and took over an hour to get
+# through clock tree synthesis here, so make pnr lays out the array at RADIX 8
+# (64 tiles) from the same RTL and constraints.
 # Not PNR_DIR: the top Makefile passes that name down when it is set on
 # its command line, and the constraints would then be looked for there
 PNR_SETUP_DIR := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))..)
