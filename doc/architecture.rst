@@ -136,6 +136,11 @@ Sequencer timing rules that follow from this:
   presented on ``seq_adm_*`` in cycle ``d+1``, with its credit already
   reduced at the end of ``d``. A hold reservation at an output is skipped in
   a cycle in which an admission reserves at that output.
+* An admission is picked in cycle ``d-3``. No pick is made in a cycle whose
+  decision would fall in ``S`` or ``S+1``, nor in ``S-1`` while a group table
+  write is pending, so that the table is free in the apply cycle. A pick
+  passes over the lanes of inputs that were disabled in the cycle before it
+  or are masked by a flush pass.
 * ``pend[o]`` in the admission rule of the interface specification is
   ``xpt_col_first_pend[o]``, registered at the snapshot for every output with
   an eligible unicast first cell (hold candidates do not count), until any
@@ -191,43 +196,85 @@ slice. In the grant step a request ranks by its class position (0 best),
 then by the cast-turn bit, then by its pointer bit, and the output grants
 the first tile in port order that holds the best key.
 
-No key is ever compared. A request sets one bit of a key vector of
-``4 * NUM_CLASSES`` bits, bit ``4 * (NUM_CLASSES - 1 - position) + 2 * turn
-+ pointer``, so a better key is a higher bit. With four classes, a unicast
-request of position 1 whose turn bit is set and whose pointer bit is clear
-sets bit 10. A tile sends the OR of its requests (at most three, and they
-never share a key). One Brent-Kung prefix OR of these vectors runs along the
-column, ``2 log2 RADIX - 1`` levels of OR gates. Its last element holds
-every key of the column. A short prefix OR of that element from its top bit
-tells, for every key, whether the column holds a better one, and this vector
-is broadcast back to the column. Element ``i-1`` holds the keys of the tiles
-above tile ``i``, so the tile grants when it holds a key with no better key
-in the column and that key's bit is clear in element ``i-1``. A tile adds
-only an AND-OR of the vectors.
+No key is ever compared. We number the keys so that a better key is a
+higher number, ``k = 4 * (NUM_CLASSES - 1 - position) + 2 * turn +
+pointer``, and a tile sends the column a thermometer of ``4 * NUM_CLASSES``
+bits with every bit at or below its best key set (all zeros without a
+request). One Brent-Kung prefix OR of these thermometers runs down the
+column, ``2 log2 RADIX - 1`` levels of OR gates. Its last element has bit
+``k`` set when some tile of the column holds key ``k`` or a better one, so a
+better key than ``k`` exists when bit ``k+1`` is set (never for the top key).
+Element ``i-1`` covers the tiles above tile ``i``. When no better key exists,
+its bit ``k`` says that one of them holds ``k`` itself. A candidate with key
+``k`` is granted when neither bit is set and the column is open.
 
-The accept arbiter does the same along the row with a vector of four bits
-(tier 0 first, then the accept pointer bit) over the unicast grants of the
-row. Multicast accepts need only a row OR of the grants of the chosen lane.
+For example, with four classes a unicast request of position 1 whose turn
+bit is set and whose pointer bit is clear has key 10, and its tile sends
+``0000 0111 1111 1111`` (bit 15 first). If a tile anywhere in the column
+holds key 12 (position 0, both bits clear), the last element has bit 11 set
+and the request loses. If only a tile above holds key 10, element ``i-1``
+has bit 10 set and that tile wins instead. A tile has up to three
+candidates (the unicast or hold candidate, lane 0 and lane 1), which never
+share a key. It sends the OR of their thermometers and tests each candidate
+alone.
 
-Every part of a key is held in flops when a grant step starts. Beside the
-snapshot, the grant slice keeps the turn and pointer bits of the eligible
-request and of the hold candidate, the position, turn and pointer bits of
-the lane 1 request, and whether the hold candidate is offered in grant
-step 1. They are loaded with the snapshot and follow an iteration 1 accept
-reported after it, which happens with ``K = 1``. The grant step then holds
-only the row and column open gating, the column reduction and prefix, and
-the tile's test. The tile also keeps its request's class one-hot, which
-gives the accept slice its tier and the accept paths the class without a
-decoder.
+The keys of a grant step are registered in the tile in the cycle before
+it, each candidate as a key number with a valid bit, together with the
+tile's thermometer. The grant step then holds only the column's tree, the
+tile's test and the column's open gate (enabled and not yet matched, which
+is applied beside the tree, in front of the grant registers). The keys are
+loaded in every cycle outside a grant step:
+
+* In the snapshot cycle, from the snapshot being taken, when grant step 1
+  follows it. We form the key and thermometer of every class from the
+  ranks, turns and pointers, and the class one-hots of both outcomes of the
+  tile's own accept only select among them. Lane 1 takes its class after a
+  promotion in the same cycle, and every lane is gated by its new residue
+  and the row's new enable.
+* In every other cycle, from the registered snapshot, the turn and pointer
+  copies and the lane state, gated by the row's state after the accept of
+  that cycle. The unicast candidate stays only while the row is enabled and
+  took nothing in the round so far. Lane ``L`` stays while the row is
+  enabled, took no unicast cell and is not locked to the other lane, and
+  only for outputs left in its residue after the accept. The row sends its
+  take of each cast with the accept decision, so a matched input's keys
+  leave every column at the edge that ends its accept step. The hold
+  candidate is offered only in grant step 1.
+
+With one iteration the report of an iteration 1 accept comes after the
+snapshot. The cycles between the snapshot and grant step 1 reload the keys
+from the copies, which have followed the report by then. A bound assertion
+(``a_keys_registered``) compares the registered keys in every grant step
+with the keys that the step's own row state, requests and copies give.
+
+Beside the keys the grant slice keeps the turn and pointer bits of the
+eligible request and of the hold candidate, the position, turn and pointer
+bits of the lane 1 request, and whether the hold candidate is offered in
+grant step 1. They are loaded with the snapshot and follow an iteration 1
+accept reported after it. The tile also keeps its request's class one-hot,
+which gives the accept slice its tier and the accept paths the class
+without a decoder.
+
+The accept arbiter does the same along the row with a one-hot vector of
+four bits (tier 0 first, then the accept pointer bit) over the unicast
+grants of the row, a prefix OR and a short prefix of the row's last element.
+Multicast accepts need only a row OR of the grants of the chosen lane. The
+grants are registered, so the accept step starts from flops without any
+gating of its own.
 
 A tile's own unicast accept is known late in the accept step, so the tile
-forms its request-state update and its snapshot for both outcomes first and
-the accept only selects between them.
+forms its request-state update, its snapshot and its grant step 1 keys for
+both outcomes first and the accept only selects between them.
+
+The row and column logic sits in one slice per row (``sxb_xpt_row``) and
+per column (``sxb_xpt_col``). Each slice has its own copy of the phase
+decode (``sxb_xpt_phase``), and a row's copy drives its tiles, so no phase
+register drives more than ``RADIX`` tiles.
 
 Column and row signals
 ~~~~~~~~~~~~~~~~~~~~~~
 
-``sxb_seq`` broadcasts per column (registered, stable in the snapshot cycle):
+``sxb_seq`` broadcasts per column, every signal straight from a flop:
 
 =================== ==========================================================
 Signal              Meaning
@@ -240,10 +287,39 @@ seq_col_hold_*      hold valid, reserved, multicast, owner input and class
 seq_col_rank        rank position of each class, 0 best
 =================== ==========================================================
 
-``sxb_xpt`` subtracts ``MAX_PKT_CELLS`` from both rooms itself when the
-column granted a unicast first cell in the last iteration, because it holds
-the grant bits. Per row ``sxb_seq`` sends ``seq_row_en``, and per admission
-the input, lane, class, length and fanout (``seq_adm_*``).
+The rooms and the rank are not computed from the credit and ``fav`` flops
+after the clock. Each slice loads them from the next credit, the next
+unreserved hold and the next ``fav``, so in every cycle they hold exactly
+the values that the state of that cycle gives.
+
+When the column granted a unicast first cell in the last iteration, both
+rooms count ``MAX_PKT_CELLS`` less at the snapshot, because that accept is
+not in the credit yet. ``sxb_xpt`` holds the grant bits, so it makes this cut
+itself. With two iterations or more every tile compares a length with the
+room and with the room less ``MAX_PKT_CELLS`` in parallel, and the column's
+flag only selects, so the cut adds no adder behind the rooms. With one
+iteration the column subtracts it from the rooms together with the hold of
+grant step 1. Per row ``sxb_seq`` sends ``seq_row_en``, and per admission
+the input, lane, class, length and fanout (``seq_adm_*``). ``seq_row_en`` is the AND of the enable
+flop and the two mask flops of ``sxb_seq_flush``, not a flop of its own.
+
+The phase counter drives only the flops of its decodes (snapshot, hold
+record, reservation phases, matching load, pick) and its copies. There is
+one copy of each slice decode per group of eight output slices, kept apart
+in synthesis, so no decode net reaches more than eight slices. The egress
+units take the phase from ``seq_phase_group``, one copy per group of eight
+ports. The other units take ``seq_phase``.
+
+The credit and the two rooms of a slice are sums of flop terms (credit,
+walk return, hold length, admission length, ``MAX_PKT_CELLS``) and of terms
+that arrive late in the cycle (the credit return, the charged accept and a
+new unicast hold). The slice forms the flop part for every outcome of the
+hold and the admission, adds the late terms to each in a carry-save adder
+with a parallel-prefix carry (``sxb_seq_sum``), and the admission decision
+and the accept of the hold's owner, which come last, only pick a finished
+sum. A hold reservation and an admission that reserves at the same output
+exclude each other by rule, so the hold reservation needs no term from the
+decision.
 
 ``sxb_xpt`` reports per column, in the cycle after each accept step, the
 accepted input, class, cast, first flag and length (``xpt_col_acc_*``), in
@@ -272,29 +348,55 @@ Each ``sxb_voq`` raises ``voq_adm_req`` for lane 0 and lane 1 with the class,
 group and length of the next packet to admit whenever one waits.
 ``sxb_seq`` serves one request per cycle round-robin over the ``2 * RADIX``
 lanes whose ``xpt_row_adm_free`` is set (it is clear in the cycle an
-admission for the lane is on ``seq_adm_*``), reads the group table through its one read port
-(one cycle latency), masks it with the enables, tests every member, and
-either admits, retires, sets holds or leaves the request to retry. The result
-is broadcast on ``seq_adm_*`` to the tiles and to every ``sxb_voq``, whose
-reference counts start from ``seq_adm_cnt``. A retirement comes with
+admission for the lane is on ``seq_adm_*``), reads the group table through
+its one read port (one cycle latency), masks it with the enables, tests
+every member, and either admits, retires, sets holds or leaves the request
+to retry. The result is broadcast on ``seq_adm_*`` to the tiles and to every
+``sxb_voq``, whose reference counts start from ``seq_adm_cnt``. A retirement comes with
 ``seq_adm_retire`` and an empty fanout, which the tiles ignore. The next
 packet of a lane can be admitted as soon as the last cell of the active one
 is accepted, before the buffer has read that cell, so ``sxb_voq`` keeps up
 to two admitted packets per lane behind the active one. A cell is freed when
 the outputs counted by its reads add up to the fanout count.
 
+A lane stays out of the pick for five cycles after it is picked, so two
+decisions in a row are always for different lanes. We use this to compare
+each slice's multicast hold owner, and the engine's owner of holds, with the
+lane one cycle before its decision, valid and multicast flops included. In
+that cycle a hold can only be dropped, reserved, or set for a unicast owner
+or for the lane decided then, so the early compare ANDed with the hold's
+valid flop in the decision cycle gives the same owner test as a compare made
+there. The fit needs two margins, with and without a pending first cell
+(``pend``), and both comparisons are made from flops so that
+``xpt_col_first_pend`` only selects one.
+
+The table has one port, and a software write takes it in an apply cycle.
+While a write is pending (``csr_grp_wr_pend``) the engine makes no pick in
+phase ``S-1``, so it does not read the table in the apply cycle and the
+write goes in there, ahead of the live-group rebuild and software reads. A
+write that becomes pending in ``S-1`` itself can still meet a read in the
+apply cycle and waits for the next one.
+
 Flush and reinitialization
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 ``sxb_seq_flush`` runs one pass at a time for a port that was disabled at an
-apply or whose buffer raised ``voq_reinit_req``, picking waiting ports
-round-robin. A pass goes through these states:
+apply or whose buffer raised ``voq_reinit_req``. A port is waiting from the
+cycle after ``disable_new`` (``csr_port_en`` low while ``port_en_q`` is
+still high) or after its request. A request of the served port raised up to
+and including its ACT is dropped at ACT. The buffer raises one request until
+it is reinitialized, and a second pass would empty the input again after it
+had taken new packets. A pass starts only in a snapshot cycle
+(phase ``S``) in which the unit is idle, and there ``sxb_seq_pick`` takes
+the first waiting port after the one served last, wrapping, from the
+waiting set of that very cycle. The snapshot of that cycle already leaves
+the port out, because a disabled port has ``port_en_q`` low and a waiting
+reinitialization is in the row mask from the cycle after its request. A
+pass then goes through these states:
 
 ========= ================ ================================================
 State     Cycles           What happens
 ========= ================ ================================================
-SNAP      up to CELL_BEATS wait for the next snapshot, which no longer sees
-                           the port (a reinit request masks the row at once)
 DRAIN     2 CELL_BEATS+13  the cells of the last round with the port reach
                            their egress and update its contexts
 WALK      RADIX            one tile row per cycle answers the reservation
@@ -302,17 +404,44 @@ WALK      RADIX            one tile row per cycle answers the reservation
 ALIGN     up to CELL_BEATS wait for the next snapshot
 ACT       1                ``seq_reinit``, ``seq_purge_*``, ``seq_flush_*``,
                            hold release, in the cycle after the snapshot
+PURGE     from 1           wait until no output that takes part has purge
+                           work left (``egr_flush_busy``)
 ========= ================ ================================================
 
-For a disable, ``sxb_seq_flush`` then waits for the port's egress before it
-raises ``seq_flush_done``, and the next pass starts at once. The egress
-reports its own purge on ``egr_flush_busy`` (see Port disable under the
-output side), and the done comes in the cycle after the flag is seen low.
-The flag is a register that rises in the cycle after the disable and in the
-cycle after every purge strobe, and we first look at it in the cycle after
-ACT, so it cannot be read low between ACT and the pending purge that ACT
-leaves at the egress. The purge of the port's own source takes the egress
-at least three cycles, so the done comes at least five cycles after ACT.
+Row 0 of the walk therefore comes exactly ``2 * CELL_BEATS + DEQ_LAT +
+XBAR_LAT + 6`` cycles after the snapshot that started the pass, and the
+reference matcher can tell each pass's start from its walk. The served port
+is on ``walk_port`` of ``sxb_seq_flush`` while ``seq_walk_valid`` is high.
+
+The served row stays masked through the cycle in which PURGE ends, so no
+round matches the input while an output still purges it, and
+``seq_row_en`` rises in the cycle after. PURGE ends in the first cycle from
+ACT+1 on in which ``egr_flush_busy`` is low at every output except those
+whose own flush is open (``own_flush_q``, set in the cycle after
+``disable_new`` and low again from the cycle in which the port's
+``seq_flush_done`` is high). All of these are signals at the scheduler
+boundary, so the reference matcher follows the release from them. Those are disabled, and
+their done waits for their own flag, which covers every purge strobe they
+have taken, so they can receive nothing from the served input before their
+purge of it is over. Leaving them out also keeps a disabled output's walk of
+every source from holding up the passes. At an output that takes part, the
+only purge work is that of the current pass, because each earlier pass has
+already waited for its own.
+
+The egress flags are registers that rise in the cycle after the strobes
+(ACT), which is the first cycle of PURGE, so PURGE cannot see them low
+before the pending purge that ACT leaves at each egress. With no partial
+packet of the port at an output its flag falls in the fourth cycle after
+ACT, and PURGE ends there.
+
+For a disable, ``sxb_seq_flush`` also waits for the port's own egress before
+it raises ``seq_flush_done``. The done comes in the cycle after the later of
+the cycle PURGE ends and the first cycle from then on in which the port's
+own flag is low. No pass starts in the cycle PURGE ends, because the unit is
+idle only from the next cycle. The next
+pass does not wait for the port's own egress. The egress reports its walk of
+every source on the same ``egr_flush_busy`` (see Port disable under the
+output side).
 
 The drain assumes the worst shape, ``ITERATIONS`` 1, where the last cell of
 the round before the masked snapshot leaves the crossbar
@@ -404,56 +533,124 @@ Each grant step and each accept step takes exactly one cycle, and no path is
 declared multicycle. The table gives the worst slack in ps into each group
 of endpoints after synthesis at the ASAP7 slow corner with ``syn/sxb.sdc``
 (1739 ps, 50 ps uncertainty, inputs and outputs at 580 ps), as timed on the
-synthesized netlist. The first figure counts every path and the second only
-the paths that start at a register. A path from a port of ``sxb_xpt``
-starts 580 ps into the cycle, which stands for the sequencer's or the
-buffer's own logic in front of it. The tile alone has its row and column
-signals at ports. ``tools/`` holds the script that reports these groups.
+synthesized netlist. A path from a port of ``sxb_xpt`` starts 580 ps into
+the cycle, which stands for the sequencer's or the buffer's own logic in
+front of it. The tile alone has its row and column signals at ports. The
+groups end at the grant registers, the accept registers, the grant keys
+(loaded in the accept steps and the snapshot) and the other snapshot
+registers. The last row is the worst path that starts and ends at a
+register.
 
-=============== ======================= ======================= =======================
-Endpoints       Array, RADIX 8          Array, RADIX 16         Tile alone, RADIX 64
-=============== ======================= ======================= =======================
-Grant step      +38 / +38               -44 / -44               +739 / +1091
-Accept step     +622 / +622             +581 / +581             +840 / +1060
-Snapshot        -238 / -186             -378 / -197             -7 / -6
-Request state   -120 / +33              -155 / -51              +162 / +443
-=============== ======================= ======================= =======================
+=============== =========== =========== =========== =========== ===========
+Endpoints       Tile        Array 16    Array 16,   Array 64    Array 64,
+                                        nodes kept              nodes kept
+=============== =========== =========== =========== =========== ===========
+Grant step      +815        +365        +816        -274        +588
+Accept step     +726        +350        +446        +440        +418
+Grant keys      -67         -266        -298        -318        -344
+Snapshot        -35         -244        -217        -288        -306
+Register pairs  +28         -153        -209        -274        -209
+=============== =========== =========== =========== =========== ===========
 
-The synthesis run's own estimate of the layout meets the clock in all three
-runs (by 21 ps, 32 ps and 0 ps). Synthesis stops speeding up a path once
-that estimate meets it, and the estimate is more lenient than the netlist
-timing above, which is why negative figures remain. The worst of them is
-the snapshot of the last accept step, from the column's rooms and the
-tile's own granted class through the class choice to the snapshot
-registers.
+The columns come from these runs:
 
-A RADIX 32 array (1.87 million cells) meets the clock by that estimate too,
-by 31 ps, with its latest path in the row report's output count rather than
-in an arbiter. Its netlist timing was stopped for lack of memory. The
-RADIX 64 array has not been synthesized. Compared with RADIX 16, its column
-and row prefix adds four levels of OR gates and its broadcasts reach four
-times as many tiles, while the tile's own logic is the same.
+* Tile: ``make synth-sxb_tile``.
+* Array 16: ``make synth-sxb_xpt SYNTH_PARAMS_sxb_xpt=RADIX=16``.
+* Array 16, nodes kept: the same with
+  ``SYNTH_KEEP_sxb_xpt='sxb_tile sxb_bk_node'``.
+* Array 64: ``make synth-sxb_xpt`` (26 minutes, 6.1 GB), on commit
+  ``a349242``, before the prefix nodes became modules.
+* Array 64, nodes kept: ``make synth-sxb_xpt
+  SYNTH_KEEP_sxb_xpt='sxb_tile sxb_bk_node'`` (26 minutes, 5.9 GB).
+
+The grant step starts at the key registers of the tiles and runs through
+the column's prefix and the tile's test. Synthesis builds the tile once and
+times the array flat, and its own estimate of the layout leaves out the
+paths between kept tiles. It therefore saw the grant step as met and shared
+the prefix nodes into a ripple chain (15 OR gates in series for a column of
+16 tiles, 26 for 64). With every prefix node kept as a module
+(``sxb_bk_node``), the network keeps its ``2 log2 RADIX - 1`` levels. The
+Makefile's keep lists do not name ``sxb_bk_node`` yet, so plain ``make
+synth`` gives the ripple figures.
+
+Every failing path of the key and snapshot groups starts at the column
+rooms (``seq_col_room0``, ``seq_col_roomn``) or, in the tile alone, at the
+column's room cut, and runs through the eligibility test and the class
+choice into the keys and the snapshot. The failing register pairs of the
+arrays with kept nodes run from the tile's granted class (``tile_uc_one_q``)
+through the same class choice for the accepted outcome.
 
 Input side
 ----------
 
 ``sxb_ing`` checks each packet and writes it beat by beat. It pairs beats
-into two-beat words for the even write slots, allocates a new cell from
-``voq_free_cell`` at the first beat of each cell (``ing_alloc``), writes the
-header of each finished cell (``ing_hdr_*``) and ends the packet with
-``ing_commit`` or ``ing_abort``. The packet's destination, class and length
-come with the commit. Every packet is reported once, in arrival order, by
-``ing_rx_pkt`` or by ``ing_drop`` with its reason. The one exception is a
-packet still arriving when its input is reinitialized (below).
+into two-beat words for the even write slots, allocates a new cell at the
+first beat of each cell (``ing_alloc``), writes the header of each finished
+cell (``ing_hdr_*``) and ends the packet with ``ing_commit`` or
+``ing_abort``. The packet's destination, class and length come with the
+commit. Every packet is reported once, in arrival order, by ``ing_rx_pkt``
+or by ``ing_drop`` with its reason. The one exception is a packet still
+arriving when its input is reinitialized (below).
 
 The checks run on the registered beat, one cycle after it was taken, so
-``sxb_ing`` keeps its own copy of the port enables one cycle behind
-``csr_port_en``. A beat taken at the apply edge is then checked against the
-enables that were in force when it was taken. For example, a first beat taken
+``sxb_ing`` keeps its own copy of the port enables and the class thresholds
+one cycle behind the active configuration. A beat taken at the apply edge is
+then checked against the configuration that was in force when it was taken. For example, a first beat taken
 at the edge that enables the port again is still dropped as
-``DROP_DISABLED``. A disable also drops the packet in progress in the cycle
-it is seen, without waiting for the next beat, so a packet stalled at its
-source across the disable is reported before the input is reinitialized.
+``DROP_DISABLED``. The group vector reaches the ingress through a register in
+``sxb_csr`` and is one cycle old in the same way. A disable also drops the
+packet in progress in the cycle it is seen, without waiting for the next
+beat, so a packet stalled at its source across the disable is reported
+before the input is reinitialized.
+
+Nothing crosses from ``sxb_ing`` to ``sxb_voq`` or ``sxb_csr`` without a
+register. What the ingress decides on the beat of cycle t (allocation,
+commit, abort, the packet fields and the statistics report) is registered
+and presented in t+1, and the buffer acts on it there exactly as it would
+have in t. The ingress still needs the cell number in t, so ``sxb_voq``
+offers two free cells from flops (``voq_free_cell`` and
+``voq_free_next_cell``, each with a valid bit). An allocation takes offer 0
+and offer 1 moves down. An offered cell changes only when it is taken, so the
+buffer always takes the cell the ingress saw.
+
+The ingress accounts for its own decisions still in flight. Two allocations
+can come in consecutive cycles (a last beat that begins a cell, then the next
+packet's first beat), and a one-beat packet is always a runt, so three never
+do. With its allocation of t-1 in flight, the ingress decides in t on
+offer 1 and adds that cell to the class count. With an abort of t-1 in
+flight, it takes the aborted cells out of the class count, and if no cell is
+offered the buffer puts the aborted chain's first cell straight into offer 0,
+so the ingress can use it. The packet right behind a dropped one then sees
+the buffer as it would be after the return. Both corrections are made on the
+threshold side of the compare, so the buffer's count goes into it directly. For example, a giant packet
+that took the whole buffer is dropped at its last beat, and a packet whose
+first beat follows in the next cycle gets the giant's first cell.
+
+Offers are refilled one per cycle into the lowest empty offer, from the cell
+just read out, then the free-list head, then the never-used counter. A cell
+that comes back therefore reaches the drop checks one cycle later than it
+reaches the free list. Reset and reinitialization offer cells 0 and 1 and
+start the never-used counter at 2.
+
+Words leave the ingress from a register too. The word queue is popped while
+``voq_wr_ready`` is set, which ``sxb_voq`` drives from a flop in even
+phases. The word is presented in the odd phase after, encoded (SECDED) into
+the buffer's write register and written in the next even phase, so every
+memory write starts at a flop. A word is written two cycles later than it
+would be without the registers, long before any read of its cell.
+
+``sxb_voq`` runs its own phase counter, reset with the block like
+``seq_phase``, so the broadcast phase drives no logic in the buffer. The bound
+checker holds the two equal. ``sxb_csr`` keeps one copy of the active enables
+and one of the group vector for every eight input ports, so no register
+drives every ingress. The enable copies load at the apply edge with the
+active enables.
+
+The statistics reports of the ingress and the buffer enter ``sxb_csr``
+through its event registers. ``FLUSH_CELLS`` adds a whole count per event, so
+its counter keeps the carry out of the low bits in a flop that the upper
+bits take a cycle later. A read samples the carry with the counter and adds
+it in the second read stage, so it returns the exact count.
 
 ``sxb_voq`` is the buffer manager. It holds the dequeue command and the
 flush count, and it instantiates the cell links with the free list and the
@@ -480,6 +677,12 @@ returned per cycle, in this order:
 #. a flushed queue;
 #. a retired multicast packet, whose lane admissions wait until it is back.
 
+A flushed queue is first taken into a register and joins the list from
+there in a later cycle, so the read of the queue state ends at a flop. The
+next class can be taken in the cycle the register empties, so a flush walks
+its classes as fast as before. A flushed chain leaves its class count when
+it joins the list.
+
 Flush and reinitialization
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -502,10 +705,19 @@ multicast lane. Cells already on their way back to the free list are not
 counted. These are a cell just read out and a multicast chain given up by a
 flush or retired at its admission. A flushed queue not yet spliced is counted
 here instead of at its splice. Whatever else happens in that cycle is dropped
-with the buffer. ``sxb_ing`` consumes a packet still
+with the buffer. That includes the ingress decisions of the cycle before,
+which are presented in it. ``sxb_ing`` consumes a packet still
 arriving up to its last beat without allocating, and ends it with
 ``ing_abort`` and ``ing_abort_keep``, which is neither a commit nor a drop.
 Its cells are part of the count.
+
+What the ingress decides in the reinitialization cycle never reaches the new
+buffer. Its allocation and commit are cleared in the decision register,
+and only the report goes out. A packet it drops in that cycle still sends
+its abort in the next cycle, marked late, with the cells the buffer held for
+it. The buffer sends the count a cycle later than a flush count and leaves
+those cells out, because before the registers the abort would have returned
+them ahead of the reinitialization.
 
 A double-bit error in a cell-link, header, packet-link, packet-length or
 multicast-record word raises ``voq_reinit_req`` for one cycle and sets a
@@ -657,8 +869,25 @@ unicast and multicast in every class, that hold a partial packet. Each chain
 is spliced onto the free list, and the context's whole reserved length is
 returned in one credit return, cells not yet arrived included. For example,
 a jumbo of 72 cells with 10 arrived frees 10 cells and returns 72 credits.
-Purges of several sources are queued, and a context takes at least three
-cycles.
+The purge engine, the disable walk and the splice port they share with
+error drops are in ``sxb_egr_purge``.
+
+A splice takes a cycle in which the free list has nothing else to do. That
+is an even slot without an arrival, or an odd slot in which the sender
+frees no cell and no packet is dropped under a first cell. An error drop
+waiting for a splice goes before the purge. Even slots alone would not do,
+because at ``CELL_BEATS`` 4 an arrival and an error drop in every cell time
+take both even slots and would starve the purge.
+
+Purges of several sources are queued. A source takes two cycles to pick and
+scan, and each open context three more on a quiet output: the scan that
+finds it, the context read, and the splice. An arriving cell holds the
+context port for three cycles and cells come at least four cycles apart,
+so a context takes at most seven cycles under traffic. ``egr_flush_busy``
+falls two cycles after the engine goes idle, so a single source with ``N``
+open contexts clears the flag at most ``4 + 7 * N`` cycles after its
+strobe. Each packet dropped for ``ERR`` meanwhile can take a slot that the
+purge wanted.
 
 The sequencer purges only after the cell times in flight have drained, so
 in normal operation no cell of a purged packet arrives later.
@@ -691,7 +920,8 @@ onto the free list. A first cell writes no arrival link, so that port writes
 the old tail's link to the free-list head, and when the sender frees a cell
 in the same cycle the chain goes in behind it. The credit return of that
 cycle carries the old LEN, plus one for the freed cell. Arrivals come in
-even phases, so the second cycle is odd and meets no splice or pop.
+even phases, so the second cycle is odd and meets no pop, and a splice
+waits for another slot.
 
 A discarded cell and a dropped packet each pulse ``egr_err_drop`` two
 cycles after the first beat. The checker ``sxb_egr_chk`` keeps open flags
@@ -740,7 +970,9 @@ egress keeps a small count and reports one per cycle.
 
 ``egr_flush_busy`` is high from the cycle after the disable until the
 drain, the walk of every source and every purge strobe that arrived
-meanwhile are over, and the sequencer holds ``FLUSH_DONE`` until then. It
+meanwhile are over, and the sequencer holds ``FLUSH_DONE`` until then. On
+an enabled output the same flag covers only the purge strobes, and every
+pass waits for it (see Flush and reinitialization under the scheduler). It
 does not wait for the sender. Stored packets already counted for discard
 stay marked when the port is enabled again, so the sender can still be
 walking them behind a stalled sink. Without the hold, a port enabled as
@@ -769,6 +1001,9 @@ completion queue             output    256 x about 20                wrapper
 group table                  block     256 x RADIX                   wrapper
 ============================ ========= ============================= ============
 
+Every write of the input data and header memories starts at the buffer's
+write register, which holds the word with its check bits (see Input side).
+
 The layout build (RADIX 8, ING_CELLS 64, EGR_CELLS 128, MAX_PKT_BYTES 8192)
 puts the input data on a 256x256 and a 256x32 fakeram macro and the
 reassembly data on two 256x256 macros. Everything else there is in flops.
@@ -777,9 +1012,9 @@ Budgets
 -------
 
 Zero-load latency of a 64-byte packet at the defaults, first ingress beat to
-first egress beat: 4 beats, about 3 cycles to commit and send the enqueue
-event, up to 8 cycles until the next snapshot, 8 cycles of round, 1 cycle to
-hand the matching over, ``DEQ_LAT`` of 5 to the first beat, 3 crossbar
-stages, up to 4 beats of store at the output and about 3 cycles to read and
-present. That is about 39 cycles plus up to 2 of slot alignment, within the
-specification's 56.
+first egress beat: 4 beats, about 4 cycles to commit through the ingress
+decision register and send the enqueue event, up to 8 cycles until the next
+snapshot, 8 cycles of round, 1 cycle to hand the matching over, ``DEQ_LAT``
+of 5 to the first beat, 3 crossbar stages, up to 4 beats of store at the
+output and about 3 cycles to read and present. That is about 40 cycles plus
+up to 2 of slot alignment, 42 at most, within the specification's 56.

@@ -4,10 +4,15 @@ Design review
 The architecture plan was reviewed before design work by reviewers who had
 no part in it and saw only the requirements and the plan. They worked
 concrete cases through it and reported faults they could show. A second
-reading of the plan and the requirements found DR-14 to DR-18. Every finding
-below changed the plan, and the fix is part of the interface specification
-and the architecture description. The last column names the test or run that covers the
-case.
+reading of the plan and the requirements found DR-14 to DR-18. Later
+changes of the architecture were reviewed the same way, each by a reviewer
+who saw only the interface specification, the architecture description and
+the change: the grant keys registered in the tile (DR-19 to DR-29), the
+sequencer pipeline and the group table write slot (DR-30 to DR-36), the
+registered boundaries of the input side (DR-40 to DR-46) and the flush pass
+that waits for the purges (DR-50 to DR-53). Every finding changed the plan
+or its documents, and the fix column says where a finding led to no change
+of the RTL. The last column names the test or run that covers the case.
 
 .. list-table::
    :header-rows: 1
@@ -173,6 +178,282 @@ case.
      - Class-0 first cells and admissions ignore unreserved holds of other
        classes, and MAX_PKT_CELLS of every output is kept for class 0.
      - ``sched_class0_reserve``
+   * - DR-19
+     - Grant keys registered in the tile (later change). With one iteration,
+       input 0 saturates output 0. Its accept in phase 1 is also the
+       snapshot. If the load after that accept step gates the keys with the
+       row's take, grant step 1 of the next round sees no request and the
+       output is matched only every other cell time.
+     - medium
+     - In the snapshot cycle only the snapshot loads the keys. The take
+       gating applies in the other cycles, where the row's matched and lock
+       state start from their reset values after the snapshot.
+     - ``sched_back_to_back`` at 1, 2, 4 and 8 iterations, bound assertion
+       ``a_keys_registered``
+   * - DR-20
+     - With two iterations, input 0 accepts lane 1 of a multicast cell at
+       output 0 in iteration 1 and still has output 1 in the residue. A
+       one-bit "row accepted" gate clears its lane 1 key, and a lock taken
+       before the edge leaves its unicast key in, so output 1 stays idle or
+       output 2 grants an input that must refuse.
+     - medium
+     - The row sends the take of each cast (unicast, lane 0, lane 1). The
+       tile keeps a lane open unless the row took unicast or the other lane,
+       gates the lane with its residue after the accept, and keeps the
+       unicast key only while nothing was taken.
+     - ``sched_r8_random_mc_it2``, ``sched_r8_random_mc``,
+       ``a_keys_registered``
+   * - DR-21
+     - With one iteration, lane 1 promotes a packet of another class in the
+       snapshot cycle, and the iteration 1 accept is reported after the
+       snapshot. Keys that keep the old class position, turn or pointer grant
+       the lane ahead of a unicast request of the same class.
+     - high
+     - The snapshot load takes the lane 1 class after the promotion. The turn
+       and pointer copies follow the report in phase 2, and with one iteration
+       every cycle between the snapshot and grant step 1 loads the keys again
+       from the copies.
+     - ``sched_r8_random_mc_it1``, ``sched_mc_turns_it1``,
+       ``sched_many_to_one_it1``, ``top_dr_iter1_fair_r8``
+   * - DR-22
+     - The column's matched state gates only the end of the grant cycle. If
+       the flag of a first cell granted in the last iteration is taken from
+       the tree before that gate, a matched column lowers its rooms by
+       MAX_PKT_CELLS at the next snapshot.
+     - medium
+     - The gate stays in the tile's own test, in front of the grant
+       registers, so the row, the reports and the room cut all see the gated
+       grant.
+     - ``sched_overcommit_k2``, ``sched_jumbo_hold``, ``a_grant_rule``
+   * - DR-23
+     - A register between the credit and the snapshot hides an admission
+       decided in the cycle before the snapshot. A class 0 jumbo first cell
+       at the same output is then eligible with room for only one of the
+       two, and the credit goes negative.
+     - high
+     - No register is added in that path. The rooms still come from the
+       sequencer's own registers and the column's grant registers, and the
+       cut of MAX_PKT_CELLS is a second compare in the tile.
+     - ``top_dr_jumbo_last2_r8``, ``sched_overcommit``
+   * - DR-24
+     - The planned test of two jumbo first cells accepted at one output in
+       the last two iterations cannot be built, because an output accepts at
+       most once per round.
+     - low
+     - The test of DR-23 takes its place.
+     - ``top_dr_jumbo_last2_r8``
+   * - DR-25
+     - With one iteration, classes 1 and 2 saturate output 0 with weights
+       3:1. The snapshot never sees the class update of a last-iteration
+       accept, so the rank lags a round and the output serves 1,1,1,1,2.
+     - medium
+     - No RTL change. The interface specification states the lag and gives
+       the sequences at one iteration and at two or more.
+     - ``top_dr_wrr_31_it1_r8`` to ``top_dr_wrr_21_it4_r8``
+   * - DR-26
+     - The thermometer encode of the grant step 1 keys lands behind the class
+       choice of the snapshot, which already has the worst slack.
+     - medium
+     - The key and thermometer of every class are formed from the ranks,
+       turns and pointers alone, and the class one-hots of the snapshot only
+       select among them.
+     - ``make synth-sxb_xpt`` (architecture description, Timing)
+   * - DR-27
+     - The top key has no bit above it, and a tile with no request must send
+       nothing. An undefined bit would keep the best key from ever winning.
+     - low
+     - The better-key vector is the column's last element shifted down by one
+       with a zero on top. A tile with no candidate sends zeros, and the
+       element above tile 0 is zero.
+     - ``sched_nc1_mc``, ``sched_nc8_mc``, ``xpt_smoke_nc1``,
+       ``xpt_smoke_nc8``
+   * - DR-28
+     - Registering the row's accept tree does not help the accept step,
+       because the key gating sits after the accept decision.
+     - low
+     - Not done. The accept step keeps its tree as it was.
+     - ``make synth-sxb_xpt`` (accept step)
+   * - DR-29
+     - Three thermometers per tile cost about 393,000 flops at RADIX 64 and
+       eight classes.
+     - low
+     - Each candidate keeps a key number of ``log2(4 * NUM_CLASSES)`` bits
+       and a valid bit, and the tile keeps one thermometer. The suggested
+       two-bit field of the best candidate is not used, because it needs a
+       compare of three keys in the snapshot cycle.
+     - ``make synth-sxb_tile`` (register count)
+   * - DR-30
+     - An admission's owner test made one cycle before its decision. Lane
+       (1,1) released its hold at output 2 and leaves the fields behind.
+       Lane (0,1) sets a hold at 2 in the cycle before (1,1) is decided, so
+       a compare of the stale fields makes (1,1) take (0,1)'s hold as its
+       own. A unicast hold of input 1, class 1 matches lane (1,1) in the
+       same way when the cast is not compared.
+     - high
+     - The early compare includes the hold's valid and multicast flops, and
+       the decision ANDs it with the valid flop of its own cycle. The
+       engine's owner of holds is compared with its valid flop likewise.
+     - ``a_owner_early`` in every scheduler and top test,
+       ``sched_r8_random_mc``, ``top_multicast_r8``
+   * - DR-31
+     - A hold reservation decided from early terms meets an admission that
+       reserves at the same output. If the hold's reserved flop or the room's
+       held term uses the ungated value, the hold is reserved without credit
+       or ``roomn`` is 26 cells too large.
+     - high
+     - One gated ``rsv_take`` feeds the credit, the hold flops and the rooms.
+     - ``a_events_exclusive``, ``a_rsv_only_open``, ``a_room0_exact``,
+       ``a_roomn_exact``, ``sched_overcommit``, ``top_jumbo_hold_r8``
+   * - DR-32
+     - After an apply that changes enables, the live-group rebuild could take
+       the apply cycle that the admission engine left free, and a group write
+       would wait up to 256 cell times.
+     - medium
+     - A pending write has the port in the apply cycle ahead of the rebuild
+       and software reads. The interface states it.
+     - ``a_grp_write_bound``, ``top_group_rewrite_r8``,
+       ``top_group_rewrite_r16``
+   * - DR-33
+     - The write-pending gate folded into a pick flop loaded a cycle early
+       gives a bound of ``CELL_BEATS + 2``, and timing the write from the
+       access's completion instead of its first access cycle predicts the
+       wrong boundary.
+     - medium
+     - The gate is the pending flag of cycle ``S-1`` itself, and the bound
+       counts from the first access cycle.
+     - ``a_grp_slot_free``, ``a_grp_write_bound``
+   * - DR-34
+     - A registered lane block lags every change of the flush mask, so one
+       pick of a masked row is possible after a reinitialization request.
+     - low
+     - The lane block takes the flush mask flops as they are and only the
+       enables a cycle late. A pick in ``S+1`` can take a lane of an input
+       disabled in that apply, as a pick in ``S`` already could.
+     - ``top_port_disable_r8``, ``sched_r8_random_mc``
+   * - DR-35
+     - New flops must hold the decode of phase 0 and the reset state in the
+       first cycle, and the phase copies must match the units that still run
+       on ``seq_phase``.
+     - low
+     - Reset values are the decodes of phase 0, the rooms of a full credit
+       and the rank of ``fav`` 1. Only ``sxb_egr`` takes a phase copy.
+     - ``a_room0_exact``, ``a_roomn_exact``, ``seq_smoke``
+   * - DR-40
+     - Registered ingress boundary. A reinitialization comes in the cycle a
+       last beat opens a cell, and the next packet's first beat follows. If
+       the ingress kept its allocation of that cycle as in flight, it would
+       choose offer 1 while the buffer, emptied, takes offer 0, and the
+       packet's words would go to a cell its chain does not hold.
+     - high
+     - The allocation and commit decided in the reinitialization cycle are
+       cleared in the decision register, and the same cleared flag picks the
+       offer and adds to the class count. The checker asserts that the
+       buffer gives the cell the ingress chose.
+     - ``a_alloc_cell`` in every test, the reinitialization steps of the
+       voq suite, ``top_ecc_*_r8``, ``top_port_disable_load_r8``
+   * - DR-41
+     - Registered ingress boundary. A packet with 3 cells held is dropped
+       at its 4th cell in the reinitialization cycle. Its abort would come
+       after the buffer was emptied, so FLUSH_CELLS would count 3 cells that
+       are not counted when the abort comes first.
+     - medium
+     - The abort of that cycle still goes out, marked late, with the cells
+       the buffer held, and the buffer sends the reinitialization count one
+       cycle later without them.
+     - ``a_reinit_count`` in every test. No directed test places a drop in
+       the reinitialization cycle.
+   * - DR-42
+     - Group vector copies. A table write gives group 5 its first enabled
+       member, and a multicast first beat to group 5 is checked in the next
+       cycle against a copy that is one cycle old, so it is dropped as
+       DROP_DEST.
+     - medium
+     - The rule is stated in the interface specification: a beat is checked
+       against the vector as it was when the beat was taken, as for the
+       enables. The table's live bits are set inside the group table block,
+       which gives no next value to load the copies from.
+     - ``top_group_rewrite_r8``. No test changes a group's live bit with
+       traffic to the group.
+   * - DR-43
+     - FLUSH_CELLS at 250 takes a report of 10 cells. A read in that cycle
+       must return 250, and if the read added the carry of the next cycle it
+       would return 506.
+     - medium
+     - The first read stage samples the carry with the counter, and the
+       second adds that sample.
+     - ``csr`` suite (every counter through its wrap)
+   * - DR-44
+     - Ingress reports now leave a register, so an acceptance or drop counts
+       one cycle later after its beat than the interface specification
+       implied.
+     - medium
+     - The Statistics section states that an ingress packet's event happens
+       two cycles after the beat that decides it is taken.
+     - ``top_drops_r8``, ``csr`` suite
+   * - DR-45
+     - A giant takes every cell of the buffer and is dropped at its last
+       beat. The next packet's first beat is checked in the next cycle,
+       while the abort is still in flight, and is dropped as DROP_THRESH or
+       DROP_NOBUF although the cells are on their way back.
+     - low
+     - The ingress takes its abort in flight out of the class count, and the
+       buffer puts the aborted chain's first cell straight into offer 0 when
+       no cell is offered. Flushed and retired chains come back within the
+       reference model's bounds.
+     - ``voq_layout``, ``voq_small``, ``top_occupancy_b2b_r8``,
+       ``top_drops_r8``
+   * - DR-46
+     - The zero-load budget quoted the measured latency, not the bound, and
+       the one-beat packet argument left out that its beat is still checked
+       for DROP_THRESH and DROP_NOBUF.
+     - low
+     - The budget gives 42 cycles at most. A one-beat packet is checked with
+       the rule for decisions in flight and never allocates.
+     - ``top_latency``
+   * - DR-50
+     - A port is disabled and a header double-bit error is read from its
+       input during the drain of its pass. The request kept the port
+       waiting after the pass had reinitialized the input, so a second pass
+       emptied the input again after the port had been enabled at
+       ``FLUSH_DONE``, and the packets it had taken were lost.
+     - high
+     - A reinitialization request of the served port up to its pass's action
+       cycle is served by that pass. Only a later request starts another.
+     - ``seq_smoke`` (second request during and after a pass). The
+       top-level case with the error injected in the drain has no test.
+   * - DR-51
+     - A reinitialized input with two partial packets at output 5 is masked
+       until output 5 has purged them, one or two rounds longer than at the
+       strobes. The reference matcher had no rule for that release.
+     - medium
+     - The release is specified from signals at the scheduler boundary: the
+       row comes back in the cycle after the first cycle from ACT+1 on in
+       which every output without an open flush of its own shows
+       ``egr_flush_busy`` low.
+     - Reference matcher not yet changed to follow it.
+   * - DR-52
+     - The pass bound had no term for packets dropped for ``ERR`` during a
+       purge, and at ``CELL_BEATS`` 4 such drops in every cell time starve
+       the purge. The bound also used the largest ``N`` of a pass, which
+       software does not know, and two examples left out the partial
+       packets.
+     - medium
+     - Splices may also take odd slots in which the sender frees no cell,
+       so an error drop in every cell time no longer starves a purge. The
+       bound gives ``CELL_BEATS`` per such drop and ``N`` at most
+       ``2 * NUM_CLASSES``, and the examples state their partial packets.
+       The case left at ``CELL_BEATS`` 4 is listed as a known issue.
+     - ``egr_cb4`` (purge under an error drop in nearly every cell time,
+       which took 570 cycles against a limit of 68 with even slots only),
+       ``a_purge_bound`` of ``sxb_egr_chk`` in the egress suite and the
+       top-level tests.
+   * - DR-53
+     - A pass whose purge wait ends in a snapshot cycle could have been read
+       as letting the next pass start in that same cycle.
+     - low
+     - The next pass starts at the first snapshot after the cycle the wait
+       ends, never in it. The unit is idle only from the next cycle.
+     - No test aims at this cycle.
 
 Not a fault: at CELL_BEATS 16 and DATA_W 64 the zero-load latency is about
 62 cycles. The 56-cycle target applies at the default parameters.

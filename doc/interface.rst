@@ -147,7 +147,9 @@ further reason is counted. The cells held by a class count the cells of
 packets of that class that are queued, still being received, or being
 flushed, at this input. A packet whose count reaches its threshold exactly
 is accepted. The threshold of every class resets to ``ING_CELLS``, so only
-``DROP_NOBUF`` can limit a class after reset.
+``DROP_NOBUF`` can limit a class after reset. A new cell is checked against
+the thresholds in force when its beat was taken, so a beat taken at the edge
+of an apply sees the old ones, as it does for the enables.
 
 Egress stream
 -------------
@@ -379,33 +381,59 @@ leave pointers and turns unchanged.
 Progress bound
 ~~~~~~~~~~~~~~
 
-A unicast VOQ ``(i, o, c)`` is granted by ``o`` in at least one of any
-``B = (RADIX-1) * (RADIX * (RADIX-1) / 2 + 1) + 1`` consecutive rounds whose
-snapshots all see the following:
+A unicast VOQ ``(i, o, c)`` is granted by ``o`` in at least one of any ``B``
+consecutive rounds whose snapshots all see the following:
 
 * the VOQ's request is eligible, and ``i`` and ``o`` are enabled;
 * ``roomn[o]``, reduced as the round sees it, is at least ``MAX_PKT_CELLS``,
   so every first cell at ``o`` is eligible and no hold candidate can win
   there;
-* no multicast lane holds a packet at any input;
-* when ``c`` is not 0, no VOQ of another class requests at any input.
+* when ``c`` is not 0, no input has a class 0 request (a unicast VOQ or a
+  packet on lane 0), and no request of another class than ``c`` reaches
+  ``o`` (a unicast VOQ, or a lane 1 residue of a packet of another class).
 
-``B`` is 22 at RADIX 4, 204 at RADIX 8 and 127,072 at RADIX 64. The grant may
-come in any iteration of the round.
+Holds may stand at any output, multicast lanes may hold packets at any
+input, and classes other than ``c`` may request other outputs. With
+``R = RADIX``, and ``m`` equal to 1 when a multicast lane holds a packet in
+any of the rounds and 0 otherwise,
 
-The bound follows from the pointer rules. In iteration 1, ``o`` grants the
-first requesting input at or after ``gptr[o][c]``, which we call the leader.
-A leader that does not accept ``o`` accepts an output between its accept
-pointer and ``o``, so that pointer moves closer to ``o``, and the leader
-accepts ``o`` within ``RADIX`` rounds. Its accept moves ``gptr[o][c]`` past
-it, closer to ``i``. Before that, a leader can only be displaced by an input
-that becomes eligible nearer the pointer. With ``i`` at distance ``d`` from
-``gptr[o][c]``, the pointer moves at most ``d`` times before ``i`` leads,
-and the stage before a move that takes the pointer to distance ``k`` has at
-most ``k + 1`` leaders. Summing ``(k + 1) * (RADIX-1) + 1`` rounds over
-``k = RADIX-2`` down to 0 gives the ``B - 1`` rounds in which ``i`` can go
-without a grant. The other conditions keep the leader's grants in one tier
-and stop a hold from taking ``o`` in grant step 1.
+``B = (R-1) * ((R-1 + m*R) * R/2 + 1) + m * R * (R+1) + 1``
+
+``B`` is 22 without multicast and 66 with it at RADIX 4, 204 and 500 at
+RADIX 8, and 127,072 and 260,256 at RADIX 64. The grant may come in any
+iteration of the round.
+
+The bound follows from the pointer and turn rules. The class conditions put
+every grant that matters here in one tier, with class ``c`` ranked first at
+``o``, and the room condition keeps a hold from taking ``o`` in grant step 1.
+A hold that stands at ``o`` belongs to a packet whose first cell is then an
+ordinary request, eligible once the hold is reserved.
+
+In iteration 1, ``o`` grants the cast that ``oturn[o][c]`` names when both
+casts request. We call the first unicast requester at or after
+``gptr[o][c]`` the leader. A leader granted by ``o`` that does not accept it
+takes either another unicast grant, from an output between its accept
+pointer and ``o``, so that pointer moves closer to ``o``, or the multicast
+grants of its lane, which turns its own cast turn to unicast. It therefore
+declines ``o`` in at most ``R-1 + m*R`` such rounds. Its accept moves
+``gptr[o][c]`` past the leader, closer to ``i``, and turns ``oturn[o][c]`` to
+multicast. With ``i`` at distance ``d`` from ``gptr[o][c]``, the pointer
+moves at most ``d`` times before ``i`` leads. A leader can only be displaced
+by an input that becomes eligible nearer the pointer, so the stage before a
+move that takes the pointer to distance ``k`` has at most ``k + 1`` leaders
+and lasts at most ``(k + 1) * (R-1 + m*R) + 1`` rounds.
+
+At the start and after each move, ``oturn[o][c]`` may name multicast. The
+first input at or after ``mptr[o][c]`` with ``o`` in its residue is then
+granted. It declines at most once, by taking unicast, which turns its cast
+turn to multicast, and a nearer input can displace it, so within ``R + 1``
+rounds a multicast accept turns ``oturn[o][c]`` back to unicast. Summing the
+stages over ``k = R-2`` down to 0 and the ``R`` multicast phases gives the
+``B - 1`` rounds in which ``i`` can go without a grant.
+
+A VOQ of class 1 or up that shares ``o`` with requests of other classes of 1
+and up has no bound here. The favored class follows whichever class ``o``
+was last matched in, so a declined grant can move it away from ``c``.
 
 Class weights
 ~~~~~~~~~~~~~
@@ -644,32 +672,82 @@ sink is finished once the sink takes it, and no packet starts on a disabled
 output after the disable takes effect. Packets discarded at a disable stay
 discarded when the port is enabled again.
 
-``FLUSH_DONE`` of the port and ``IRQ_FLUSH_DONE`` are set when both the
-pass and this purge are over. Setting ``PORT_EN`` again and applying brings
-the port back from the next round. Software must wait for ``FLUSH_DONE``
-before it enables the port again. A packet sent to the port after that is
-never purged by its disable, even when the port is enabled in the cycle
-``FLUSH_DONE`` is set.
+The purge of the port as a source, which every output starts in that
+cycle, takes some cycles at each output (see Passes below). The pass is not
+over until each output that can receive from the port again has finished
+it. That is every output except a disabled one whose own ``FLUSH_DONE`` is
+still to come. Such an output is
+not enabled again before its ``FLUSH_DONE``, which waits for every purge it
+was given, so it gets no new packet before its purge is over either. The
+port's input takes part in no round until its pass is over. A packet that
+the port sends after it is enabled again, or that a reinitialized input
+sends after its pass, therefore never meets a purge of its own source at
+any output, even when the port is enabled in the cycle ``FLUSH_DONE`` is
+set.
 
-The block runs one pass at a time, for a disable or a reinitialization,
-taking waiting ports in round-robin order of their number. A pass takes at
-most ``PASS = 4 * CELL_BEATS + RADIX + 15`` cycles (111 at the defaults)
-from the cycle it starts, and the next waiting pass starts in the cycle
-after it ends. The output's purge runs beside the passes and never delays
-them. Let ``k`` count the passes that end after the apply that disabled the
-port and before its ``FLUSH_DONE``, its own included, and ``N`` the partial
-packets its output holds when its purge starts. Each of them holds at least
-one cell, so ``N`` is at most ``EGR_CELLS``. With
+``FLUSH_DONE`` of the port and ``IRQ_FLUSH_DONE`` are set when both the
+pass and the purge of the port's own output are over. Setting ``PORT_EN``
+again and applying brings the port back from the next round. Software must
+wait for ``FLUSH_DONE`` before it enables the port again.
+
+Passes
+~~~~~~
+
+The block runs one pass at a time, for a disable or a reinitialization. A
+port waits for a pass from the second cycle after the apply that disabled
+it, or from the cycle after its input raised a reinitialization request,
+until its pass starts. A port waiting for both gets one pass, which does
+both. A request that the input raises before the action cycle of its own
+pass (below), or in that cycle, is served by that pass. Only a request
+raised after it makes the port wait again.
+
+A pass starts only in a snapshot cycle (the cycle of an apply, phase ``S``
+of the cell time, see the architecture description) in which no pass runs.
+It takes, among the ports waiting in that cycle, the first one in order of
+port number after the port of the previous pass, wrapping from
+``RADIX - 1`` to 0. The first pass after reset looks from port 0. Ports
+waiting in the same snapshot cycle are therefore served in round-robin
+order. A request raised in a snapshot cycle is not seen by a pass starting
+in that cycle and waits for the following pass, whatever its number. For
+example, with ports 5 and 2 disabled at the same apply and port 3 served
+last, port 5 is served first and port 2 in the next pass.
+
+Call the cycle of the pass in which the input is reinitialized and the
+purges start its action cycle. It is the cycle after the first snapshot
+cycle that comes ``2 * CELL_BEATS + RADIX + 14`` or more cycles after the
+start of the pass. An output whose purge of the port starts with ``N``
+partial packets of the port finishes it at most ``4 + 7 * N`` cycles after
+the action cycle, plus ``CELL_BEATS`` cycles for every packet that the
+output drops for ``ERR`` in that time. ``N`` is at most
+``2 * NUM_CLASSES``, one packet per class and cast. The pass is over in the
+first cycle in which every output that it waits for has finished, and the
+next pass can start at the first snapshot cycle after that one, never in
+it. A reinitialized input is matched again from the round of that same
+snapshot.
+
+Let ``M`` be the largest ``N`` over the outputs that a pass waits for.
+Without drops for ``ERR``, at most ``PASS = 4 * CELL_BEATS + RADIX + 19 +
+7 * M`` cycles lie between the start of a pass and the start of the next
+one. At the defaults that is 115 cycles with ``M`` 0 and 171 with ``M`` at
+its largest of 8. The purges at the outputs that a pass waits for delay the
+next pass, and the purge of a disabled port's own output does not.
+
+Let ``k`` count the passes that end after the apply that disabled the port
+and before its ``FLUSH_DONE``, its own included, and ``N`` the partial
+packets its output holds when its own purge starts. Each of them holds at
+least one cell, so ``N`` is at most ``EGR_CELLS``. With
 ``EGR = 6 * CELL_BEATS + 2 * (RADIX + k) + 4 * N + 15``, ``FLUSH_DONE`` of
 the port is set at most the larger of ``7 + k * PASS`` and ``EGR`` cycles
-after the apply.
+after the apply, where ``PASS`` takes the largest ``M`` of those passes.
 
 At the defaults, a port disabled on an otherwise quiet block with no partial
-packet at its output is done within 193 cycles of its apply, and the output
-is the longer part. With a second port disabled one round later, the
-second is done within 229 cycles of its own apply (``k`` is 2), and there
-the passes are the longer part. At RADIX 16 a single port is done within
-97 cycles.
+packet anywhere is done within 193 cycles of its apply, and the output is
+the longer part. With a second port disabled one round later and still no
+partial packet, the second is done within 237 cycles of its own apply
+(``k`` is 2), and there the passes are the longer part. At RADIX 16 a
+single port is done within 97 cycles with no partial packet, and within
+130 when other outputs hold 8 partial packets of it, where the pass is the
+longer part.
 
 A disabled output counts in ``EGR_DISCARD`` every packet it loses from the
 disable to its own flush, including a partial packet purged earlier because
@@ -693,7 +771,8 @@ never more than 4. Fields not listed read as zero.
 ======== ================== ====== ===================================================
 Offset   Name               Access Fields
 ======== ================== ====== ===================================================
-0x0000   ID                 RO     0x58420100
+0x0000   ID                 RO     0x58420100: [31:16] 0x5842 ("XB"), [15:8] major
+                                   release 1, [7:0] minor release 0
 0x0004   CONFIG0            RO     [7:0] RADIX, [11:8] NUM_CLASSES, [15:12] ITERATIONS,
                                    [20:16] CELL_BEATS, [29:24] DATA_W/8
 0x0008   CONFIG1            RO     [9:0] ING_CELLS, [25:16] EGR_CELLS
@@ -746,19 +825,28 @@ Multicast group table
 
 The table has 256 entries of ``RADIX`` member bits, all empty after reset.
 To write entry ``g``, software writes ``GRP_INDEX`` and the ``GRP_DATA``
-words and then writes 1 to ``GRP_CTRL.WRITE``. The entry is written at the
-next round boundary and ``BUSY`` is set until then. A ``GRP_CTRL.WRITE``
-whose first access cycle is a round boundary is written at the following
-boundary. To read an entry, software writes ``GRP_INDEX`` and then
-``GRP_CTRL.READ``, waits for ``BUSY`` to clear and reads ``GRP_DATA``. A write to ``GRP_INDEX``, ``GRP_DATA`` or
-``GRP_CTRL`` while ``BUSY`` is set completes with ``pslverr`` and is
-ignored. A ``GRP_CTRL`` write with both bits set performs the write only.
-Bits 0 and 1 read as the pending write and read. An admission in the cycle
-an entry is written reads the old entry, and a table write is deferred to the
-next round boundary if the table's read port is busy at that boundary.
+words and then writes 1 to ``GRP_CTRL.WRITE``. Let ``w`` be the first access
+cycle of that write. The entry is written at the end of the first round
+boundary (apply cycle) after ``w``, except when that boundary is cycle
+``w+1``, where it can be deferred to the boundary after it. A write
+therefore takes effect at most ``CELL_BEATS + 1`` cycles after ``w``, under
+any traffic and while the live-group vector below is rebuilt, because the
+write takes the table ahead of the rebuild and of software reads. ``BUSY``
+reads 1 from cycle ``w+1`` through the cycle in which the entry is written.
+An admission whose table read comes before that cycle uses the old entry.
+No admission reads the table in that cycle, and every later one uses the new
+entry.
+
+To read an entry, software writes ``GRP_INDEX`` and then ``GRP_CTRL.READ``,
+waits for ``BUSY`` to clear and reads ``GRP_DATA``. A write to
+``GRP_INDEX``, ``GRP_DATA`` or ``GRP_CTRL`` while ``BUSY`` is set completes
+with ``pslverr`` and is ignored. A ``GRP_CTRL`` write with both bits set
+performs the write only. Bits 0 and 1 read as the pending write and read.
 
 The ingress checks a multicast packet against a vector of groups that have
-an enabled member. A table write updates its own group at once. After an
+an enabled member. A table write updates its own group at once, for every
+beat taken after the cycle in which the entry is written, as the enables do
+at an apply. After an
 apply that changes port enables the vector is rebuilt in the background, one
 entry per free cycle of the table's read port, which takes at most 256 cell
 times and 257 cycles on a quiet block. While it is rebuilt, a packet to a
@@ -809,7 +897,8 @@ Port ``p`` has 16 counters at ``0x1000 + 0x40*p + 4*k``. Counters are 32
 bits, wrap, are read-only and reset to zero. A read in the cycle an event
 counts returns the value before it. Events reach the counters, logs and
 ``IRQ_RAW`` one cycle after they happen, so a counter read leaves out events
-of its setup and first access cycles. ``FLUSH_CELLS``, ``ECC_CORR`` and
+of its setup and first access cycles. An ingress packet's acceptance or drop
+happens two cycles after the beat that decides it is taken. ``FLUSH_CELLS``, ``ECC_CORR`` and
 ``ECC_UNCORR`` add the count reported with each event, reports in
 consecutive cycles included, and every other counter adds one.
 
@@ -850,8 +939,8 @@ Where two events meet on one resource in one cycle the outcome is:
   value.
 * A log event and a write that clears the log: the event wins.
 * An interrupt event and a write that clears its bit: the bit stays set.
-* A group table write and an admission reading that entry: the admission
-  reads the old entry.
+* A group table write and an admission's table read: they never fall in
+  one cycle (see Multicast group table).
 * An apply and a port's packet in progress: a packet whose first beat was
   taken before the apply keeps the enables checked then, and is checked
   again at its last beat.

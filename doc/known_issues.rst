@@ -8,7 +8,51 @@ dv/tests/known_fail.txt, run in CI and are reported as known failures.
 Failing tests
 -------------
 
-No test of the suites fails at present.
+* ``top_dr_adm_jumbo_r8`` and ``top_dr_adm_jumbo_it2_r8`` find an output
+  committed beyond its memory. Output 0 has 35 free cells when a 24-cell
+  class 0 jumbo is accepted there in iteration 1. The 22-cell lane 0
+  multicast packet for it does not fit beside the pending first cell, so
+  its admission sets a hold. The hold is reserved from the credit of 35
+  before the jumbo's accept is applied, and the credit falls to -11 in the
+  matcher and in the sequencer's checker (``a_credit_range``), with 75 cells
+  committed against 64 at the egress. Matcher and design agree on every
+  matching, because the rule for reserving a hold (Credits, reservation and
+  holds, in the interface specification) has no term for a first cell
+  accepted and not yet applied, as ``pend`` is for admissions.
+* ``top_group_write_bound_r8`` and ``_r16`` test the bound on a group table
+  write that a write slot in the sequencer gives (a write takes effect at
+  most ``CELL_BEATS + 1`` cycles after its access). The slot is not on this
+  branch. On this RTL a write is
+  still deferred while admissions read the table, so under multicast load
+  ``BUSY`` stays set past the bound and admissions use the old entry after
+  it. The eight writes on a quiet block meet the bound.
+* ``top_pass_order_r8``, ``_it2_r8`` and ``_load_r8`` follow the pass rule
+  in which a pass picks its port at the snapshot that starts it. This RTL
+  picks the port in the first idle cycle and then waits for the snapshot,
+  so when an input's reinitialization request comes two cycles before a
+  disable's wait begins, the RTL serves the input first and the rule serves
+  the port after the last one served.
+
+Three proofs of the input buffer fail in ``make formal``:
+``voq_conserve`` and ``voq_conserve_uc`` at step 2 on ``a_conserve``, and
+``voq_cover`` on ``c_reuse_read``, which asks for a cell to be allocated in
+the cycle right after its read. A cell just read now goes to an offer first
+and is allocated a cycle later at the earliest. The
+harness counts the free cells as the free list, the never-used cells and
+the returns on their way, and does not yet count the two cells the buffer
+offers to the ingress (``offer0_valid_q``, ``offer1_valid_q`` in
+``sxb_voq_links``) or a flushed chain held in the splice register
+(``splice_pend_q``, ``splice_cells_q``). After reset and after a
+reinitialization the never-used counter starts at 2 with cells 0 and 1
+offered. The harness's ingress model also presents a header write for
+several cycles and in any phase, while the buffer now takes a word in the
+odd phase after a write slot (``voq_wr_ready``) and writes it from its write
+register in the next even phase, and the reinitialization count
+(``voq_flush_valid``) comes two cycles after ``seq_reinit``. The bound
+checker of the buffer (``sxb_voq_chk``) has these terms and passes in every
+test. ``voq_alloc``, ``voq_invariants``, ``voq_order`` and
+``voq_mc_order`` pass. The harness is to be brought up to the new
+boundary.
 
 Targets missed
 --------------
@@ -21,45 +65,106 @@ Targets missed
   group, all from ``make synth``: the accept step meets with 414 ps to
   spare in the array run on commit ``8a1b1d1`` and with 378 ps on the RTL
   as it stands (it missed by 192 ps in the first design). The grant step
-  misses by 424 ps at best, in the array run of the first design. On the
-  RTL of commit ``37b3071`` it misses by 549 ps in the array run, through the column
-  prefix tree from the row's matched state (``xpt_row_en_q``), and by
-  904 ps in the default build. The worst path of the default build is the
+  missed by 549 ps in the array run on commit ``37b3071``, through the
+  column prefix tree from the row's matched state (``xpt_row_en_q``), and by
+  904 ps in the default build. It now starts from key registers in the tile
+  (architecture description, Arbiters). With every prefix node kept as a
+  module, the array at RADIX 64 meets the grant step with 588 ps to spare
+  and the accept step with 418 ps (``make synth-sxb_xpt
+  SYNTH_KEEP_sxb_xpt='sxb_tile sxb_bk_node'``). The Makefile's keep lists
+  do not name ``sxb_bk_node`` yet, and without it synthesis shares the
+  prefix into a ripple chain and the grant step misses by 274 ps. The
+  default build has not been synthesized with this change. The grant keys
+  and the snapshot miss by 344 and 306 ps in that array run, on paths that
+  start at the column rooms (580 ps input delay) and run through the class
+  choice, and the worst path between registers (-209 ps) runs from the
+  tile's granted class through the same choice into the keys. The worst path of the default build is the
   sequencer's admission read (``u_adm.read_class_q``, -946 ps), fed by the
   unbuffered ``phase_q`` broadcast, and the credit update misses by 715 ps.
-  The column rooms reach the tile snapshot up to 361 ps late, the ingress
-  allocation and abort run combinationally into the input buffer for about
-  one and a half cycles (-831 ps), the input buffer's write data misses
-  its memory by 403 ps through the SECDED encoder against the port budget,
-  and ``sxb_voq``, ``sxb_seq`` and ``sxb_csr`` miss by 136, 17 and 56 ps
-  between their own registers.
-* Verilator's lint of the default RADIX 64 build needs about 20 GB and ran
-  for more than half an hour without finishing, so CI reads that build with
-  slang only. ``make lint-full`` adds the Verilator run and has not
-  completed here. Verilator does not lint ``sxb_xpt`` at RADIX 128 (slang
-  does), and the array's RADIX 128 test runs on the simulator only.
+  The column rooms reach the tile snapshot up to 361 ps late, and
+  ``sxb_seq`` misses by 17 ps between its own registers. The figures of the
+  input side from that run (-831 ps from the ingress into the buffer, 403 ps
+  on the buffer's write data, 136 and 56 ps inside ``sxb_voq`` and
+  ``sxb_csr``) predate the registered boundaries of the input side, and the
+  default build has not been synthesized since.
+* The units of the input side alone, after the registered boundaries
+  (``make synth-sxb_ing``, ``synth-sxb_voq``, ``synth-sxb_csr``, a third of
+  the period outside every port): ``sxb_ing`` meets with 17 ps to spare.
+  ``sxb_csr`` meets between its own registers with 5 ps, and the
+  sequencer's table read request (``seq_grp_rd``) misses the port budget
+  into the group table block by 168 ps. ``sxb_voq`` meets between its own registers with
+  27 ps and its write data reaches the memory from a register, but paths
+  from its input ports miss the port budget: from ``ing_abort`` and
+  ``ing_alloc`` into the class counts by 216 and 200 ps, from the
+  sequencer's admission and dequeue ports (``seq_adm_lane``,
+  ``seq_deq_out``) into the multicast lanes and the ECC logs by up to
+  187 ps. ``ing_abort`` and ``ing_alloc`` now leave flops in the ingress, so
+  in the default build these paths start a full period before their end,
+  which the unit run does not assume. Synthesis shares the two class-count
+  adders behind the late abort select, so the select sits ahead of the
+  adders.
+* After the sequencer's column signals
+  became flops, ``make synth-sxb_seq`` misses by 232 ps from the port budget
+  of ``xpt_col_acc_*`` into the registered rooms and by 105 ps between the
+  sequencer's own registers, through the flop part of a room sum and its
+  final sum. Synthesis builds both adders as ripple-carry chains. The
+  admission read now starts at the buffer requests and misses by 96 ps
+  against their port budget, and ``make synth-sxb_csr`` has no failing path
+  in the group table. The default build was not synthesized again.
+* Verilator does not lint the default build or the tile array at RADIX 64
+  in CI. Run alone under a limit of 10 GB, its lint of the array at RADIX
+  64 reached the limit after 2.8 minutes and was stopped. The lint of the
+  default build needed about 20 GB and ran for more than half an hour
+  without finishing. ``make lint`` reads both with
+  slang only, and ``make lint-full`` (not in CI) adds the two Verilator
+  runs, which have not completed here. Verilator does not lint ``sxb_xpt``
+  at RADIX 128 (slang does), and the array's RADIX 128 test runs on the
+  simulator only.
 * The scheduler's permutation proof and both pointer proofs are unbounded,
   by k-induction, and run with port disable, flushes and reinitialization
   (verification plan, Formal). The proof that every accept is of a queued
   cell, with the check of the tiles against the buffer model, is bounded at
-  15 cycles, and the progress proof at 16 cycles with fixed enables and no
-  reinitialization. A flush strobe comes at least 31 cycles after its
-  request, so neither bounded proof reaches one, and no output runs short
-  of credit within their depths, so they reach no hold or class 0 reserve.
-  The progress bound of 22 rounds at RADIX 4 is checked only through the
-  round rules it rests on. The matching and progress proofs run with one
-  class.
+  12 cycles with one class, and the progress proof at 10 cycles with two
+  classes, multicast requests, fixed enables and no reinitialization. They
+  run with packets of up to 16 and 12 cells and reach holds and the class 0
+  reserve (their cover runs show it), but the matching proof reaches no
+  multicast residue left after an accept. Both were cut from deeper runs
+  whose frame times grew too fast. A flush strobe comes at least 31 cycles
+  after its request, so neither bounded proof reaches one, and only the
+  induction proofs see flushes. The progress bound (22 rounds at RADIX 4, 66 with
+  multicast) lies beyond the depth and is checked through the round rules
+  it rests on. Those are checked only at outputs that grant no multicast and
+  inputs that hold no multicast grant in iteration 1, so the steps of the
+  bound that rest on the cast turns are proved by no proof. In simulation
+  ``a_progress_bound`` checks the whole bound.
+* The grant keys registered in the tile break the k-induction of the
+  scheduler's pointer proofs. ``make formal-sched_pointer`` and
+  ``make formal-sched_mc_pointer`` end in an induction failure at k 4
+  followed by a solver error, where the RTL before the change passes
+  ``sched_pointer`` in 87 s. The induction starts from key registers
+  (``garb_uc_key_q``, ``garb_mc0_key_q``, ``garb_mc1_key_q``,
+  ``garb_therm_q``) that disagree with the snapshot and the row state. The
+  harness needs the relation that the bound assertion ``a_keys_registered``
+  checks in simulation as a helper invariant. After the change
+  ``sched_permutation`` still passes by induction (k 8) and ``sched_match``
+  at depth 15. ``sched_progress`` and the input buffer's proofs were not
+  run.
 * The induction proofs rest on two helper invariants of the harness (flush
   strobes only after a snapshot, and multicast idle where its requests are
   tied off). They are proved with the properties but are not among the
   simulation checkers.
-* ``make formal`` runs twelve proofs side by side, five of the scheduler
-  and seven of the input buffer, using about 2,200 s of CPU time together.
-  In the last rehearsal of CI it passed in 621 s beside coverage and lint
-  on eight cores. At a load average of 30 to 40 its bounded proofs ran past
-  the former limit of 1,200 s and were cut, so the limit
-  (``FORMAL_TIMEOUT``) is now 3,600 s and a loaded machine cuts only a
-  proof that hangs.
+* ``make formal`` runs fourteen proofs side by side, seven of the
+  scheduler (two of them cover runs) and seven of the input buffer. In the
+  last rehearsal of CI, with the twelve proofs of that time, it passed in
+  621 s beside coverage and lint on eight cores. At a load average of 30 to
+  40 its bounded proofs ran past the former limit of 1,200 s and were cut,
+  so the limit (``FORMAL_TIMEOUT``) is now 3,600 s and a loaded machine cuts
+  only a proof that hangs. The whole target has not been run since the
+  matching, progress and buffer proofs changed. The proofs were run one to
+  three at a time at load averages of 17 to 50 (Verification plan, Formal).
+  The longest took 1,550 s of wall-clock time (voq_conserve_uc), and the
+  one with most CPU time took 424 s (sched_progress). These runs were made
+  on the RTL of commit ``f76b8d1``.
 
 Mutants
 -------
@@ -155,24 +260,51 @@ Weaknesses
   to 193 cycles from the apply, against 114 before the hold. A walk that
   skipped the sources with no open packet would bring it back near the pass
   time, and has not been built.
-* At a pass, every enabled output purges the port as a source too, and
-  ``FLUSH_DONE`` waits only for the port's own output. A packet that the
-  port's input sends after it is enabled again, or that a reinitialized input
-  sends after its pass, could meet that purge at another output if the purge
-  were still running. The purge of one source takes two cycles plus four per
-  partial packet of that source, or more while cells arrive at that output,
-  and the first cell of a new packet needs at least a round and the
-  dequeue. We have not bounded the two against each other, and no test
-  aims at it.
+* A purge splice waits for a free-list slot that no arrival, freed cell,
+  packet dropped under a first cell or packet dropped for ``ERR`` takes.
+  At ``CELL_BEATS`` 4 those four can fill every slot of a cell time, and
+  the purge, its pass and every later ``FLUSH_DONE`` then wait. It needs a
+  packet dropped for ``ERR`` and one dropped under a first cell in every
+  cell time at one output, and it ends when the sender has no stored cell
+  left to free. No test sends such traffic.
+* No test in this tree enables a port while another output still purges
+  it. A copy of the RTL whose passes did not wait for the purges passed
+  ``top_flush_reenable_r8`` and ``top_flush_reenable_poll_r8``.
+* ``a_flush_done_bound`` of ``sxb_seq_chk`` still allows
+  ``6 + k * (4 * CELL_BEATS + RADIX + 15)`` cycles from the apply to
+  ``FLUSH_DONE``, the pass time before the passes waited for the purges. A
+  pass that waits for partial packets at other outputs can legally take up
+  to ``4 + 7 * M`` cycles more (Passes, in the interface specification), so
+  the check can fail on a legal run. It has not failed in the tests run so
+  far.
+* The abort that the ingress sends in the cycle after a reinitialization,
+  and the reinitialization count without its cells, are checked by an
+  assertion (``a_reinit_count``) in every test, but no test places a drop
+  in the reinitialization cycle. No test changes a group's live bit while
+  packets to that group arrive, so the one-cycle-old group vector at the
+  ingress is not exercised at its edge.
 * ``sxb_voq`` keeps the per-VOQ queue state in flops, not behind
   ``sxb_ram_sp``. At RADIX 128 with 8 classes that is about 30,000 flops per
   input.
-* The specification gives no bound on how long a group table write can be
-  deferred while the table's read port is busy. Under multicast load a write
-  took up to 1,516 cycles at RADIX 8 (``top_group_rewrite_*``).
-* The specification gives no bound within which a unicast VOQ competing
-  with a multicast residue is granted beyond the case of one competitor of
-  the same class, where the two casts alternate (``top_mc_split_r8``).
+* The group table write bound (``CELL_BEATS + 1`` cycles, interface
+  specification, Multicast group table) is asserted in every top-level test
+  (``a_grp_write_bound``), and ``top_group_rewrite_r8`` and ``_r16`` saw at
+  most 12 cycles from the APB request to ``BUSY`` clear. No test yet aims
+  at it under saturating multicast.
+* ``seq_row_en`` is the AND of the sequencer's enable flop and the two
+  mask flops of ``sxb_seq_flush``, not a flop of its own. The admission
+  broadcast (``seq_adm_*``) leaves one set of flops for every ``sxb_voq``
+  and the array, without copies per group of ports.
+* Each output slice of the sequencer forms its credit and rooms from 11
+  sums in parallel, so ``sxb_seq`` grew from about 65,000 to 141,000 cells
+  in the default build.
+* The progress bound (interface specification, Progress bound) covers
+  multicast residues, holds and every class that strict priority allows,
+  but not a VOQ of class 1 or up whose output also has requests of another
+  class of 1 or up. The favored class follows the class last matched, so
+  declined grants can keep moving it. It also does not cover an output
+  short of room, where hold candidates win grant step 1 and an unreserved
+  hold waits for credits that only the egress returns.
 * The scoreboard keeps the input buffer's occupancy as a lower and an upper
   bound that differ by the cells read in the last two cell times. A
   ``DROP_THRESH`` or ``DROP_NOBUF`` decided inside that window is taken from
@@ -180,13 +312,29 @@ Weaknesses
 * The scoreboard follows the enables and the matching from wires inside the
   top (``csr_port_en``, ``seq_deq_*``, ``seq_xb_*``) and flushes from
   ``seq_flush_*`` and ``seq_reinit``. The matcher follows the reservation
-  walk from ``seq_walk_valid`` and ``seq_walk_row``, but the walk does not
-  name its pass, so the matcher predicts the port from the disables and
-  reinitialization requests it has seen, taken in round-robin order. The
-  specification does not say in which cycle a pass picks its port. When two
-  ports start waiting within a cycle or two of each other on an idle block,
-  the prediction can differ from the design's choice, and the matcher then
-  reports the pass as a failure.
+  walk from ``seq_walk_valid`` and ``seq_walk_row``. The walk does not name
+  its pass, so the matcher takes the pass's start from the cycle of walk
+  row 0 and picks the port by the rule that a pass serves the first port
+  after the last one served among those waiting at its starting snapshot.
+  That rule is not yet in the interface specification, and the offset from
+  the start to row 0 (``2 * CELL_BEATS + 14``) is the DRAIN time of the
+  architecture description plus one cycle. On this branch a reinitialized
+  row takes part again from the snapshot after its strobe. A sequencer whose
+  pass waits for the purge at every output keeps the row masked until no
+  output but those with their own flush open raises ``egr_flush_busy``, and
+  takes a request of the served port up to its strobe into the same pass.
+  The matcher follows both when tb_top's ``REF_PURGE_WAIT`` is 1. It is 0
+  here, and the setting has run only against this RTL (one disable test),
+  never against a sequencer with the purge wait.
+* ``top_dr_jumbo_last2_r8`` runs at RADIX 8 with four iterations, where a
+  jumbo accepted at its output in iteration 4 came too rarely to wait for
+  (none in 100 bursts). It checks iteration 3, and ``top_dr_jumbo_last2_r16``
+  checks iterations 3 and 4. Even there the case is rare (one second jumbo
+  kept back after an iteration 4 accept in 80 bursts at its seed, none at
+  another seed), so a change of stimulus can lose it. The case as first posed in the review of the
+  grant step (two jumbo first cells accepted at one output in one round)
+  cannot happen, so these tests take a jumbo accepted in iteration K-1 or K
+  and a second one in the next round.
 * Software must wait for ``FLUSH_DONE`` before it enables a disabled port
   again. Nothing in the block enforces it.
 * ``make synth`` and ``make pnr`` ran on the RTL of commit ``37b3071``,
@@ -204,6 +352,16 @@ Weaknesses
   from the crossbar inputs, with a third of the period left outside every
   port, from -83 to -137 ps, through the open flags into the free-list
   head. The layout estimate went from +0 to +3 ps.
+  After the purge was split into ``sxb_egr_purge`` and the passes were made
+  to wait for the purges, ``make synth-sxb_egr`` and ``make synth-sxb_seq``
+  ran once each on that RTL and once on commit ``f76b8d1`` before it, on the
+  loaded shared machine. ``sxb_egr`` went from -233 to -188 ps worst slack
+  (now from the crossbar header into the free-list head) and from +115 to
+  +163 ps register to register. ``sxb_seq`` went from -188 to -215 ps worst
+  slack, on the credit update from the accept reports, which the change
+  does not touch, and from +6 to +5 ps register to register. No path of
+  ``sxb_seq_flush`` is among its failing paths. Neither unit was laid out
+  again.
 * ``make pnr`` gives the port delays of a block on one virtual clock,
   whose source latency spans both corners, so the setup check of an output
   can take an earlier latency at WC than the tree gives there. The worst
@@ -233,16 +391,19 @@ Weaknesses
   cell that comes back through a read is first allocated again at step 16,
   which the unicast proofs reach and the proof of conservation with
   multicast does not. The proofs replace the SECDED code by error-free
-  stand-ins and dequeue no multicast cell, so the never-used allocation
-  after an uncorrectable error and the multicast lanes are checked only by
+  stand-ins, so the never-used allocation after an uncorrectable error is
+  checked only by simulation. The proofs with multicast dequeue cells
+  through the lanes, but a flush leaves every fanout alone there, so the
+  lanes' flush counts and the chains they give up are checked only by
   simulation.
-* The input buffer's proofs do not make a freed cell wait for the free list
-  in the same cycle as an abort's return, and a planted fault that drops the
-  freed cell there survived the 17-cycle conservation proof. tb_voq now
-  reaches the case in every test of its suite and fails on that fault
-  (Verification plan, Input buffer). The proofs were not run again with it.
+* A freed cell that waits for the free list in the cycle of an abort's
+  return is reached at step 16 of voq_cover. The unicast conservation proof
+  now runs to depth 18 and fails on the planted fault that drops the cell
+  there (Verification plan, Input buffer). The conservation proof with
+  multicast stops at depth 15 and does not reach the case.
 * Every flush pass walks all RADIX rows, a reinitialization pass included,
-  so a pass takes ``4 * CELL_BEATS + RADIX + 15`` cycles.
+  so passes start up to ``4 * CELL_BEATS + RADIX + 19 + 7 * M`` cycles
+  apart (Passes, in the interface specification).
 * Between ``voq_reinit_req`` and the reinitialization, a whole copy that got
   a cell presented up to ``CELL_BEATS + 5`` cycles before the request may
   be delivered or dropped for ``ERR``, because the specification does not
@@ -255,5 +416,8 @@ Weaknesses
   ``top_ecc_link_drain_whole_r4`` and ``_r8``, where it is dropped at its
   output as required. In the other memory tests those copies are partial.
 * Verilator's line coverage places no point on a continuous assignment
-  without ``?:``, so much of the datapath, the whole of ``sxb_top.v`` and
-  the SECDED coders are in no coverage figure.
+  without ``?:``, so much of the datapath is in no line figure. ``make
+  coverage`` counts toggles instead for ``sxb_top.v``, ``sxb_bk_prefix.v``
+  and the SECDED coders only, on the RADIX 8 build and the coder widths of
+  tb_ram_secded. The continuous assignments of the other files are in no
+  figure.

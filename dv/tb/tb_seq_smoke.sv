@@ -29,6 +29,7 @@ module tb_seq_smoke;
   logic [RADIX-1:0] csr_port_en;
   logic [NUM_CLASSES*8-1:0] csr_weight;
   logic [RADIX-1:0] csr_grp_members;
+  logic csr_grp_wr_pend;
   logic [2*RADIX-1:0] voq_adm_req;
   logic [2*RADIX*3-1:0] voq_adm_class;
   logic [2*RADIX*8-1:0] voq_adm_group;
@@ -116,6 +117,7 @@ module tb_seq_smoke;
       .seq_grp_rd(seq_grp_rd),
       .seq_grp_idx(seq_grp_idx),
       .csr_grp_members(csr_grp_members),
+      .csr_grp_wr_pend(csr_grp_wr_pend),
       .voq_adm_req(voq_adm_req),
       .voq_adm_class(voq_adm_class),
       .voq_adm_group(voq_adm_group),
@@ -885,7 +887,8 @@ module tb_seq_smoke;
     check(seq_row_en[first] && seq_col_en[second], "two disables: both back");
   endtask
 
-  // A request that arrives while its own port is served gets a pass of its own
+  // A request raised while its own port is served, up to the strobes, is
+  // served by that pass. One raised after the strobes gets a pass of its own.
   task automatic test_reinit_again();
     int in = 2;
     int waited = 0;
@@ -898,12 +901,20 @@ module tb_seq_smoke;
     voq_reinit_req[in] = 1'b1;
     next_cycle();
     voq_reinit_req[in] = 1'b0;
+    wait_strobe(PASS_LIMIT);
+    repeat (PASS_LIMIT) next_cycle();
+    check(reinit_seen == 1, $sformatf("request during its own pass: %0d passes", reinit_seen));
+
+    voq_reinit_req[in] = 1'b1;
+    next_cycle();
+    voq_reinit_req[in] = 1'b0;
     while (reinit_seen < 2 && waited < 3 * PASS_LIMIT) begin
       next_cycle();
       waited++;
     end
     check(reinit_seen == 2 && strobe_port == in, $sformatf(
-          "second request during a pass: %0d passes", reinit_seen));
+          "request after its own pass: %0d passes", reinit_seen));
+    next_cycle();
     check(seq_row_en[in], "input back after both passes");
   endtask
 
@@ -921,6 +932,7 @@ module tb_seq_smoke;
     if (NUM_CLASSES > 1) csr_weight[1*8+:8] = 3;
     if (NUM_CLASSES > 3) csr_weight[3*8+:8] = 0;
     csr_grp_members = '0;
+    csr_grp_wr_pend = 1'b0;
     voq_adm_req = '0;
     voq_adm_class = '0;
     voq_adm_group = '0;

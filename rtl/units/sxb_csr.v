@@ -34,12 +34,14 @@ module sxb_csr #(
     output wire [RADIX-1:0] csr_port_en,
     output wire [NUM_CLASSES * 8-1:0] csr_weight,
     output wire [NUM_CLASSES * ($clog2(ING_CELLS + 1))-1:0] csr_thresh,
-    output wire [255:0] csr_grp_live,
+    output wire [((RADIX + 7) / 8) * RADIX-1:0] csr_port_en_copy,
+    output wire [((RADIX + 7) / 8) * 256-1:0] csr_grp_live_copy,
 
     // Group table read port
     input wire seq_grp_rd,
     input wire [7:0] seq_grp_idx,
     output wire [RADIX-1:0] csr_grp_members,
+    output wire csr_grp_wr_pend,
 
     // Events
     input wire [RADIX-1:0] ing_rx_pkt,
@@ -373,6 +375,32 @@ module sxb_csr #(
 
   assign csr_port_en = port_en_active_q;
 
+  // Copies for the ingress ports, one per group of eight, so that no
+  // register drives every port. The enable copies load with the active
+  // enables. The live bits are copied a cycle after the group table sets
+  // them.
+  localparam COPY_PORTS = 8;
+  localparam COPIES = (RADIX + COPY_PORTS - 1) / COPY_PORTS;
+
+  wire [NUM_GROUPS-1:0] csr_grp_live;
+  reg [COPIES*RADIX-1:0] port_en_copy_q;
+  reg [COPIES*NUM_GROUPS-1:0] grp_live_copy_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      port_en_copy_q  <= {(COPIES * RADIX) {1'b1}};
+      grp_live_copy_q <= {(COPIES * NUM_GROUPS) {1'b0}};
+    end else begin
+      if (apply_now) begin
+        port_en_copy_q <= {COPIES{port_en_shadow_q}};
+      end
+      grp_live_copy_q <= {COPIES{csr_grp_live}};
+    end
+  end
+
+  assign csr_port_en_copy  = port_en_copy_q;
+  assign csr_grp_live_copy = grp_live_copy_q;
+
   // Group table registers
   reg [GROUP_W-1:0] grp_index_q;
   reg [RADIX-1:0] grp_data_q;
@@ -384,6 +412,7 @@ module sxb_csr #(
   wire [RADIX-1:0] grp_rd_data;
 
   assign grp_busy = grp_write_pending || grp_read_pending;
+  assign csr_grp_wr_pend = grp_write_pending;
   assign grp_cmd_write = reg_write && hit_grp_ctrl && pstrb[0] && pwdata[GRP_CTRL_WRITE_BIT];
   assign grp_cmd_read = reg_write && hit_grp_ctrl && pstrb[0] && pwdata[GRP_CTRL_READ_BIT] &&
       !pwdata[GRP_CTRL_WRITE_BIT];

@@ -60,15 +60,22 @@ sxb_param_check #(
       .MAX_PKT_BYTES(MAX_PKT_BYTES)
   ) u_param_check ();
 
-  // Cell-time phase
+  // Cell-time phase, and its copies for the egress units
+  localparam integer PHASE_GROUP = 8;
+  localparam integer PHASE_GROUPS = (RADIX + PHASE_GROUP - 1) / PHASE_GROUP;
   wire [PHASE_W-1:0] seq_phase;
+  wire [PHASE_GROUPS*PHASE_W-1:0] seq_phase_group;
 
   // Active configuration and group table
-  wire [RADIX-1:0] csr_port_en;
-  wire [NUM_GROUPS-1:0] csr_grp_live;
+  wire [  RADIX-1:0] csr_port_en;
+  localparam CFG_COPY_PORTS = 8;
+  localparam CFG_COPIES = (RADIX + CFG_COPY_PORTS - 1) / CFG_COPY_PORTS;
+  wire [CFG_COPIES*RADIX-1:0] csr_port_en_copy;
+  wire [CFG_COPIES*NUM_GROUPS-1:0] csr_grp_live_copy;
   wire [NUM_CLASSES*ING_CNT_W-1:0] csr_thresh;
   wire [NUM_CLASSES*WEIGHT_W-1:0] csr_weight;
   wire [RADIX-1:0] csr_grp_members;
+  wire csr_grp_wr_pend;
   wire seq_cfg_apply;
   wire seq_grp_rd;
   wire [GROUP_W-1:0] seq_grp_idx;
@@ -99,6 +106,8 @@ sxb_param_check #(
   wire [RADIX-1:0] voq_ready;
   wire [RADIX-1:0] voq_free_valid;
   wire [RADIX*ING_CELL_W-1:0] voq_free_cell;
+  wire [RADIX-1:0] voq_free_next_valid;
+  wire [RADIX*ING_CELL_W-1:0] voq_free_next_cell;
   wire [RADIX*NUM_CLASSES*ING_CNT_W-1:0] voq_class_cells;
   wire [RADIX-1:0] voq_wr_ready;
 
@@ -243,12 +252,14 @@ sxb_param_check #(
           .s_tlast(s_axis_tlast[port]),
           .s_tdest(s_axis_tdest[port*TDEST_IN_W+:TDEST_IN_W]),
           .s_tuser(s_axis_tuser[port*TUSER_IN_W+:TUSER_IN_W]),
-          .csr_port_en(csr_port_en),
-          .csr_grp_live(csr_grp_live),
+          .csr_port_en(csr_port_en_copy[(port/CFG_COPY_PORTS)*RADIX+:RADIX]),
+          .csr_grp_live(csr_grp_live_copy[(port/CFG_COPY_PORTS)*NUM_GROUPS+:NUM_GROUPS]),
           .csr_thresh(csr_thresh),
           .voq_ready(voq_ready[port]),
           .voq_free_valid(voq_free_valid[port]),
           .voq_free_cell(voq_free_cell[port*ING_CELL_W+:ING_CELL_W]),
+          .voq_free_next_valid(voq_free_next_valid[port]),
+          .voq_free_next_cell(voq_free_next_cell[port*ING_CELL_W+:ING_CELL_W]),
           .voq_class_cells(voq_class_cells[port*NUM_CLASSES*ING_CNT_W+:NUM_CLASSES*ING_CNT_W]),
           .voq_wr_ready(voq_wr_ready[port]),
           .ing_alloc(ing_alloc[port]),
@@ -307,6 +318,8 @@ sxb_param_check #(
           .voq_ready(voq_ready[port]),
           .voq_free_valid(voq_free_valid[port]),
           .voq_free_cell(voq_free_cell[port*ING_CELL_W+:ING_CELL_W]),
+          .voq_free_next_valid(voq_free_next_valid[port]),
+          .voq_free_next_cell(voq_free_next_cell[port*ING_CELL_W+:ING_CELL_W]),
           .voq_class_cells(voq_class_cells[port*NUM_CLASSES*ING_CNT_W+:NUM_CLASSES*ING_CNT_W]),
           .voq_wr_ready(voq_wr_ready[port]),
           .voq_evt_valid(voq_evt_valid[port]),
@@ -369,7 +382,7 @@ sxb_param_check #(
       ) u_egr (
           .clk(clk),
           .rst_n(rst_n),
-          .seq_phase(seq_phase),
+          .seq_phase(seq_phase_group[(port/PHASE_GROUP)*PHASE_W+:PHASE_W]),
           .csr_port_en(csr_port_en[port]),
           .xb_eg_valid(xb_eg_valid[port]),
           .xb_eg_sop(xb_eg_sop[port]),
@@ -472,12 +485,14 @@ sxb_param_check #(
       .clk(clk),
       .rst_n(rst_n),
       .seq_phase(seq_phase),
+      .seq_phase_group(seq_phase_group),
       .csr_port_en(csr_port_en),
       .csr_weight(csr_weight),
       .seq_cfg_apply(seq_cfg_apply),
       .seq_grp_rd(seq_grp_rd),
       .seq_grp_idx(seq_grp_idx),
       .csr_grp_members(csr_grp_members),
+      .csr_grp_wr_pend(csr_grp_wr_pend),
       .voq_adm_req(voq_adm_req),
       .voq_adm_class(voq_adm_class),
       .voq_adm_group(voq_adm_group),
@@ -594,10 +609,12 @@ sxb_param_check #(
       .csr_port_en(csr_port_en),
       .csr_weight(csr_weight),
       .csr_thresh(csr_thresh),
-      .csr_grp_live(csr_grp_live),
+      .csr_port_en_copy(csr_port_en_copy),
+      .csr_grp_live_copy(csr_grp_live_copy),
       .seq_grp_rd(seq_grp_rd),
       .seq_grp_idx(seq_grp_idx),
       .csr_grp_members(csr_grp_members),
+      .csr_grp_wr_pend(csr_grp_wr_pend),
       .ing_rx_pkt(ing_rx_pkt),
       .ing_drop(ing_drop),
       .ing_drop_rsn(ing_drop_rsn),
