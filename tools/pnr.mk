@@ -36,12 +36,12 @@ PNR_FLOW_CMD = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
   OPENROAD_EXE=$(shell command -v laypnr) NUM_CORES=$(PNR_THREADS) \
   PRE_GLOBAL_PLACE_SKIP_IO_TCL=$(abspath tools/pnr_align.tcl) finish
 
-# Routed figures of a block at both corners:
-# $(call PNR_REPORT_CMD,results folder,reports folder,output)
+# Routed figures of a block at both corners, one laypnr run per corner
+# (pnr_report.sh): $(call PNR_REPORT_CMD,results folder,reports folder,output)
 PNR_BC_LIBS = $(subst _SS_,_FF_,$(PNR_CELL_LIBS))
-PNR_REPORT_CMD = env PNR_RESULTS=$(abspath $(1)) PNR_REPORTS=$(abspath $(2)) PNR_OUT=$(abspath $(3)) \
+PNR_REPORT_CMD = env PNR_RESULTS=$(abspath $(1)) PNR_REPORTS=$(abspath $(2)) \
   PNR_WC_LIBS='$(PNR_CELL_LIBS) $(PNR_MACRO_LIBS)' PNR_BC_LIBS='$(PNR_BC_LIBS) $(PNR_MACRO_LIBS)' \
-  laypnr -exit $(PNR_REPORT_TCL)
+  tools/pnr_report.sh $(PNR_REPORT_TCL) $(abspath $(3))
 
 # Equivalence of a routed netlist with its RTL. The checker refuses inputs in
 # its working folder, so the job runs in FOLDER with its files in FOLDER/in:
