@@ -2,18 +2,33 @@
 set results $::env(PNR_RESULTS)
 set out [open $::env(PNR_OUT) w]
 
-define_corners WC BC
-foreach lib $::env(PNR_WC_LIBS) {
-  read_liberty -corner WC $lib
-}
-foreach lib $::env(PNR_BC_LIBS) {
-  read_liberty -corner BC $lib
+# One corner per run gives the port clock that corner's own latency
+set corners $::env(PNR_CORNERS)
+define_corners {*}$corners
+foreach corner $corners {
+  foreach lib $::env(PNR_${corner}_LIBS) {
+    read_liberty -corner $corner $lib
+  }
 }
 read_db $results/6_final.odb
-read_sdc $results/6_final.sdc
+
+# The flow names the driving cell by its library at the slow corner, so the
+# run of the fast corner alone reads that cell from the fast library
+set sdc_file $results/6_final.sdc
+if {$corners eq {BC}} {
+  set handle [open $sdc_file]
+  set text [string map {_RVT_SS_ _RVT_FF_} [read $handle]]
+  close $handle
+  set sdc_file $::env(PNR_OUT).sdc
+  set handle [open $sdc_file w]
+  puts -nonewline $handle $text
+  close $handle
+}
+read_sdc $sdc_file
 set_propagated_clock [all_clocks]
-read_spef -corner WC $results/6_final.spef
-read_spef -corner BC $results/6_final.spef
+foreach corner $corners {
+  read_spef -corner $corner $results/6_final.spef
+}
 
 # Cells without fillers, taps and decaps
 set block [ord::get_db_block]
@@ -71,9 +86,11 @@ foreach corner [sta::corners] {
 }
 
 # Worst paths, for the record
-foreach corner {WC BC} {
-  report_checks -corner $corner -path_delay max -group_path_count 3 -format end > $::env(PNR_OUT).$corner.setup
-  report_checks -corner $corner -path_delay min -group_path_count 3 -format end > $::env(PNR_OUT).$corner.hold
-  report_checks -corner $corner -path_delay max -fields {slew cap fanout} >> $::env(PNR_OUT).$corner.setup
+foreach corner $corners {
+  set paths $::env(PNR_PATHS).$corner
+  report_checks -corner $corner -path_delay max -group_path_count 3 -format end > $paths.setup
+  report_checks -corner $corner -path_delay min -group_path_count 3 -format end > $paths.hold
+  report_checks -corner $corner -path_delay max -fields {slew cap fanout} >> $paths.setup
+  report_checks -corner $corner -path_delay min -fields {slew cap fanout} >> $paths.hold
 }
 close $out
