@@ -99,7 +99,10 @@ black boxes are timed by their models in the path report only.
 
 The grant step is every path that ends at a grant register of a tile
 (``garb_uc_q``, ``garb_mc_q``, ``garb_hold_q``), the accept step every path
-that ends at an accept register (``aarb_acc_uc_q``, ``aarb_acc_mc_q``). A
+that ends at an accept register (``aarb_acc_uc_q``, ``aarb_acc_mc_q``), the
+keys every path into the grant keys loaded for the next grant step
+(``garb_therm_q`` and the key registers), and the snapshot every path into
+the tile registers loaded at the snapshot. A
 unit's register-to-register slack is the worst path that starts and ends at
 registers of the run, so for ``sxb_top`` it covers the paths between units
 outside the black boxes. A unit synthesized alone sees 33% of the period
@@ -109,118 +112,92 @@ real only if the driving unit is that late.
 Results
 -------
 
-Every figure below was measured by ``make synth`` with ``SYNTH_THREADS=4``
-on RTL commit ``37b3071``. That RTL carries the reserved length on the row
-accept report, the drain of an input after an uncorrectable word and the
-egress packet end by reserved cell count. The machine was the shared one
-with 8 cores, at a load average of 30 to 50 through most of the run. The
-whole target took 75 minutes, and no run went above 5.6 GB. The previous
-run took 24.7 minutes on earlier RTL. The RTL changes are small, so most
-of the difference is the load on the machine.
+The figures below come from the runs of ``make synth``, each started alone
+as ``make synth-NAME`` (and ``synth-model-NAME`` for the four models) with
+2 or 3 threads, beside the layout runs, on the shared machine at a load
+average of about 30. The RTL is that of commit ``020626f``. The runs of
+``sxb_tile``, ``sxb_ing``, ``sxb_voq``, ``sxb_egr``, ``sxb_xbar`` and
+``sxb_xpt`` started on commit ``f5e3914``, which differs from ``020626f``
+only in the sequencer's column slice, its sum and one line of ``sxb_top``,
+none of which they read. ``sxb_seq`` and ``sxb_csr`` ran on ``020626f``.
 
-========= ========= ========= ================ ==================== ======= =======
-Run       Cells     Registers Worst slack (ps) Layout estimate (ps) Minutes Peak GB
-========= ========= ========= ================ ==================== ======= =======
-sxb_tile  1,843     208       +18              +35                  0.0     0.1
-sxb_ing   5,945     1,589     -5               +18                  0.0     0.1
-sxb_voq   113,619   22,209    -403             -168                 1.4     0.7
-sxb_egr   33,162    6,679     -83              +0                   0.4     0.2
-sxb_xbar  609,198   70,624    +532             +201                 4.9     2.2
-sxb_seq   64,862    7,191     -166             +48                  1.0     0.4
-sxb_csr   130,435   37,811    -150             +34                  1.3     0.8
-sxb_xpt   8,655,655 857,514   -549             -60                  26.5    4.9
-sxb_top   8,880,909 902,131   -946             -415                 27.5    5.6
-========= ========= ========= ================ ==================== ======= =======
+======== ========== ========= ===== ======== ======= ====
+Run      Cells      Registers Worst Layout   Minutes Peak
+                              slack estimate         GB
+                              (ps)  (ps)
+======== ========== ========= ===== ======== ======= ====
+sxb_tile 2,418      239       -67   +2       0.1     0.1
+sxb_ing  7,492      1,974     +17   +58      0.1     0.1
+sxb_voq  112,209    22,371    -216  -65      0.9     0.5
+sxb_egr  34,275     6,679     -188  +5       0.3     0.2
+sxb_xbar 609,198    70,624    +532  +201     2.5     2.1
+sxb_seq  160,874    9,043     -217  +49      2.0     0.6
+sxb_csr  133,763    38,139    -89   +22      0.5     0.6
+sxb_xpt  10,803,320 984,489   -344  -24      24.1    6.0
+sxb_top  no figures                          18.6
+======== ========== ========= ===== ======== ======= ====
 
-``sxb_xpt`` is the tile array at RADIX 64. The cells of ``sxb_top`` include
-its 4,096 tiles and count each black box as one cell. Writing the models
-took 0.8 minutes for ``sxb_ing``, 1.7 for ``sxb_voq``, 0.5 for ``sxb_egr``
-and 5.7 for ``sxb_xbar``.
+``sxb_xpt`` is the tile array at RADIX 64, with every prefix node kept as a
+module. ``sxb_top`` ran for 18.6 minutes on ``020626f`` and synthesized the
+default build, but the disk of the machine filled while it wrote its
+reports, so it has no figures. The default build therefore has no figure on this
+RTL, and neither do the paths between units.
 
-Register-to-register worst slack of every unit, with the grant and accept
-steps of the tile:
+Register-to-register worst slack of every unit, with the steps of the tile
+(the keys are the grant keys loaded for the next grant step, and the
+snapshot the tile's registers loaded at the snapshot):
 
-============================ ====================== =======================
-Unit or step                 Run                    Worst slack (ps)
-============================ ====================== =======================
-sxb_tile                     sxb_tile               +18
-sxb_ing                      sxb_ing                +79
-sxb_voq                      sxb_voq                -136
-sxb_egr                      sxb_egr                +137
-sxb_xbar                     sxb_xbar               +951
-sxb_seq                      sxb_seq                -17
-sxb_csr                      sxb_csr                -56
-grant step, RADIX 64         sxb_xpt                -549
-accept step, RADIX 64        sxb_xpt                +378
-paths between units          sxb_top                -946
-grant step, RADIX 64         sxb_top                -904
-accept step, RADIX 64        sxb_top                +99
-============================ ====================== =======================
-
-The previous run, on commit ``8a1b1d1`` with the same grant and accept
-steps, gave -595 ps for the grant step and +414 ps for the accept step in
-the ``sxb_xpt`` run, and -1041 ps and +207 ps in the ``sxb_top`` run. The
-tile itself is unchanged between the two commits, so these differences come
-from the array around it and from how synthesis placed its buffers. The
-worst slack of the ``sxb_voq`` run went from -271 ps to -403 ps, and its
-worst path is now the write data into the cell memory. The first tile design, measured on
-commit ``aca537c``, gave -424 ps for the grant step and -192 ps for the
-accept step in the ``sxb_xpt`` run, and -335 ps and -135 ps in the
-``sxb_top`` run.
+============= ======== ==========
+Unit or step  Run      Worst
+                       slack (ps)
+============= ======== ==========
+sxb_tile      sxb_tile +28
+grant step    sxb_tile +815
+accept step   sxb_tile +726
+keys step     sxb_tile -67
+snapshot step sxb_tile -35
+sxb_ing       sxb_ing  +17
+sxb_voq       sxb_voq  +27
+sxb_egr       sxb_egr  +163
+sxb_xbar      sxb_xbar +951
+sxb_seq       sxb_seq  -39
+sxb_csr       sxb_csr  -7
+sxb_xpt       sxb_xpt  -209
+grant step    sxb_xpt  +588
+accept step   sxb_xpt  +418
+keys step     sxb_xpt  -344
+snapshot step sxb_xpt  -306
+============= ======== ==========
 
 Failing paths
 -------------
 
 ``build/synth/NAME.failing.txt`` lists every failing path of a run by the
-unit its end lies in, one line per pair of start and end registers (bits and
-instances aside). These are the worst pairs of the default build per unit:
+unit its end lies in, one line per pair of start and end registers (bits
+and instances aside). Every unit run times its ports against a third of
+the period outside, so a failing path from an input is real only if the
+driving unit is that late. These are the worst pairs of the unit runs:
 
-========= ========== ====== =============================== ==================================
-Unit      Slack (ps) Levels Start                           End
-========= ========== ====== =============================== ==================================
-sxb_seq   -946       32     ``u_seq.phase_q``               ``u_adm.read_class_q``
-sxb_tile  -904       41     ``u_xpt.xpt_row_en_q``          ``u_garb.garb_hold_q`` (grant step)
-sxb_voq   -831              ``u_ing`` (model)               ``u_voq/ing_abort``
-sxb_xpt   -314              ``u_tile/tile_uc_one_q``        ``xpt_lane_left_q``
-sxb_csr   -285              ``u_ing`` (model)               ``u_csr.ev_rx_pkt_q``
-sxb_ing   -213              ``u_csr.u_grp.live_q``          ``u_ing/csr_grp_live``
-sxb_top   -98               ``u_csr.port_en_active_q``      ``m_axis_tvalid``
-sxb_egr   -39               ``u_csr.port_en_active_q``      ``u_egr/csr_port_en``
-========= ========== ====== =============================== ==================================
+========= ========== ====== ============================== ==================================
+Run       Slack (ps) Levels Start                          End
+========= ========== ====== ============================== ==================================
+sxb_xpt   -344              ``seq_col_room*`` (port)       grant keys (``garb_therm_q``)
+sxb_xpt   -209              ``tile_uc_one_q``              grant keys (``garb_therm_q``)
+sxb_seq   -217       26     ``xpt_col_hold_set`` (port)    ``g_col.u_col.room0_q``
+sxb_seq   -87        24     ``voq_adm_req`` (port)         ``u_adm.read_class_q``
+sxb_voq   -216       21     ``ing_abort`` (port)           ``u_links.class_cells_q``
+sxb_egr   -188       24     ``xb_eg_hdr`` (port)           ``fl_head``
+sxb_tile  -67        25     ``col_room_cut`` (port)        ``u_garb.garb_therm_q``
+========= ========== ====== ============================== ==================================
 
-The sequencer's credit update, the worst pair of the previous run at
--1091 ps from ``u_seq.phase_q``, now fails by 715 ps from the admission's
-``flight_lane_q``. The worst pair of ``sxb_csr`` used to be the group table
-read (-813 ps), and no longer appears.
-
-In the array run alone the grant step fails by 549 ps from the row's
-matched state (``xpt_row_en_q``, 33 levels) through the column prefix tree
-of 64 tiles, and the column rooms (``seq_col_room0``, ``seq_col_roomn``)
-reach the tile snapshot up to 361 ps late against a third of the period
-outside the port. The worst pair of ``sxb_voq`` alone runs from the write
-data input (``ing_wr_data``) through the SECDED encoder into the data
-macro, 7 levels of full-adder cells, and misses by 403 ps against the same
-third of the period.
-
-Some of these need care when read:
-
-* A path that starts at ``u_seq.phase_q``, ``u_csr.port_en_active_q`` or
-  ``u_csr.u_grp.live_q`` runs through a net that also goes into the black
-  boxes of the per-port units, and synthesis leaves such nets unbuffered, so
-  these slacks are worse than layout will make them. The worst path of this
-  run spends 821 ps in one inverter driving 199 loads on ``phase_q``. With a
-  buffer tree of about 100 ps in its place, it would still miss by about
-  220 ps.
-* The paths from ``sxb_ing`` into ``sxb_voq`` (``ing_alloc``,
-  ``ing_abort``, ``ing_commit``) are combinational across both units and
-  take about one and a half cycles, so one side needs a register. The
-  received-packet event into ``sxb_csr`` (``ing_rx_pkt``) is the same
-  signal as ``ing_commit``, which is why it misses by 285 ps at the event
-  register.
-* The grant step in the default build fails by 904 ps, more than in the
-  array run, because there the row's matched state and the rooms come from
-  the real sequencer and its unbuffered broadcasts instead of port budgets.
-  Its worst path has 41 levels and no single slow cell.
+The paths from ``seq_col_room*``, ``xpt_col_*``, ``ing_abort`` and
+``xb_eg_hdr`` start at registers of the driving unit on this RTL, so in
+the default build they have most of a period, which the unit runs do not
+assume. The misses between registers are the grant keys of the array
+(-209 ps, from a tile's unicast count), the sequencer (-39 ps) and the
+register block (-7 ps). The
+admission read of ``sxb_seq`` misses by 87 ps against the budget of
+``voq_adm_req``.
 
 Place and route
 ---------------
@@ -231,26 +208,27 @@ first is the whole subsystem at RADIX 8 with 64-cell input and 128-cell
 reassembly buffers (``ING_CELLS`` 64, ``EGR_CELLS`` 128, the other
 parameters at their defaults but ``MAX_PKT_BYTES`` 8192, the largest packet
 that 64 input cells hold), whose data memories sit on the fakeram7 SRAM
-macros. The second is the crosspoint array with its
-arbiters alone. Each configuration has its own ``config.mk`` in
-``syn/pnr/`` (``r8``, ``xpt16``), written in the flow's variables, and both
-read the constraints of ``syn/pnr/sxb_pnr.sdc``. The page in ``tools/``
-names the tools and their command lines.
+macros. The second is the crosspoint array with its arbiters alone. Each
+configuration has its own ``config.mk`` in ``syn/pnr/`` (``r8``,
+``xpt16``), written in the flow's variables, and both read the constraints
+of ``syn/pnr/sxb_pnr.sdc``. The page in ``tools/`` names the tools and
+their command lines.
 
 For every block the target runs these steps, each under a limit of 10 GB
 (``PNR_MAX_GB``) and of 120 minutes (``PNR_MAX_MINUTES``), or 30 minutes
 for the equivalence check (``PNR_EQUIV_SECONDS``):
 
-#. Synthesis at the slow corner with the layout constraints.
+#. Synthesis at the slow corner with the layout constraints. A constraint
+   that synthesis cannot apply fails the block.
 #. The flow to ``finish`` on ``PNR_THREADS`` cores (4 by default), with the
    netlist as ``SYNTH_NETLIST_FILES``, corners WC (SS, 0.63 V, 100 C) and
    BC (FF, 0.77 V, 25 C), and the macros' LEF and Liberty files as
    ``ADDITIONAL_LEFS`` and ``ADDITIONAL_LIBS``.
-#. A timing report of ``6_final.odb`` with the extracted parasitics at both
-   corners (``syn/pnr/report.tcl``): cells without fillers, taps and decaps,
-   signal nets with two pins or more and how many of them have wires, core
-   utilization, and worst and total negative slack of setup and hold at WC
-   and BC.
+#. A timing report of ``6_final.odb`` with the extracted parasitics
+   (``syn/pnr/report.tcl``), run once per corner: cells without fillers,
+   taps and decaps, signal nets with two pins or more and how many of them
+   have wires, core utilization, and worst and total negative slack of
+   setup and hold at WC and BC.
 #. An equivalence check of the routed netlist against the block's RTL.
 
 After the blocks it synthesizes the whole RADIX 8 build flat and runs the
@@ -263,42 +241,42 @@ proof, or a netlist test that does not pass.
 Sizes
 ~~~~~
 
-We counted the cells of synthesis first. The RADIX 8 build has 789,857
-cells flat and the array at RADIX 16 has 475,217, so both are past
-the 40,000 cells up to which the specification asks for a block whole. We
-lay the RADIX 8 build out unit by unit and the array at a reduced size.
-The counts are those of ``make pnr``'s own synthesis, but for the two
-arrays, which come from trial syntheses on earlier RTL (the array at
-RADIX 16 with the constraints of ``syn/sxb.sdc``):
+We counted the cells of synthesis first. The RADIX 8 build has 842,393
+cells flat and the array at RADIX 16 has 475,486, so both are past the
+40,000 cells up to which the specification asks for a block whole. We lay
+the RADIX 8 build out unit by unit and the array at a reduced size. The
+counts are those of ``make pnr``'s own synthesis, but for the array at
+RADIX 16, which comes from its trial layout on earlier RTL (Array at RADIX
+16):
 
-========================= ============== ============================================
-Block                     Synthesis      Laid out as
-                          cells
-========================= ============== ============================================
-RADIX 8 build, flat       789,857        its units, from ``r8/config.mk``
-``sxb_ing``               5,377          whole
-``sxb_voq``               45,590         whole
-``sxb_egr``               28,894         whole
-``sxb_xbar``              12,824         whole
-``sxb_seq``               6,763          whole
-``sxb_csr``               27,138         whole
-``sxb_xpt`` at RADIX 8    124,628        once by hand, outside ``make pnr``
-array at RADIX 16         475,217        the array at RADIX 4 (16 tiles), 29,706
-                                         cells, from ``xpt16/config.mk``
-========================= ============== ============================================
+=================== ========= ========================================
+Block               Synthesis Laid out as
+                    cells
+=================== ========= ========================================
+RADIX 8 build, flat 842,393   its units, from ``r8/config.mk``
+``sxb_ing``         6,864     whole
+``sxb_voq``         46,288    whole
+``sxb_egr``         29,232    whole
+``sxb_xbar``        12,825    whole
+``sxb_seq``         18,118    whole
+``sxb_csr``         28,011    whole
+array at RADIX 16   475,486   the array at RADIX 8 (64 tiles), 145,740
+                              cells, from ``xpt16/config.mk``
+=================== ========= ========================================
 
 Every unit of the RADIX 8 build comes from the same ``config.mk`` and
 constraints, with the unit's name in ``PNR_UNIT``. ``sxb_ing``, ``sxb_voq``
 and ``sxb_egr`` are laid out once, for port 0, because ``PORT_ID`` only
 selects a constant (the port's own enable bit, its source number and its
 own multicast member). ``sxb_top`` holds no logic of its own. ``sxb_voq``
-is 14% over the 40,000 cells and is still taken whole, because its parts
+is 16% over the 40,000 cells and is still taken whole, because its parts
 share the input buffer's memories and its read pipeline, and a split would
-put budgets on paths that stay inside one unit. The array is the only
-part that grows with RADIX squared, and RADIX 4 is the largest array under
-40,000 cells. It has every kind of tile and prefix tree of the RADIX 16
-array, but a column prefix tree of 4 tiles instead of 16, so its grant
-step is shorter than at RADIX 16.
+put budgets on paths that stay inside one unit. The array is the only part
+that grows with RADIX squared. At RADIX 8 it has every kind of tile and
+prefix tree of the RADIX 16 array, but a column prefix tree of 8 tiles
+instead of 16, so its grant step is shorter than at RADIX 16. It is past
+the 40,000 cells too, and the smallest array under that size (RADIX 4,
+about 30,000 cells) has a column of only 4 tiles.
 
 Constraints
 ~~~~~~~~~~~
@@ -327,6 +305,19 @@ timed as if the neighbour's register were clocked like the block's own.
 In an earlier run with the delays on ``clk`` itself, the insertion delay of
 the tree (about 120 to 250 ps) went against every input path in hold and
 every output path in setup.
+
+The tree is slower at WC than at BC, and a virtual clock has one latency.
+Timed at both corners in one run, the latency spans the soonest arrival at
+BC and the latest at WC (145 to 260 ps in ``sxb_voq``), so an output's
+setup check at WC takes the latency of BC, and its hold check at BC that of
+WC. On the release RTL this made every registered output of ``sxb_voq``
+fail setup at WC by up to 84 ps and hold at BC by up to 2 ps, although the
+outputs leave their registers as at any other port. The final timing
+report therefore times each corner in a run of its own, in which the
+virtual clock takes that corner's arrival alone (227 ps at WC and 124 ps at
+BC in ``sxb_voq``), as a mode per corner would. The flow's own repairs
+still work against the latency of both corners, which only makes them do
+more than needed at the ports.
 
 Hold is checked on one clock edge, so jitter does not enter it and the
 propagated clock tree already carries the skew. We therefore keep 10 ps of
@@ -449,133 +440,116 @@ different), while the unchanged netlist passed.
 Results
 ~~~~~~~
 
-Every figure below but the row of ``sxb_voq`` comes from one run of the
-steps of ``make pnr`` with ``PNR_THREADS=4`` on RTL commit ``37b3071``, on the shared 8-core machine
-at a load average of 30 to 40. We ran the blocks that changed since the
-previous layout first, then the netlist test and then the unchanged units,
-so that the changed parts had figures even if the run were stopped. The
-steps and the summary are those of the target, in another order. The whole
-run took 43 minutes. No synthesis, flow, report or simulation step went
-above 2.5 GB, and the equivalence checks, which run under their own limit
-of 10 GB, were not measured. Slacks are in ps, as worst / total negative,
-from the extracted parasitics of the routed layout. Cells are those of the
-routed layout without fillers, taps and decaps, so they include the
-buffers of the resizer, the clock tree and the hold repair. Utilization is
-the cell area over the core area, macros and taps included. Minutes count
-synthesis, the flow and the timing report, and the equivalence check
-follows in seconds.
+Every figure below comes from the steps of ``make pnr`` on RTL commit
+``020626f``, run one block at a time as ``make pnr-CONFIG.UNIT`` in two
+lanes beside the synthesis runs, with ``PNR_THREADS`` of 2 or 3 and
+``PNR_MAX_GB`` of 6 or 7, on the shared 8-core machine. ``sxb_voq`` and
+``sxb_egr`` started on commit ``f5e3914``, which differs from ``020626f``
+only in the sequencer and one line of ``sxb_top``. Their timing reports
+were run again with the report of one corner per run after the change to
+it, from the same routed layouts. Slacks are in ps, as worst / total
+negative, from the extracted parasitics of the routed layout, each corner
+in a run of its own. Cells are those of the routed layout without fillers,
+taps and decaps, and utilization is the cell area over the core area,
+macros and taps included. Minutes count synthesis, the flow and the timing
+report.
 
-============== ====== ===== =========== ========== =========== ========== ====== =========== ======= =========
-Block          Cells  Util  Setup WC    Hold WC    Setup BC    Hold BC    DRC    Equivalence Minutes Equiv (s)
-============== ====== ===== =========== ========== =========== ========== ====== =========== ======= =========
-``sxb_ing``    6,942  0.47  +37 / 0     +37 / 0    +268 / 0    +24 / 0    0      equal       2.2     8
-``sxb_voq``    52,507 0.43  +53 / 0     +32 / 0    +321 / 0    +21 / 0    0      equal       8.0     31
-``sxb_egr``    31,365 0.42  +277 / 0    +27 / 0    +365 / 0    +18 / 0    0      equal       6.2     47
-``sxb_xbar``   23,681 0.58  +817 / 0    +44 / 0    +906 / 0    +16 / 0    0      equal       3.3     13
-``sxb_seq``    8,789  0.48  +70 / 0     +30 / 0    +545 / 0    +23 / 0    0      equal       2.3     14
-``sxb_csr``    32,225 0.44  +161 / 0    +52 / 0    +601 / 0    +22 / 0    0      equal       4.0     33
-array, RADIX 4 32,257 0.54  +109 / 0    +34 / 0    +314 / 0    +22 / 0    0      equal       4.3     68
-============== ====== ===== =========== ========== =========== ========== ====== =========== ======= =========
+============== ====== ==== ======== ======= ======== ======= === =========== =======
+Block          Cells  Util Setup WC Hold WC Setup BC Hold BC DRC Equivalence Minutes
+============== ====== ==== ======== ======= ======== ======= === =========== =======
+sxb_ing        9,380  0.50 +79 / 0  +61 / 0 +223 / 0 +23 / 0 0   equal       1.5
+sxb_voq        53,845 0.43 +3 / 0   +63 / 0 +127 / 0 +18 / 0 0   equal       12.0
+sxb_egr        31,954 0.42 +101 / 0 +65 / 0 +229 / 0 +19 / 0 0   equal       4.2
+sxb_xbar       23,749 0.58 +89 / 0  +6 / 0  +228 / 0 +4 / 0  0   equal       3.5
+sxb_seq        22,230 0.47 +16 / 0  +67 / 0 +219 / 0 +27 / 0 0   equal       3.8
+sxb_csr        33,982 0.45 +97 / 0  +54 / 0 +229 / 0 +19 / 0 0   equal       4.6
+array, RADIX 8 none
+============== ====== ==== ======== ======= ======== ======= === =========== =======
 
-``sxb_voq`` and ``sxb_egr`` hold two macros each (``fakeram7_256x256``
-and ``fakeram7_256x32`` for the cell data of the input buffer, two
-``fakeram7_256x256`` for the reassembly buffer). Every signal net of every
-block has wires, the router reports no DRC violation and no antenna
-violation, and every routed netlist was proved equal to its RTL.
+``sxb_voq`` and ``sxb_egr`` hold two macros each (``fakeram7_256x256`` and
+``fakeram7_256x32`` for the cell data of the input buffer, two
+``fakeram7_256x256`` for the reassembly buffer). The closest path of
+``sxb_voq`` at WC runs into the register of the row flush adjustment
+(``u_mc.adj_q``, +3 ps), and its registered outputs have +8 ps against
+their budget of 400 ps. Timed with one latency over both corners, the same
+layout read -84 ps of setup at WC on those outputs and -2 ps of hold at BC
+(Constraints).
 
-The row of ``sxb_voq`` comes from its own step alone
-(``make pnr-r8.sxb_voq``, same limits) on RTL commit ``cc40935``, which
-holds the lane 1 candidate's first cell in a register. On commit
-``37b3071`` the block missed setup at WC by 2.2 ps (4.1 ps in total) on
-three admission outputs (``voq_adm_len[15]``, ``voq_adm_group[13]`` and
-``voq_adm_group[8]``). That path started at the candidate's class
-(``u_mc.cand1_class_q``), selected the head of that class, read the
-multicast record at it and ran through the record's SECDED decoder and 21
-cells to the port. The router's resizer could not close it (-24 ps after
-global routing), so we took the class select out of the path in the RTL.
-``u_mc.cand1_first_q`` is loaded with the head of the class when the
-candidate is chosen, and the head of that class cannot move until lane 1
-admits the packet. The admission outputs keep their timing cycle for cycle,
-and the input buffer's checker asserts that the register equals the head
-of the candidate's class whenever the candidate is valid.
+The array at RADIX 8 had 145,740 cells after synthesis. Its flow got
+through detailed routing with no DRC violation and stopped in the fill
+step when the machine's disk filled. Its last timing from the flow was
+-88 ps of setup after global routing (TNS -32,918 ps), with one latency
+over both corners, on paths from the column ranks into the snapshot
+(``tile_hc_pos_q``), into the grant keys and from the accept registers to
+``xpt_row_acc_cnt``. A second start of its flow redid the floorplan, so we
+stopped it, and the array has no routed figures, timing report or
+equivalence check on this RTL.
 
-The admission outputs now have +70 ps at WC, and the worst path left
-starts at lane 0's head (``u_mc.q_head_q[0]``), whose record read had no
-class select to lose. The worst setup path of the block is now a data
-write into the cell memory from the port (``ing_wr_data`` into the
-``fakeram7_256x32`` macro, +53 ps). The earlier best figure for the
-admission outputs was +18 ps, on commit ``25c5ff0``.
+Array at RADIX 16
+~~~~~~~~~~~~~~~~~
 
-The ports still read somewhat worse than they are. The virtual clock has
-one source latency for both corners (146 ps early and 260 ps late in the
-final constraints), while the launching registers sit about 230 ps down
-the clock tree at WC. A mode per corner would give each corner its own
-latency, which we have not tried.
+The specification asks for the array with its arbiters alone at RADIX 16.
+We ran that layout once, with the steps of ``make pnr-xpt16.sxb_xpt`` and
+``PNR_PARAMS_xpt16=RADIX=16`` on 3 threads, on RTL commit ``bac2bff``
+(before the grant keys in the tile and the registered unit boundaries) and
+with the earlier constraints, which gave every port a third of the period
+outside. It routed, and missed setup at WC:
 
-The units that did not change since the previous layout (``sxb_ing``,
-``sxb_xbar``, ``sxb_seq`` and ``sxb_csr``) came out with the same cells and
-slacks as on commit ``25c5ff0``.
+============== ======= ===== ================= ========== =========== ========== ====== ======= =======
+Block          Cells   Util  Setup WC          Hold WC    Setup BC    Hold BC    DRC    Minutes Peak GB
+============== ======= ===== ================= ========== =========== ========== ====== ======= =======
+array, RADIX16 540,802 0.54  -226 / -93,647    +14 / 0    +38 / 0     +5 / 0     0      104     7.3
+============== ======= ===== ================= ========== =========== ========== ====== ======= =======
 
-Array at RADIX 8
-~~~~~~~~~~~~~~~~
+Synthesis gave 475,486 cells (54,363 registers) in 10 minutes. The flow
+took 94 minutes and up to 7.3 GB: 17 minutes of global placement, 38 of
+clock tree synthesis with its repair, 9 of global routing and 12 of
+detailed routing. All 551,745 signal nets have wires, and the router
+reports no DRC violation. The worst setup paths run from
+``seq_flush_port`` through the select of the flushed column across a row
+to ``xpt_row_flush_adj`` (-226 ps), and the worst path into a register
+from the column rooms (``seq_col_room0``) into a tile's snapshot
+(``tile_uc_len_q``, -95 ps). Both start at an input port with 574 ps of
+input delay, against 400 ps in the constraints of this release, and the
+first ends at an output that now has 289 ps outside instead of 574 ps.
+The virtual clock's source latency spanned 240 to 436 ps over the two
+corners. We stopped the equivalence check of this run, so that the
+release runs could start.
 
-After the target, we laid the array of the RADIX 8 build out once with the
-same step (``make pnr-xpt16.sxb_xpt PNR_PARAMS_xpt16=RADIX=8``), on the same
-RTL and under the same limits. Its synthesis gave 124,628 cells (the
-119,500 above were counted on earlier RTL). It routed with every signal
-net wired, no DRC violation and no antenna violation:
-
-============== ======= ===== =========== ========== =========== ========== ====== =========== =======
-Block          Cells   Util  Setup WC    Hold WC    Setup BC    Hold BC    DRC    Equivalence Minutes
-============== ======= ===== =========== ========== =========== ========== ====== =========== =======
-array, RADIX 8 136,091 0.53  +34 / 0     +39 / 0    +224 / 0    +19 / 0    0      equal       12.9
-============== ======= ===== =========== ========== =========== ========== ====== =========== =======
-
-The closest paths are the row flush adjustments at the port
-(``xpt_row_flush_adj``, +34 ps against the port budget), and the worst
-path between registers ends at a tile's snapshot (``tile_hc_pos_q``,
-+62 ps). The grant step's column prefix tree is 8 tiles long here, against
-4 in the RADIX 4 array, and still meets. The routed netlist was proved
-equal to its RTL in 119 s, and no step went above 2.1 GB.
-
-``make pnr`` still lays the array out at RADIX 4. The RADIX 8 array is
-closer to the specification's RADIX 16 and would be the better choice, but
-it ran once, by hand, after the target, and it takes about three times as
-long. A change of the target's configuration should come with a full run
-of the target, and we have not made one with it.
+The run does not fit beside the release runs of the target, which must
+finish within about 80 minutes on a shared machine, so ``make pnr`` lays
+out the array at RADIX 8 (64 tiles), whose column prefix tree is half as
+long. The RADIX 16 array has not been laid out on the released RTL or with
+the new port budgets.
 
 What was run and what was not
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The layout ran on RTL commit ``37b3071`` (``sxb_voq`` alone on commit
-``cc40935``, see Results), which holds the changes to
-``sxb_voq``, ``sxb_egr`` and ``sxb_xpt`` since the previous layout on
-commit ``25c5ff0`` (the reserved length carried with the row accept
-report, a header word broken in a cell and the drain after an
-uncorrectable word). ``make synth`` ran on the same RTL (Results above).
+The netlist test passed on the flat synthesized build of commit
+``020626f`` (``make pnr-netlist``, 842,393 cells, 2.3 minutes of synthesis
+and 0.4 of simulation, 2.9 GB). The control outputs were unknown before the
+reset and known in every cycle after it, and all 96 packets came out
+intact in 1,152 cycles.
 
-The netlist test passed on the flat synthesized build (789,857 cells,
-5.5 minutes of synthesis, 0.5 minutes of simulation): the control outputs
-were unknown before the reset and known in every cycle after it, and all
-96 packets came out intact in 1,144 cycles.
+The whole target ``make pnr`` was not run as one command, and
+``syn/pnr/summary.py`` was run on the blocks listed under Results and the
+netlist test. It fails, as the target would, on the array, which has no
+figures. These
+were not run or not checked:
 
-Every step of ``make pnr`` ran once on this RTL, as described under
-Results. On commit ``cc40935`` only the step of ``sxb_voq`` ran. The
-netlist test, the other blocks and the summary of the target were not run
-again, and the unchanged blocks should give the figures above. The figures quoted under Constraints come from two runs of the
-first blocks on earlier RTL, one with 50 ps of hold uncertainty and both
-with the port delays on ``clk``, which were then stopped. The equivalence
-checks compare each routed netlist with its RTL in mode ``replace`` with
-registers free (Tools, Layout), so they prove that every power-up of the
-netlist acts as one of the RTL, and the macros are compared at their pins.
-
-These were not run or not checked:
-
+* The array at RADIX 8 on this RTL past detailed routing (Results), and
+  the array at RADIX 16 on this RTL (Array at RADIX 16).
+* The equivalence check of the RADIX 16 array, which we stopped.
+* ``make synth`` as one target. Its runs ran one by one (Results), and the
+  default build has no figures.
 * A DRC of the final GDS outside the router, and LVS. The flow writes
   ``6_final.gds``, in which the fakeram macros are empty cells.
 * The IR-drop analysis that the flow runs in its final report is not read.
 * The routed netlists run in no simulation. The netlist test runs on the
   flat synthesized netlist of the whole build, with zero-delay cell models
   (no SDF).
-* The array at RADIX 16, see Sizes. The array of the RADIX 8 build was
-  laid out once outside the target (Array at RADIX 8).
+
+The equivalence checks compare each routed netlist with its RTL in mode
+``replace`` with registers free (Tools, Layout), so they prove that every
+power-up of the netlist acts as one of the RTL, and the macros are compared
+at their pins.
