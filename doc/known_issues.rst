@@ -42,65 +42,34 @@ boundary.
 Targets missed
 --------------
 
-* Clock at RADIX 64. ``make synth`` completes, and the default build misses
-  575 MHz at the slow corner (Sullana-XBAR synthesis, Results). The grant and
-  accept steps were restructured once (key vectors and a prefix OR instead
-  of a key maximum, the keys held in flops beside the snapshot), the second
-  attempt at the clock after the first tile design. Best figures per path
-  group, all from ``make synth``: the accept step meets with 414 ps to
-  spare in the array run on commit ``8a1b1d1`` and with 378 ps on the RTL
-  as it stands (it missed by 192 ps in the first design). The grant step
-  missed by 549 ps in the array run on commit ``37b3071``, through the
-  column prefix tree from the row's matched state (``xpt_row_en_q``), and by
-  904 ps in the default build. It now starts from key registers in the tile
-  (architecture description, Arbiters). With every prefix node kept as a
-  module, the array at RADIX 64 meets the grant step with 588 ps to spare
-  and the accept step with 418 ps (``make synth-sxb_xpt
-  SYNTH_KEEP_sxb_xpt='sxb_tile sxb_bk_node'``). The Makefile's keep lists
-  do not name ``sxb_bk_node`` yet, and without it synthesis shares the
-  prefix into a ripple chain and the grant step misses by 274 ps. The
-  default build has not been synthesized with this change. The grant keys
-  and the snapshot miss by 344 and 306 ps in that array run, on paths that
-  start at the column rooms (580 ps input delay) and run through the class
-  choice, and the worst path between registers (-209 ps) runs from the
-  tile's granted class through the same choice into the keys. The worst path of the default build is the
-  sequencer's admission read (``u_adm.read_class_q``, -946 ps), fed by the
-  unbuffered ``phase_q`` broadcast, and the credit update misses by 715 ps.
-  The column rooms reach the tile snapshot up to 361 ps late, and
-  ``sxb_seq`` misses by 17 ps between its own registers. The figures of the
-  input side from that run (-831 ps from the ingress into the buffer, 403 ps
-  on the buffer's write data, 136 and 56 ps inside ``sxb_voq`` and
-  ``sxb_csr``) predate the registered boundaries of the input side, and the
-  default build has not been synthesized since.
-* The units of the input side alone, after the registered boundaries
-  (``make synth-sxb_ing``, ``synth-sxb_voq``, ``synth-sxb_csr``, a third of
-  the period outside every port): ``sxb_ing`` meets with 17 ps to spare.
-  ``sxb_csr`` meets between its own registers with 5 ps, and the
-  sequencer's table read request (``seq_grp_rd``) misses the port budget
-  into the group table block by 168 ps. ``sxb_voq`` meets between its own registers with
-  27 ps and its write data reaches the memory from a register, but paths
-  from its input ports miss the port budget: from ``ing_abort`` and
-  ``ing_alloc`` into the class counts by 216 and 200 ps, from the
-  sequencer's admission and dequeue ports (``seq_adm_lane``,
-  ``seq_deq_out``) into the multicast lanes and the ECC logs by up to
-  187 ps. ``ing_abort`` and ``ing_alloc`` now leave flops in the ingress, so
-  in the default build these paths start a full period before their end,
-  which the unit run does not assume. Synthesis shares the two class-count
-  adders behind the late abort select, so the select sits ahead of the
-  adders.
-* ``make synth-sxb_seq`` misses by 39 ps between the sequencer's own
-  registers, from the hold length through the hold reservation test and the
-  room sum into ``room0_q``. It missed by 84 ps before the flop parts of the
-  room sums were kept in carry-save form (105 ps in an earlier run). Two
-  further forms missed by more and were not kept: the reservation test as
-  three signed sums (66 ps), and separate sums for the reservation case
-  (61 ps with the signed sums, 90 ps without). The paths from the
-  port budget of ``xpt_col_acc_*`` into the rooms miss by 217 ps (222 ps
-  before). These ports leave flops in the array, so in the default build
-  they start at the beginning of the cycle, which the unit run does not
-  assume. The admission read misses by 87 ps against the budget of
-  ``voq_adm_req``. ``sxb_seq`` grew from 143,000 to 161,000 cells. The
-  default build was not synthesized again.
+* Clock at RADIX 64. The default build misses 575 MHz at the slow corner,
+  and on the release RTL (commit ``020626f``) it has no figure at all:
+  ``make synth-sxb_top`` synthesized it in 18.6 minutes, and the disk of
+  the machine filled while it wrote its reports (Sullana-XBAR synthesis,
+  Results). The paths between units and the grant and accept steps in
+  place are therefore not measured on this RTL. Best figures per path group
+  from the unit runs of ``make synth`` on this RTL, each against a third of
+  the period outside its ports:
+
+  - Grant step: meets with 588 ps to spare in the array at RADIX 64
+    (``sxb_xpt``), from key registers in the tile. It missed by 549 ps on
+    commit ``37b3071`` and by 904 ps in the default build there.
+  - Accept step: meets with 418 ps to spare in the array.
+  - Grant keys: miss by 209 ps between registers, from a tile's unicast
+    count (``tile_uc_one_q``) into ``garb_therm_q``, and by 344 ps from the
+    column rooms (``seq_col_room*``) at the port budget. The snapshot
+    misses by 306 ps from the same ports.
+  - Sequencer: misses by 39 ps between its own registers, from the hold
+    length into the room sum (``room0_q``), and by 217 ps from
+    ``xpt_col_hold_set`` at the port budget. The admission read misses by
+    87 ps against the budget of ``voq_adm_req``.
+  - Units between their own registers: ``sxb_ing`` +17 ps, ``sxb_voq``
+    +27 ps, ``sxb_egr`` +163 ps, ``sxb_xbar`` +951 ps, the tile +28 ps.
+    ``sxb_csr`` misses by 7 ps.
+  - Boundaries between units: not measured on this RTL (no figures from
+    ``sxb_top``). At the port budgets the worst misses are ``sxb_voq`` from
+    ``ing_abort`` (-216 ps) and ``sxb_egr`` from ``xb_eg_hdr`` (-188 ps),
+    both of which leave registers in their driving units on this RTL.
 * Verilator does not lint the default build or the tile array at RADIX 64
   in CI. Run alone under a limit of 10 GB, its lint of the array at RADIX
   64 reached the limit after 2.8 minutes and was stopped. The lint of the
@@ -327,48 +296,31 @@ Weaknesses
   and a second one in the next round.
 * Software must wait for ``FLUSH_DONE`` before it enables a disabled port
   again. Nothing in the block enforces it.
-* ``make synth`` and ``make pnr`` ran on the RTL of commit ``37b3071``,
-  before the egress checks on arriving cells, the first-cell flag of
-  ``sxb_voq`` in one register and the wait of ``FLUSH_DONE`` for the
-  output's purge. ``sxb_voq`` alone was laid out again after its
-  admission path was shortened (``make pnr-r8.sxb_voq``, commit
-  ``cc40935``), and met at both corners. ``sxb_egr`` and ``sxb_seq`` were
-  not laid out again, and the netlist test and the equivalence of the
-  other blocks were not repeated on the new RTL. Only ``sxb_egr`` was
-  synthesized again alone (``make
-  synth-sxb_egr``, one run each on the RTL before and after its checks on
-  arriving cells). Its worst register-to-register slack fell from +137 to
-  +32 ps, on the context read into the last-cell flags, and its worst slack
-  from the crossbar inputs, with a third of the period left outside every
-  port, from -83 to -137 ps, through the open flags into the free-list
-  head. The layout estimate went from +0 to +3 ps.
-  After the purge was split into ``sxb_egr_purge`` and the passes were made
-  to wait for the purges, ``make synth-sxb_egr`` and ``make synth-sxb_seq``
-  ran once each on that RTL and once on commit ``f76b8d1`` before it, on the
-  loaded shared machine. ``sxb_egr`` went from -233 to -188 ps worst slack
-  (now from the crossbar header into the free-list head) and from +115 to
-  +163 ps register to register. ``sxb_seq`` went from -188 to -215 ps worst
-  slack, on the credit update from the accept reports, which the change
-  does not touch, and from +6 to +5 ps register to register. No path of
-  ``sxb_seq_flush`` is among its failing paths. Neither unit was laid out
-  again.
-* ``make pnr`` gives the port delays of a block on one virtual clock,
-  whose source latency spans both corners, so the setup check of an output
-  can take an earlier latency at WC than the tree gives there. The worst
-  path of ``sxb_voq`` is launched 228 ps down the tree and captured at the
-  port at 118 ps (Sullana-XBAR synthesis, Results under Place and route).
-  A mode per corner would give each corner its own latency, and has not
-  been tried.
-* ``make pnr`` lays out the RADIX 8 build unit by unit, each unit against
-  port budgets of a third of the period, so a path from one unit into
-  another is never timed in full after layout. The synthesis of the
-  default build shows such paths failing (Sullana-XBAR synthesis, Failing
-  paths).
-* ``make pnr`` lays the tile array out at RADIX 4, where the grant step's
-  column prefix tree is 4 tiles long against 16 in the array at RADIX 16
-  (475,217 cells), which was never laid out. The array of the RADIX 8
-  build (124,628 cells) was laid out once outside the target and met at
-  both corners (Sullana-XBAR synthesis, Array at RADIX 8).
+* ``make pnr`` ran block by block on the release RTL (commit ``020626f``)
+  and not as one target (Sullana-XBAR synthesis, Place and route, What was
+  run and what was not). The machine's disk filled during the runs, which
+  stopped the array at RADIX 8 in its fill step after detailed routing and
+  the synthesis of the default build while it wrote its reports.
+  All six units of the RADIX 8 build routed with no DRC violation,
+  met setup and hold at WC and BC and were proved equal to their RTL, and
+  the netlist test passed.
+* The array at RADIX 16, the size that the specification asks, does not
+  fit beside the release runs: its one layout (commit ``bac2bff``, earlier
+  port budgets) took 104 minutes and 7.3 GB, routed with no DRC violation,
+  and missed setup at WC by 226 ps (TNS -93,647 ps) from ``seq_flush_port``
+  to ``xpt_row_flush_adj`` and by 95 ps from the column rooms into the
+  snapshot (Sullana-XBAR synthesis, Array at RADIX 16). ``make pnr`` lays
+  out the array at RADIX 8 instead, whose column prefix tree is 8 tiles
+  long against 16.
+* The flow's own timing repairs still see the virtual clock with one
+  latency over both corners (240 to 436 ps in the RADIX 16 array), so they
+  work against port checks that read worse than they are. The final report
+  times each corner in a run of its own.
+* ``make pnr`` lays out the RADIX 8 build unit by unit, so a path from one
+  unit into another is timed as two halves, each against the arrival time
+  that the constraints give the signal (Sullana-XBAR synthesis, Port
+  budgets), and never in full after layout. The arrivals are read from the
+  RTL's structure, not measured in a layout of two neighbours together.
 * The top-level RTL testbench reaches into the design by hierarchical
   names and does not build on a netlist. The synthesized RADIX 8 netlist
   runs a testbench of its own (unicast traffic and the start from unknown

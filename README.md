@@ -74,7 +74,7 @@ make coverage  # line, branch, toggle and cover-point coverage of fixed test set
 make formal    # every SymbiYosys proof in dv/formal/, one job per proof
 make mutants   # the 30 one-line faults of dv/mutants/table.tsv, each against its test
 make synth     # synthesis of the units, the tile array at RADIX 64 and the default build (not in CI)
-make pnr       # place and route of the RADIX 8 build unit by unit and the array at RADIX 4 (not in CI)
+make pnr       # place and route of the RADIX 8 build unit by unit and the array at RADIX 8 (not in CI)
 make lint-full # lint plus Verilator on the default build and the array at RADIX 64 (not in CI)
 ```
 
@@ -107,12 +107,13 @@ specification's.
 | Maximal matchings after 4 iterations, same traffic, measured cell times only | at least 97% | 99.99% (1 to 3 iterations: 0.64%, 53.77%, 97.14%) | `top_throughput_r16` |
 | Fairness window, one output saturated by every input | one cell per input in every window of RADIX | no bad window at RADIX 4, 8, 16 and 64 | `top_fairness_r*` |
 | Matching equal to the reference matcher | every cell time | no mismatch in any passing test, RADIX 4 to 128 | `sched_*`, `top_*` |
-| Clock, default build, slow corner | 575 MHz (1739 ps) | missed: grant step -549 ps in the tile array, -904 ps in the default build, worst path -946 ps (sequencer admission read); accept step +378 ps | `make synth` |
+| Clock at RADIX 64, slow corner, per path group | 575 MHz (1739 ps) | missed. Grant step +588 ps and accept step +418 ps in the tile array. Grant keys -209 ps between registers and -344 ps from the column rooms at the port budget, snapshot -306 ps at the port budget. Sequencer -39 ps between registers. Units between their own registers: sxb_ing +17, sxb_voq +27, sxb_egr +163, sxb_xbar +951, sxb_csr -7 ps. The boundaries between units and the default build are not measured, because the reports of its run were lost to a full disk | `make synth-NAME` on commit 020626f |
 | Mutants killed | 30 drawn, at most two waived | 26 killed, 3 proved equivalent, 1 waived | `make mutants` |
 | Scheduler proofs at RADIX 4 | permutation, pointer rule and progress bound proved, depth stated | All seven pass. Permutation and both pointer proofs unbounded by k-induction (k = 8 and 4), with port disable and flushes. Model check bounded at 12 cycles with 16-cell packets, progress at 10 cycles with two classes and multicast. Two cover runs show holds, the class 0 reserve and multicast residues within those depths | `make formal` |
 | Input buffer proofs at RADIX 4, ING_CELLS 16 | free-list conservation proved, depth stated | bounded at 15 to 18 cycles, none unbounded. Conservation with multicast dequeue (15 cycles), unicast conservation (18 cycles, fails on a planted free-list fault) multicast queue order, ownership, order within a VOQ, the read invariants and the cover run all pass on the current harness | `make formal` |
 | Line and branch coverage of the RTL, toggles of the top, the Brent-Kung prefix and the SECDED coders | 90% each | 100.0% of lines (2,327), 99.9% of branches (945 of 946), toggles 91.2% in `sxb_top` and 100% in the other three, all 17 cover points hit, 4 exclusions with reasons | `make coverage` |
-| Layout, RADIX 8 build unit by unit and the array at RADIX 4, WC and BC | routed, no DRC, no negative setup or hold slack | met by every block: worst setup +37 ps at WC (`sxb_ing`), worst hold +16 ps, no DRC, every routed netlist equal to its RTL, netlist test passed. Run on commit 37b3071, except `sxb_voq` (+53 ps), laid out again alone after its admission path was shortened; `sxb_egr` and `sxb_seq` changed since and were not laid out again | `make pnr` |
+| Layout, RADIX 8 build unit by unit and the array at RADIX 8, WC and BC | routed, no DRC, no negative setup or hold slack | met by the six units of the RADIX 8 build: every net routed, no DRC, worst setup +3 ps at WC (`sxb_voq`), worst hold +4 ps (`sxb_xbar` at BC), every routed netlist equal to its RTL, netlist test passed. The array at RADIX 8 routed with no DRC violation but stopped in its fill step when the disk filled, so it has no timing report or equivalence check | `make pnr-CONFIG.UNIT` on commit 020626f |
+| Layout, array at RADIX 16, WC and BC | routed, no DRC, no negative setup or hold slack | missed. Routed with no DRC violation, setup -226 ps at WC (`xpt_row_flush_adj`), hold met. One run on commit bac2bff with the earlier port budgets, 104 minutes | `make pnr-xpt16.sxb_xpt PNR_PARAMS_xpt16=RADIX=16` |
 
 doc/synthesis.rst gives the synthesis and layout figures of every unit,
 the failing paths of the default build, and the RTL they were measured on.
