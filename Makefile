@@ -335,16 +335,28 @@ SYNTH_OWNERS_sxb_top := sxb_tile=*u_tile/* sxb_xpt=u_xpt.* sxb_seq=u_seq.* sxb_c
   sxb_ing=*u_ing/* sxb_voq=*u_voq/* sxb_egr=*u_egr/* sxb_xbar=u_xbar/* sxb_top=*
 SYNTH_OWNERS_sxb_xpt := sxb_tile=*u_tile/* sxb_xpt=*
 
+# The array run needs no model and takes about as long as all the others
+# together, so it runs beside them, with threads of its own. Its output goes
+# to a log of its own.
+SYNTH_BESIDE := sxb_xpt
+SYNTH_BESIDE_THREADS ?= $(SYNTH_THREADS)
+
 synth:
 	@rm -rf $(SYNTH_DIR)
 	@mkdir -p $(SYNTH_DIR)
-	@status=0; \
-	for run in $(SYNTH_RUNS); do \
+	@status=0; pids=; \
+	for run in $(SYNTH_BESIDE); do \
+	  $(MAKE) --no-print-directory synth-$$run SYNTH_THREADS=$(SYNTH_BESIDE_THREADS) \
+	    > $(SYNTH_DIR)/beside_$$run.log 2>&1 & pids="$$pids $$!"; \
+	done; \
+	for run in $(filter-out $(SYNTH_BESIDE),$(SYNTH_RUNS)); do \
 	  $(MAKE) --no-print-directory synth-$$run || status=1; \
 	  if echo " $(SYNTH_BLOCKS) " | grep -q " $$run "; then \
 	    $(MAKE) --no-print-directory synth-model-$$run || status=1; \
 	  fi; \
 	done; \
+	for pid in $$pids; do wait $$pid || status=1; done; \
+	for run in $(SYNTH_BESIDE); do cat $(SYNTH_DIR)/beside_$$run.log; done; \
 	echo; for run in $(SYNTH_RUNS); do \
 	  cat $(SYNTH_DIR)/$$run.summary.txt 2>/dev/null || echo "$$run: failed"; \
 	done; \
@@ -394,7 +406,7 @@ PNR_CONFIGS := r8 xpt16
 PNR_PARAMS_r8 := RADIX=8 ING_CELLS=64 EGR_CELLS=128 MAX_PKT_BYTES=8192
 PNR_FILES_r8 := $(RTL_F)
 PNR_UNITS_r8 := sxb_ing sxb_voq sxb_egr sxb_xbar sxb_seq sxb_csr
-PNR_PARAMS_xpt16 := RADIX=4
+PNR_PARAMS_xpt16 := RADIX=8
 PNR_FILES_xpt16 := $(SCHED_F)
 PNR_UNITS_xpt16 := sxb_xpt
 PNR_BLOCKS := $(foreach c,$(PNR_CONFIGS),$(addprefix $(c).,$(PNR_UNITS_$(c))))
