@@ -351,4 +351,7 @@ Weaknesses
   coverage`` counts toggles instead for ``sxb_top.v``, ``sxb_bk_prefix.v``
   and the SECDED coders only, on the RADIX 8 build and the coder widths of
   tb_ram_secded. The continuous assignments of the other files are in no
-  figure.
+  figure. Two modules of this release hold nothing else (``sxb_bk_node``,
+  one node of the prefix trees, and ``sxb_seq_sum``, the sequencer's
+  carry-save adder), so the coverage report lists them as misses with no
+  points, and they are not among the toggle units.
