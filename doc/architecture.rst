@@ -798,7 +798,13 @@ consumed from the row accept report of a unicast first cell, in the cycle
 after the accept. With ITERATIONS 1 the accept is in phase 1, the release
 is applied in phase 3 and the refill event is seen by the next snapshot. A
 commit and a slot release share one update port, commits first, so a
-release waits at most one cycle.
+release waits at most one cycle. When the release is for the queue being
+committed to and that queue has no undelivered packet, both are applied in
+the same cycle and the event carries enq and len with the committed length.
+This matters because the ingress commit reaches the buffer through a
+register, and with single-cell packets at ``CELL_BEATS`` 4 it lands in the
+cycle of the release. Without the merge the refill would move into the
+snapshot cycle and be seen a cell time late.
 
 Dequeue
 ~~~~~~~

@@ -144,6 +144,11 @@ module sxb_voq_queue #(
     end
   end
 
+  // A release of the committed queue with nothing undelivered is folded into
+  // the commit, whose length refills the freed slot at once. Otherwise the
+  // registered commit would hold the release back into the snapshot cycle.
+  wire op_merge = commit_q && release_q && (release_voq_q == commit_voq_q) &&
+      !pend_valid_q[commit_voq_q];
   wire op_release = release_q && !commit_q;
   wire [VOQ_W-1:0] op_voq = commit_q ? commit_voq_q : release_voq_q;
 
@@ -156,7 +161,7 @@ module sxb_voq_queue #(
     end else if (release_valid) begin
       release_q <= 1'b1;
       release_voq_q <= release_voq;
-    end else if (op_release) begin
+    end else if (op_release || op_merge) begin
       release_q <= 1'b0;
     end
   end
@@ -377,6 +382,8 @@ module sxb_voq_queue #(
       op_evt_enq   = 1'b1;
       if (op_pend) begin
         op_next_we = 1'b1;
+      end else if (op_merge) begin
+        op_evt_len = 1'b1;
       end else if (op_slots != SLOTS_FULL) begin
         op_evt_len   = 1'b1;
         op_slots_new = op_slots + 1'b1;
