@@ -8,19 +8,7 @@ dv/tests/known_fail.txt, run in CI and are reported as known failures.
 Failing tests
 -------------
 
-* ``top_b2b_flow_cb4_it1`` sends 200 single-cell packets from one input to
-  one output at CELL_BEATS 4 and ITERATIONS 1. After the warm-up 58 cells
-  came 8 cycles after the one before instead of 4. The matcher makes the
-  same matching from the row events, so those events come too late for the
-  next snapshot. The architecture description (Row events) has the length
-  refill seen by the next snapshot at ITERATIONS 1, even when a commit
-  delays the release by a cycle. The test passed before the merge of the
-  registered input-side boundaries and the flush pass change, and the
-  other ``top_b2b_flow_*`` shapes still pass. It is a regression of the
-  ingress boundary: a commit now reaches the input buffer a cycle later,
-  and at ``CELL_BEATS`` 4 the refill then lands in the snapshot cycle. The
-  fix (a length event that does not wait for the registered commit, or a
-  rule that states the lag) was not made in this release.
+No test fails at present.
 
 Targets missed
 --------------
