@@ -144,6 +144,9 @@ module sxb_voq_queue #(
     end
   end
 
+  // Undelivered packets per queue, kept with the length slots below
+  reg [NUM_VOQ-1:0] pend_valid_q;
+
   // A release of the committed queue with nothing undelivered is folded into
   // the commit, whose length refills the freed slot at once. Otherwise the
   // registered commit would hold the release back into the snapshot cycle.
@@ -302,7 +305,6 @@ module sxb_voq_queue #(
   // ------------------------------------------------------------------
 
   reg [2*NUM_VOQ-1:0] slots_q;
-  reg [NUM_VOQ-1:0] pend_valid_q;
   reg [ING_CELL_W-1:0] pend_first_mem[0:NUM_VOQ-1];
   reg [ING_CELL_W-1:0] last_first_mem[0:NUM_VOQ-1];
 
