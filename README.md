@@ -34,9 +34,7 @@ What works and is tested at the top level:
   strict priority for class 0 and weighted round-robin among the others,
   credit holds for long packets, and a class-0 reserve at every output. A
   flow of single-cell packets gets a cell every cell time at every legal
-  ITERATIONS and CELL_BEATS except CELL_BEATS 4 with ITERATIONS 1, where
-  the registered ingress boundary makes every other length refill miss its
-  snapshot (doc/known_issues.rst).
+  ITERATIONS and CELL_BEATS.
 - Ingress drops by reason (runt, giant, malformed TKEEP, destination, class,
   class threshold, no buffer, disabled input), never stalling the line, and
   exact at the threshold and buffer limits.
@@ -61,8 +59,7 @@ What works and is tested at the top level:
   software header is `sw/sxb_regs.h`.
 
 doc/known_issues.rst lists the missed clock at RADIX 64 and every other
-open point. One test of the suites fails and is listed there
-(`top_b2b_flow_cb4_it1`).
+open point. No test of the suites fails at present.
 
 ## Documents
 
