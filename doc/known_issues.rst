@@ -41,6 +41,12 @@ Targets missed
     ``sxb_top``). At the port budgets the worst misses are ``sxb_voq`` from
     ``ing_abort`` (-216 ps) and ``sxb_egr`` from ``xb_eg_hdr`` (-188 ps),
     both of which leave registers in their driving units on this RTL.
+* The synthesis and layout figures of ``sxb_voq`` come from the RTL before
+  the last change of its queue block (a release of the committed queue
+  folded into the commit, which restored a cell every cell time for a
+  single-cell flow at ``CELL_BEATS`` 4 and ``ITERATIONS`` 1). It adds a
+  compare of two registered queue numbers before the release and event
+  selects, and was not timed.
 * Verilator does not lint the default build or the tile array at RADIX 64
   in CI. Run alone under a limit of 10 GB, its lint of the array at RADIX
   64 reached the limit after 2.8 minutes and was stopped. The lint of the

@@ -120,6 +120,11 @@ average of about 30. The RTL is that of commit ``020626f``. The runs of
 ``sxb_xpt`` started on commit ``f5e3914``, which differs from ``020626f``
 only in the sequencer's column slice, its sum and one line of ``sxb_top``,
 none of which they read. ``sxb_seq`` and ``sxb_csr`` ran on ``020626f``.
+One change of the input buffer came after these runs and after the layout
+below: a release of the committed queue is folded into the commit
+(``sxb_voq_queue.v``, a compare of two registered queue numbers and one
+flag into the release and event selects). ``sxb_voq`` was not synthesized
+or laid out again with it.
 
 ======== ========== ========= ===== ======== ======= ====
 Run      Cells      Registers Worst Layout   Minutes Peak
