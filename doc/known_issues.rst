@@ -56,9 +56,15 @@ Targets missed
   runs, which have not completed here. Verilator does not lint ``sxb_xpt``
   at RADIX 128 (slang does), and the array's RADIX 128 test runs on the
   simulator only.
-* The scheduler's permutation proof and both pointer proofs are unbounded,
-  by k-induction, and run with port disable, flushes and reinitialization
-  (verification plan, Formal). The proof that every accept is of a queued
+* The unicast pointer proof is unbounded, by k-induction at ``k = 8``, and
+  runs with port disable, flushes and reinitialization (verification plan,
+  Formal). On the registered grant keys the induction steps of the
+  permutation proof and of the multicast pointer proof fail at ``k = 8``, on
+  the helper invariant of the class ranks, which is not inductive alone.
+  Both now run as bounded model checks of 8 cycles (their base cases), so
+  the permutation property and the multicast pointer rule are proved only
+  to that depth, and no bounded proof of the scheduler reaches a flush
+  strobe. The proof that every accept is of a queued
   cell, with the check of the tiles against the buffer model, is bounded at
   12 cycles with one class, and the progress proof at 10 cycles with two
   classes, multicast requests, fixed enables and no reinitialization. They
@@ -81,18 +87,13 @@ Targets missed
   are checked in simulation by ``sxb_xpt_garb_chk``, and the other three
   are not among the simulation checkers.
 * ``make formal`` runs fourteen proofs, seven of the scheduler (two of
-  them cover runs) and seven of the input buffer. In the last rehearsal of
-  CI, with the twelve proofs of that time, it passed in 621 s beside
-  coverage and lint on eight cores. At a load average of 30 to 40 its
-  bounded proofs ran past the former limit of 1,200 s and were cut, so the
-  limit (``FORMAL_TIMEOUT``) is now 3,600 s and a loaded machine cuts only a
-  proof that hangs. On the RTL of commit ``8c6203a`` the whole target was
-  not run to its end. Beside the work of others, at a load average of 30
-  to 50, sched_match, sched_match_cover, sched_pointer, voq_alloc and
-  voq_cover passed, and sched_permutation, sched_mc_pointer, voq_conserve and
-  voq_conserve_uc had not finished when the runs were stopped. sched_progress,
-  sched_progress_cover, voq_order, voq_mc_order and voq_invariants were not
-  run on this RTL (Verification plan, Formal).
+  them cover runs) and seven of the input buffer. In the rehearsal of CI on
+  commit ``3fb9033`` every proof but the two inductions above passed, the
+  longest in 1,990 s of wall time (``voq_conserve``) beside lint, coverage,
+  synthesis and layout runs. ``FORMAL_TIMEOUT`` is 3,600 s, so a proof on a
+  loaded machine can come near the limit. ``voq_conserve_uc`` did not
+  finish in that rehearsal before it was read. It passed at 18 cycles in
+  786 s on the final input buffer, run alone.
 
 Mutants
 -------
