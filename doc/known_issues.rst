@@ -13,14 +13,19 @@ No test fails at present.
 Targets missed
 --------------
 
-* Clock at RADIX 64. The default build misses 575 MHz at the slow corner,
-  and on the release RTL (commit ``020626f``) it has no figure at all:
-  ``make synth-sxb_top`` synthesized it in 18.6 minutes, and the disk of
-  the machine filled while it wrote its reports (Sullana-XBAR synthesis,
-  Results). The paths between units and the grant and accept steps in
-  place are therefore not measured on this RTL. Best figures per path group
-  from the unit runs of ``make synth`` on this RTL, each against a third of
-  the period outside its ports:
+* Clock at RADIX 64. The default build misses 575 MHz at the slow corner
+  by 462 ps on the release RTL (``make synth-sxb_top`` on commit
+  ``020626f``, 17.5 minutes, 6.8 GB, run again after the disk of the
+  machine filled during the first run). Its worst paths run from the
+  sequencer's admission broadcast (``u_adm.bcast_valid_q``) into the table
+  read registers (-462 ps, 23 levels) and from the tiles' accept registers
+  into the sequencer's rooms and credit (-309 ps). In place, the grant step
+  meets with 359 ps to spare and the accept step with 436 ps, the grant
+  keys miss by 193 ps and the snapshot by 183 ps. ``sxb_csr`` misses by up
+  to 174 ps on its error logs and the group table write, and the egress
+  enables by 130 ps. Best figures per path group from the unit runs of
+  ``make synth`` on this RTL, each against a third of the period outside
+  its ports:
 
   - Grant step: meets with 588 ps to spare in the array at RADIX 64
     (``sxb_xpt``), from key registers in the tile. It missed by 549 ps on
@@ -37,10 +42,14 @@ Targets missed
   - Units between their own registers: ``sxb_ing`` +17 ps, ``sxb_voq``
     +27 ps, ``sxb_egr`` +163 ps, ``sxb_xbar`` +951 ps, the tile +28 ps.
     ``sxb_csr`` misses by 7 ps.
-  - Boundaries between units: not measured on this RTL (no figures from
-    ``sxb_top``). At the port budgets the worst misses are ``sxb_voq`` from
-    ``ing_abort`` (-216 ps) and ``sxb_egr`` from ``xb_eg_hdr`` (-188 ps),
-    both of which leave registers in their driving units on this RTL.
+  - Boundaries between units: in the default build no path from the
+    ingress into the input buffer fails. The failing paths between units
+    are the accept registers of the tiles into the sequencer's sums, the
+    sequencer's admission broadcast into the input buffers (-89 ps), its
+    flush state into the array's walk (-20 ps) and the active port enables
+    of ``sxb_csr`` into the egress (-130 ps). Each starts at a single
+    register that drives every port, which a copy per group of ports would
+    shorten; that was not done in this release.
 * The synthesis and layout figures of ``sxb_voq`` come from the RTL before
   the last change of its queue block (a release of the committed queue
   folded into the commit, which restored a cell every cell time for a

@@ -126,6 +126,18 @@ below: a release of the committed queue is folded into the commit
 flag into the release and event selects). ``sxb_voq`` was not synthesized
 or laid out again with it.
 
+The default build (``sxb_top``) was synthesized again on ``020626f`` after
+the disk of the machine filled during its first run (``make
+synth-sxb_top``, 4 threads, 17.5 minutes, 6.8 GB): 11,121,976 cells,
+1,031,349 registers, worst slack -462 ps and a layout estimate of -46 ps.
+In place, the grant step meets with 359 ps to spare, the accept step with
+436 ps, the grant keys miss by 193 ps and the snapshot by 183 ps. Its
+failing paths by unit: the sequencer's admission broadcast into its table
+read (-462 ps) and the tiles' accept registers into the sequencer's room
+and credit sums (-309 ps), the error logs of ``sxb_csr`` (-174 ps), the
+active port enables into the egress (-130 ps) and the admission broadcast
+into the input buffers (-89 ps).
+
 ======== ========== ========= ===== ======== ======= ====
 Run      Cells      Registers Worst Layout   Minutes Peak
                               slack estimate         GB

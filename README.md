@@ -112,12 +112,12 @@ specification's.
 | Maximal matchings after 4 iterations, same traffic, measured cell times only | at least 97% | 99.99% (1 to 3 iterations: 0.64%, 53.77%, 97.14%) | `top_throughput_r16` |
 | Fairness window, one output saturated by every input | one cell per input in every window of RADIX | no bad window at RADIX 4, 8, 16 and 64 | `top_fairness_r*` |
 | Matching equal to the reference matcher | every cell time | no mismatch in any passing test, RADIX 4 to 128 | `sched_*`, `top_*` |
-| Clock at RADIX 64, slow corner, per path group | 575 MHz (1739 ps) | missed. Grant step +588 ps and accept step +418 ps in the tile array. Grant keys -209 ps between registers and -344 ps from the column rooms at the port budget, snapshot -306 ps at the port budget. Sequencer -39 ps between registers. Units between their own registers: sxb_ing +17, sxb_voq +27, sxb_egr +163, sxb_xbar +951, sxb_csr -7 ps. The boundaries between units and the default build are not measured, because the reports of its run were lost to a full disk | `make synth-NAME` on commit 020626f |
+| Clock at RADIX 64, slow corner, per path group | 575 MHz (1739 ps) | missed. Default build: worst -462 ps, from the sequencer's admission broadcast (`bcast_valid_q`) into its table read, then the room and credit sums from the tiles' accept registers (-309 ps). Grant step +359 ps and accept step +436 ps in place, grant keys -193 ps, snapshot -183 ps, sxb_csr logs -174 ps, sxb_egr enables -130 ps. Array alone: grant +588 ps, accept +418 ps. Units between their own registers: sxb_ing +17, sxb_voq +27, sxb_egr +163, sxb_xbar +951, sxb_seq -39, sxb_csr -7 ps | `make synth-NAME` on commit 020626f |
 | Mutants killed | 30 drawn, at most two waived | 26 killed, 3 proved equivalent, 1 waived | `make mutants` |
 | Scheduler proofs at RADIX 4 | permutation, pointer rule and progress bound proved, depth stated | All seven pass. The unicast pointer proof is unbounded by k-induction (k = 8). The permutation and multicast pointer proofs fail their induction step on the registered grant keys and run as bounded model checks of 8 cycles. Model check bounded at 12 cycles with 16-cell packets, progress at 10 cycles with two classes and multicast, and two cover runs show holds, the class 0 reserve and multicast residues within those depths | `make formal`, CI rehearsal of commit 3fb9033 (the two bounded forms run alone on the final commit) |
 | Input buffer proofs at RADIX 4, ING_CELLS 16 | free-list conservation proved, depth stated | All seven pass, bounded at 15 to 18 cycles, none unbounded: conservation with multicast dequeue (15 cycles), unicast conservation (18 cycles, fails at step 13 on a planted free-list fault), ownership, order within a VOQ, multicast order, the read invariants and a cover run | `make formal`, CI rehearsal of commit 3fb9033, and the final input buffer alone |
 | Line and branch coverage of the RTL, toggles of the top, the Brent-Kung prefix and the SECDED coders | 90% each | 100.0% of lines (2,632), 99.9% of branches (1,093 of 1,094), toggles 91.2% in `sxb_top` and 100% in the prefix and the SECDED coders, all 17 cover points hit, 4 exclusions with reasons. `sxb_bk_node` and `sxb_seq_sum` hold only continuous assignments and are in no figure | `make coverage` in the CI rehearsal of commit 3fb9033, report run again after two exclusions were moved to their lines |
-| Layout, RADIX 8 build unit by unit and the array at RADIX 8, WC and BC | routed, no DRC, no negative setup or hold slack | met by the six units of the RADIX 8 build: every net routed, no DRC, worst setup +3 ps at WC (`sxb_voq`), worst hold +4 ps (`sxb_xbar` at BC), every routed netlist equal to its RTL, netlist test passed. The array at RADIX 8 routed with no DRC violation but stopped in its fill step when the disk filled, so it has no timing report or equivalence check | `make pnr-CONFIG.UNIT` on commit 020626f |
+| Layout, RADIX 8 build unit by unit and the array at RADIX 8, WC and BC | routed, no DRC, no negative setup or hold slack | met by the six units of the RADIX 8 build and by the array at RADIX 8: every net routed, no DRC, worst setup +3 ps at WC (`sxb_voq`), worst hold +4 ps (`sxb_xbar` at BC), array setup +30 ps at WC and hold +28 ps at BC. Every routed unit of the RADIX 8 build was proved equal to its RTL and the netlist test passed. The array's equivalence check was still running at the time of writing | `make pnr-CONFIG.UNIT` on commit 020626f |
 | Layout, array at RADIX 16, WC and BC | routed, no DRC, no negative setup or hold slack | missed. Routed with no DRC violation, setup -226 ps at WC (`xpt_row_flush_adj`), hold met. One run on commit bac2bff with the earlier port budgets, 104 minutes | `make pnr-xpt16.sxb_xpt PNR_PARAMS_xpt16=RADIX=16` |
 
 doc/synthesis.rst gives the synthesis and layout figures of every unit,
