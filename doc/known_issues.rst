@@ -289,8 +289,11 @@ Weaknesses
 * ``make pnr`` ran block by block on the release RTL (commit ``020626f``)
   and not as one target (Sullana-XBAR synthesis, Place and route, What was
   run and what was not). The machine's disk filled during the runs, which
-  stopped the array at RADIX 8 in its fill step after detailed routing and
-  the synthesis of the default build while it wrote its reports.
+  stopped the array at RADIX 8 in its fill step and the synthesis of the
+  default build while it wrote its reports. Both were run again alone. The
+  array at RADIX 8 then routed with no DRC violation and met setup and hold
+  at WC and BC, and its equivalence check had not ended when this was
+  written.
   All six units of the RADIX 8 build routed with no DRC violation,
   met setup and hold at WC and BC and were proved equal to their RTL, and
   the netlist test passed.

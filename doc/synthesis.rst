@@ -492,14 +492,13 @@ their budget of 400 ps. Timed with one latency over both corners, the same
 layout read -84 ps of setup at WC on those outputs and -2 ps of hold at BC
 (Constraints).
 
-The array at RADIX 8 had 145,740 cells after synthesis. Its flow got
-through detailed routing with no DRC violation and stopped in the fill
-step when the machine's disk filled. Its last timing from the flow was
--88 ps of setup after global routing (TNS -32,918 ps), with one latency
-over both corners, on paths from the column ranks into the snapshot
-(``tile_hc_pos_q``), into the grant keys and from the accept registers to
-``xpt_row_acc_cnt``. A second start of its flow redid the floorplan, so we
-stopped it, and the array has no routed figures, timing report or
+The array at RADIX 8 had 145,740 cells after synthesis. Its first flow
+stopped in the fill step when the machine's disk filled. It was run again
+alone (``make pnr-xpt16.sxb_xpt``, 3 threads, on ``020626f``): 162,197
+cells after layout at a utilization of 0.54, all 165,100 nets routed, no
+DRC or antenna violation, setup +30 ps at WC and +198 ps at BC, hold +71 ps
+at WC and +28 ps at BC, with no negative slack anywhere. Its equivalence
+check was still running when this was written.
 equivalence check on this RTL.
 
 Array at RADIX 16
@@ -554,8 +553,8 @@ netlist test. It fails, as the target would, on the array, which has no
 figures. These
 were not run or not checked:
 
-* The array at RADIX 8 on this RTL past detailed routing (Results), and
-  the array at RADIX 16 on this RTL (Array at RADIX 16).
+* The equivalence check of the array at RADIX 8 to its end, and the array
+  at RADIX 16 on this RTL (Array at RADIX 16).
 * The equivalence check of the RADIX 16 array, which we stopped.
 * ``make synth`` as one target. Its runs ran one by one (Results), and the
   default build has no figures.
