@@ -499,7 +499,6 @@ cells after layout at a utilization of 0.54, all 165,100 nets routed, no
 DRC or antenna violation, setup +30 ps at WC and +198 ps at BC, hold +71 ps
 at WC and +28 ps at BC, with no negative slack anywhere. Its equivalence
 check was still running when this was written.
-equivalence check on this RTL.
 
 Array at RADIX 16
 ~~~~~~~~~~~~~~~~~
