@@ -94,10 +94,13 @@ machine), against 14.1 minutes for the 70 checks it ran before the modules
 were linted alone.
 
 `make test` is the test command. `.ci/run` runs lint, elab, coverage,
-formal, mutants and the tests, and took 29 minutes on eight shared cores
-from a fresh clone, the suite 16 of them (255 tests). The longest test,
-the tile array at RADIX 128, takes about 16 minutes, most of it compiling,
-and starts first. The tools behind each step, and their versions, are in
+formal, mutants and the tests (282). In the last rehearsal from a fresh
+clone with an empty HOME, on eight cores shared with synthesis and layout
+runs, elab, coverage, lint and formal took 38 minutes together, the
+longest proof 33 minutes. That rehearsal was stopped before its mutants
+and tests, which were run on their own (doc/known_issues.rst). The
+longest test, the tile array at RADIX 128, takes about 16 minutes, most
+of it compiling, and starts first. The tools behind each step, and their versions, are in
 tools/README.rst.
 
 ## Measured results
