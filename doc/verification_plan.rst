@@ -1212,15 +1212,17 @@ trace. The ranks invariant is not inductive on its own, and we have not
 found the invariant that closes it. Both proofs now run as bounded model
 checks of 8 cycles, the depth their base cases passed, so the permutation
 property and the multicast pointer rule are proved only to that depth on
-this RTL. sched_pointer still closes by induction at ``k = 8``. Times are
+this RTL. Their bounded forms ran alone on the final commit, and the
+other rows come from the rehearsal. sched_pointer still closes by
+induction at ``k = 8``. Times are
 wall-clock time and, in parentheses, CPU time. ``FORMAL_TIMEOUT`` is
 3,600 s.
 
 ==================== =============================================== ======= ========== =============== ======
 Proof                Property                                        Classes Kind       Time            Result
 ==================== =============================================== ======= ========== =============== ======
-sched_permutation    every round's accepts are a partial permutation 2       bounded,   1843 s (537 s)  PASS
-                     (an output once, a unicast input once, a                8 cycles   as base case
+sched_permutation    every round's accepts are a partial permutation 2       bounded,   493 s (179 s)   PASS
+                     (an output once, a unicast input once, a                8 cycles
                      multicast input on one lane), and the matching
                      register presents exactly the round's accepts
 sched_match          the same, and every accept is of a queued       1       bounded,   1218 s (242 s)  PASS
@@ -1232,8 +1234,8 @@ sched_pointer        every grant and accept pointer, per class and   2       ind
                      tier, equals a reference that moves only on an          k = 8
                      iteration 1 accept, to one past the accepted
                      port (unicast traffic)
-sched_mc_pointer     the same for every pointer, the multicast grant 2       bounded,   1887 s (568 s)  PASS
-                     pointers included, with multicast traffic               8 cycles   as base case
+sched_mc_pointer     the same for every pointer, the multicast grant 2       bounded,   511 s (184 s)   PASS
+                     pointers included, with multicast traffic               8 cycles
 sched_progress       the progress bound of the interface             2       bounded,   1853 s (495 s)  PASS
                      specification and the two round rules it rests          10 cycles
                      on (multicast requests, 12-cell packets, fixed
