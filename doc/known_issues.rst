@@ -292,8 +292,7 @@ Weaknesses
   stopped the array at RADIX 8 in its fill step and the synthesis of the
   default build while it wrote its reports. Both were run again alone. The
   array at RADIX 8 then routed with no DRC violation and met setup and hold
-  at WC and BC, and its equivalence check had not ended when this was
-  written.
+  at WC and BC, and was proved equal to its RTL.
   All six units of the RADIX 8 build routed with no DRC violation,
   met setup and hold at WC and BC and were proved equal to their RTL, and
   the netlist test passed.

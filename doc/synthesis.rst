@@ -497,8 +497,8 @@ stopped in the fill step when the machine's disk filled. It was run again
 alone (``make pnr-xpt16.sxb_xpt``, 3 threads, on ``020626f``): 162,197
 cells after layout at a utilization of 0.54, all 165,100 nets routed, no
 DRC or antenna violation, setup +30 ps at WC and +198 ps at BC, hold +71 ps
-at WC and +28 ps at BC, with no negative slack anywhere. Its equivalence
-check was still running when this was written.
+at WC and +28 ps at BC, with no negative slack anywhere. The routed
+netlist was proved equal to its RTL.
 
 Array at RADIX 16
 ~~~~~~~~~~~~~~~~~
@@ -552,8 +552,7 @@ netlist test. It fails, as the target would, on the array, which has no
 figures. These
 were not run or not checked:
 
-* The equivalence check of the array at RADIX 8 to its end, and the array
-  at RADIX 16 on this RTL (Array at RADIX 16).
+* The array at RADIX 16 on this RTL (Array at RADIX 16).
 * The equivalence check of the RADIX 16 array, which we stopped.
 * ``make synth`` as one target. Its runs ran one by one (Results), and the
   default build has no figures.

@@ -120,7 +120,7 @@ specification's.
 | Scheduler proofs at RADIX 4 | permutation, pointer rule and progress bound proved, depth stated | All seven pass. The unicast pointer proof is unbounded by k-induction (k = 8). The permutation and multicast pointer proofs fail their induction step on the registered grant keys and run as bounded model checks of 8 cycles. Model check bounded at 12 cycles with 16-cell packets, progress at 10 cycles with two classes and multicast, and two cover runs show holds, the class 0 reserve and multicast residues within those depths | `make formal`, CI rehearsal of commit 3fb9033 (the two bounded forms run alone on the final commit) |
 | Input buffer proofs at RADIX 4, ING_CELLS 16 | free-list conservation proved, depth stated | All seven pass, bounded at 15 to 18 cycles, none unbounded: conservation with multicast dequeue (15 cycles), unicast conservation (18 cycles, fails at step 13 on a planted free-list fault), ownership, order within a VOQ, multicast order, the read invariants and a cover run | `make formal`, CI rehearsal of commit 3fb9033, and the final input buffer alone |
 | Line and branch coverage of the RTL, toggles of the top, the Brent-Kung prefix and the SECDED coders | 90% each | 100.0% of lines (2,632), 99.9% of branches (1,093 of 1,094), toggles 91.2% in `sxb_top` and 100% in the prefix and the SECDED coders, all 17 cover points hit, 4 exclusions with reasons. `sxb_bk_node` and `sxb_seq_sum` hold only continuous assignments and are in no figure | `make coverage` in the CI rehearsal of commit 3fb9033, report run again after two exclusions were moved to their lines |
-| Layout, RADIX 8 build unit by unit and the array at RADIX 8, WC and BC | routed, no DRC, no negative setup or hold slack | met by the six units of the RADIX 8 build and by the array at RADIX 8: every net routed, no DRC, worst setup +3 ps at WC (`sxb_voq`), worst hold +4 ps (`sxb_xbar` at BC), array setup +30 ps at WC and hold +28 ps at BC. Every routed unit of the RADIX 8 build was proved equal to its RTL and the netlist test passed. The array's equivalence check was still running at the time of writing | `make pnr-CONFIG.UNIT` on commit 020626f |
+| Layout, RADIX 8 build unit by unit and the array at RADIX 8, WC and BC | routed, no DRC, no negative setup or hold slack | met by the six units of the RADIX 8 build and by the array at RADIX 8: every net routed, no DRC, worst setup +3 ps at WC (`sxb_voq`), worst hold +4 ps (`sxb_xbar` at BC), array setup +30 ps at WC and hold +28 ps at BC. Every routed block, the array included, was proved equal to its RTL, and the netlist test passed | `make pnr-CONFIG.UNIT` on commit 020626f |
 | Layout, array at RADIX 16, WC and BC | routed, no DRC, no negative setup or hold slack | missed. Routed with no DRC violation, setup -226 ps at WC (`xpt_row_flush_adj`), hold met. One run on commit bac2bff with the earlier port budgets, 104 minutes | `make pnr-xpt16.sxb_xpt PNR_PARAMS_xpt16=RADIX=16` |
 
 doc/synthesis.rst gives the synthesis and layout figures of every unit,
