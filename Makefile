@@ -31,6 +31,11 @@ include tools/tools.mk
 comma := ,
 space := $(subst ,, )
 
+# Under a make -j that runs several steps at once (make ci), the steps share
+# its jobserver, and a step's own -j would start a pool of its own
+jobserver := $(findstring --jobserver-auth,$(MAKEFLAGS))
+sub_jobs = $(if $(jobserver),,-j $(1))
+
 # Builds that ship, as comma-separated top parameters ("default" for none).
 # Every configuration a test runs must be listed here.
 LINT_CONFIGS := \
@@ -117,10 +122,30 @@ run_tests = python3 dv/run_tests.py --suites $(1) --select '$(2)' --jobs $(JOBS)
 SUITES := dv/tests/suite_*.txt
 KNOWN_FAIL := dv/tests/known_fail.txt
 
-.PHONY: all lint lint-full format format-check filelist-check elab test test-long coverage formal mutants \
+.PHONY: all ci lint lint-full format format-check filelist-check elab test test-long coverage formal mutants \
   synth pnr versions clean
 
 all: lint elab test
+
+# Continuous integration: every step under the one make -j that .ci/run
+# starts, sharing its jobserver, each into a log of its own. The steps with
+# the longest single jobs start first, and the mutants follow the tests,
+# whose results on the unchanged RTL are their baseline.
+CI_STEPS := formal test coverage lint elab mutants
+CI_START ?= $(shell date +%s)
+CI_STEP_TARGETS := $(addprefix ci-,$(CI_STEPS))
+.PHONY: ci $(CI_STEP_TARGETS)
+
+ci: $(CI_STEP_TARGETS)
+
+$(CI_STEP_TARGETS): ci-%:
+	+@mkdir -p $(BUILD); start=$$(date +%s); status=0; \
+	$(MAKE) --no-print-directory $* > $(BUILD)/ci_$*.log 2>&1 || status=1; \
+	now=$$(date +%s); verdict=passed; [ $$status -eq 0 ] || verdict=failed; \
+	echo "ci: $* $$verdict at $$(( now - $(CI_START) )) s, after $$(( now - start )) s"; \
+	exit $$status
+
+ci-mutants: ci-test
 
 # Lint
 
@@ -136,7 +161,7 @@ $(call checks,lint-full,verilator,sxb_xpt,default,-f $(SCHED_F))
 
 lint:
 	@rm -f $(BUILD)/lint/*.ok
-	@$(MAKE) --no-print-directory -k -j $(LINT_JOBS) format-check filelist-check lint-checks
+	@$(MAKE) --no-print-directory -k $(call sub_jobs,$(LINT_JOBS)) format-check filelist-check lint-checks
 	@echo "lint passed"
 
 lint-full: lint
@@ -179,7 +204,7 @@ $(foreach u,sxb_secded_enc sxb_secded_dec,$(call checks,elab,elab,$(u),$(SECDED_
 
 elab:
 	@rm -f $(BUILD)/elab/*.ok
-	@$(MAKE) --no-print-directory -k -j $(LINT_JOBS) elab-checks
+	@$(MAKE) --no-print-directory -k $(call sub_jobs,$(LINT_JOBS)) elab-checks
 	@echo "elab passed"
 
 # Tests
@@ -254,7 +279,7 @@ formal:
 	@if [ -z "$(FORMAL_SBY)" ]; then echo "FAIL formal: no proof found"; exit 1; fi
 	@mkdir -p $(BUILD)/formal
 	@rm -f $(addprefix $(BUILD)/formal/,$(addsuffix .result,$(FORMAL_PROOFS)))
-	@$(MAKE) --no-print-directory -k -j $(FORMAL_JOBS) $(addprefix formal-,$(FORMAL_PROOFS)) || true
+	@$(MAKE) --no-print-directory -k $(call sub_jobs,$(FORMAL_JOBS)) $(addprefix formal-,$(FORMAL_PROOFS)) || true
 	@status=0; for proof in $(FORMAL_PROOFS); do \
 	  grep -qs '^PASS' $(BUILD)/formal/$$proof.result || { echo "failed: $$proof"; status=1; }; \
 	done; \

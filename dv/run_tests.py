@@ -203,6 +203,54 @@ def run_test(test, build, args):
     return True, "", elapsed
 
 
+# Job slots. Under make -j the runner shares make's jobserver with the other
+# steps of the same make: its first job runs on the slot that make gave the
+# runner itself, and every further job takes a token from the jobserver's
+# fifo and gives it back when it ends. Without a jobserver, --jobs alone
+# limits the jobs.
+class Slots:
+    def __init__(self):
+        self.fd = None
+        self.tokens = []
+        self.used = 0
+        for word in os.environ.get("MAKEFLAGS", "").split():
+            if word.startswith("--jobserver-auth=fifo:"):
+                path = word.split(":", 1)[1]
+                try:
+                    self.fd = os.open(path, os.O_RDWR | os.O_NONBLOCK)
+                except OSError as error:
+                    raise RuntimeError(f"cannot open make's jobserver {path}: {error}")
+
+    def shared(self):
+        return self.fd is not None
+
+    def take(self):
+        if self.used == 0 or self.fd is None:
+            self.used += 1
+            return True
+        try:
+            token = os.read(self.fd, 1)
+        except BlockingIOError:
+            return False
+        if not token:
+            return False
+        self.tokens.append(token)
+        self.used += 1
+        return True
+
+    def give(self):
+        self.used -= 1
+        if self.tokens:
+            os.write(self.fd, self.tokens.pop())
+
+    def close(self):
+        while self.tokens:
+            os.write(self.fd, self.tokens.pop())
+        if self.fd is not None:
+            os.close(self.fd)
+            self.fd = None
+
+
 def available_gb():
     with open("/proc/meminfo") as handle:
         for line in handle:
@@ -292,12 +340,18 @@ def main():
     print(f"{len(runnable)} tests to run, at most {args.jobs} at once "
           f"in {args.mem_gb:.1f} GB", flush=True)
     max_builds = max(1, min(MAX_BUILDS, len(builds)))
-    args.build_jobs = max(1, (os.cpu_count() or 1) // max_builds)
+    cores = len(os.sched_getaffinity(0))
+    args.build_jobs = max(1, min(args.jobs, cores) // max_builds)
+    slots = Slots()
+    if slots.shared():
+        print("job slots shared with make's jobserver", flush=True)
 
-    # Tests wait longest first (their time limit stands for their length), and
+    # Builds start first, most tests first, at most max_builds at once. Tests
+    # wait longest first (their time limit stands for their length), and
     # start while a job is free and their memory fits in what the running
     # tests leave of the budget. A test larger than the budget starts when
-    # nothing else runs.
+    # nothing else runs. Every build and test holds a job slot.
+    build_queue = sorted(builds.values(), key=lambda b: -len(b.tests))
     waiting = []
     pending = {}
 
@@ -305,34 +359,44 @@ def main():
         waiting.extend((test, build) for test in queued)
         waiting.sort(key=lambda entry: -entry[0].timeout_s)
 
-    def start_tests(pool):
+    def start_jobs(build_pool, test_pool):
+        kinds = [kind for kind, item in pending.values()]
+        while build_queue and kinds.count("build") < max_builds and len(kinds) < args.jobs:
+            if not slots.take():
+                return
+            build = build_queue.pop(0)
+            pending[build_pool.submit(run_build, build, args)] = ("build", build)
+            kinds.append("build")
         running = [item for kind, item in pending.values() if kind == "test"]
         memory = sum(test.mem_gb for test in running)
         for entry in list(waiting):
-            if len(running) >= args.jobs:
+            if len(kinds) >= args.jobs:
                 break
             test, build = entry
             if running and memory + test.mem_gb > args.mem_gb:
                 continue
+            if not slots.take():
+                return
             waiting.remove(entry)
             running.append(test)
+            kinds.append("test")
             memory += test.mem_gb
-            pending[pool.submit(run_test, test, build, args)] = ("test", test)
+            pending[test_pool.submit(run_test, test, build, args)] = ("test", test)
 
     with concurrent.futures.ThreadPoolExecutor(max_workers=max_builds) as build_pool, \
             concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as test_pool:
         try:
-            # Builds with the most tests first, so that their tests start early
-            for build in sorted(builds.values(), key=lambda b: -len(b.tests)):
-                pending[build_pool.submit(run_build, build, args)] = ("build", build)
             if not args.build_cmd:
                 queue_tests(runnable, None)
-            start_tests(test_pool)
-            while pending:
+            start_jobs(build_pool, test_pool)
+            while pending or waiting or build_queue:
+                # A job that waits for a jobserver token is tried again each second
                 done, _ = concurrent.futures.wait(
-                    pending, return_when=concurrent.futures.FIRST_COMPLETED)
+                    pending, timeout=1.0 if slots.shared() else None,
+                    return_when=concurrent.futures.FIRST_COMPLETED)
                 for future in done:
                     kind, item = pending.pop(future)
+                    slots.give()
                     try:
                         result = future.result()
                     except Exception as error:
@@ -355,13 +419,15 @@ def main():
                             log.write(f"test {test.name}: build failed ({reason}), "
                                       f"see {item.log}\n")
                         record(test, False, f"build failed ({reason})", 0.0)
-                start_tests(test_pool)
+                start_jobs(build_pool, test_pool)
         except KeyboardInterrupt:
             # Queued builds and tests must not start while the pools wind down
             stop_all()
             build_pool.shutdown(cancel_futures=True)
             test_pool.shutdown(cancel_futures=True)
             raise
+        finally:
+            slots.close()
 
     unexpected = [name for name in failed if name not in known]
     known_failed = [name for name in failed if name in known]
