@@ -124,6 +124,22 @@ all: lint elab test
 
 # Lint
 
+# Checks of more than 10 s of CPU time, longest first as measured. Make starts
+# the prerequisites of lint-checks in the order they are first named, so these
+# start before the short ones and none of them is left to run alone at the end.
+# A name that no check makes fails lint with no rule for its mark.
+LINT_FIRST := sxb_xpt.RADIX16.verilator sxb_top.RADIX16.verilator sxb_top.RADIX8-NUM_CLASSES8.verilator \
+  sxb_top.RADIX8-DATA_W256.verilator sxb_top.RADIX8-ITERATIONS2.verilator \
+  sxb_top.RADIX8-CELL_BEATS16-ITERATIONS2.verilator sxb_top.RADIX8-ITERATIONS1.verilator \
+  sxb_top.RADIX8-ING_CELLS64-EGR_CELLS128-MAX_PKT_BYTES8192.verilator \
+  sxb_top.RADIX8-DATA_W64-ING_CELLS256-EGR_CELLS512.verilator sxb_top.RADIX8.verilator \
+  sxb_top.RADIX8-CELL_BEATS16-ITERATIONS8.verilator sxb_top.RADIX8-CELL_BEATS16-ITERATIONS1.verilator \
+  sxb_top.RADIX8-CELL_BEATS4-ITERATIONS1-ING_CELLS256-EGR_CELLS512.verilator \
+  sxb_top.RADIX8-CELL_BEATS4-ITERATIONS2-ING_CELLS256-EGR_CELLS512.verilator \
+  sxb_xpt.RADIX128.slang sxb_top.RADIX8-NUM_CLASSES1.verilator sxb_seq.default.verilator \
+  sxb_top.RADIX4.verilator sxb_top.RADIX4-ING_CELLS16-EGR_CELLS32-MAX_PKT_BYTES2048.verilator
+lint-checks: $(addprefix $(BUILD)/lint/,$(addsuffix .ok,$(LINT_FIRST)))
+
 $(call checks,lint,verilator slang,sxb_top,$(LINT_CONFIGS),-f $(RTL_F))
 $(call checks,lint,slang,sxb_top,default,-f $(RTL_F))
 $(call checks,lint,verilator slang,sxb_xpt,$(XPT_CONFIGS),-f $(SCHED_F))
@@ -136,7 +152,7 @@ $(call checks,lint-full,verilator,sxb_xpt,default,-f $(SCHED_F))
 
 lint:
 	@rm -f $(BUILD)/lint/*.ok
-	@$(MAKE) --no-print-directory -k -j $(LINT_JOBS) format-check filelist-check lint-checks
+	@$(MAKE) --no-print-directory -k -j $(LINT_JOBS) lint-checks format-check filelist-check
 	@echo "lint passed"
 
 lint-full: lint

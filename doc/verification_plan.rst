@@ -2066,6 +2066,41 @@ Not measured
 * The tests of the run that fail (above), the tests in
   dv/tests/known_fail.txt, and every test not named in dv/coverage/tests.txt.
 
+Lint
+----
+
+``make lint`` checks the formatting of every RTL and checker file with
+Verible, checks that the file lists hold every RTL file once, and reads the
+shipped builds and every module alone with Verilator (``--lint-only -Wall``
+with rtl/lint_waivers.vlt) and slang (``-Werror``). That is 66 Verilator and
+69 slang checks. Each check writes its own log and an ``.ok`` mark under
+``build/lint/``, and a failed check prints the first lines of its log.
+
+The checks run ``LINT_JOBS`` at a time, which is ``JOBS`` (all cores by
+default) but at most one job per 4 GB of available memory. The largest
+check held 3.3 GB (slang on the array at RADIX 128). The 19 checks of 10 s
+or more took 1,106 s of the 1,182 s of CPU time, so ``LINT_FIRST`` in the
+Makefile starts them first, longest first, and the short ones fill the
+gaps at the end. In the order of their definitions the longest check, the
+array at RADIX 16, started near the end and ran alone for most of its time.
+The table gives the longest checks, from the run before the change.
+
+======================================== ========
+Check                                    CPU time
+======================================== ========
+Verilator, ``sxb_xpt`` at RADIX 16       223 s
+Verilator, ``sxb_top`` at RADIX 16       157 s
+Verilator, ``sxb_top`` with 8 classes    148 s
+Verilator, 11 other RADIX 8 builds       38-56 s each
+slang, ``sxb_xpt`` at RADIX 128          23 s
+======================================== ========
+
+With ``JOBS=2`` on the shared machine (load average 15 to 38 on eight
+cores) ``make lint`` took 1,327 s of wall time and 1,191 s of CPU time in
+the order of the definitions, and 695 s and 1,057 s with ``LINT_FIRST``. The
+checks are the same, and we put the difference in CPU time down to the load
+of the machine.
+
 Mutants
 -------
 
