@@ -500,23 +500,28 @@ clean:
 	rm -rf $(BUILD)
 
 # Mutants: every row of dv/mutants/table.tsv on its own copy of rtl/. The tests
-# named in the table run once on the unchanged RTL first, so the rows can run
-# side by side without sharing a log.
+# named in the table pass on the unchanged RTL first, so the rows can run side
+# by side without sharing a log. A test whose log from make test in this build
+# folder is newer than every source and ends in a pass is not run again
+# (dv/mutants/baseline.py), so CI can run make test before the mutants.
 MUTANT_TABLE := dv/mutants/table.tsv
-MUTANT_JOBS ?= 4
+MUTANT_JOBS ?= $(JOBS)
 MUTANT_SURVIVORS := dv/mutants/survivors.txt
+# Seconds of each row in a past run. Rows start longest first, and rows not
+# listed start before all others. make mutants writes the times of its own run
+# to $(BUILD)/mutants/times.tsv.
+MUTANT_TIMES := dv/mutants/times.tsv
 
 .PHONY: mutants
 mutants:
-	@rm -rf $(BUILD)/mutants/baseline $(BUILD)/mutants/results.tsv
-	@mkdir -p $(BUILD)/mutants/baseline
-	@tests=$$(tail -n +2 $(MUTANT_TABLE) | cut -f7 | sort -u | paste -sd, -); \
-	$(MAKE) --no-print-directory test T="$$tests" > $(BUILD)/mutants/baseline/run.log 2>&1; \
-	grep -E '^PASS ' $(BUILD)/mutants/baseline/run.log | while read -r verdict name rest; do \
-	  echo pass > $(BUILD)/mutants/baseline/$$name; done; \
-	{ grep -E '^(FAIL|KNOWN FAIL) ' $(BUILD)/mutants/baseline/run.log || true; } | sed 's/^KNOWN //' | \
-	  while read -r verdict name rest; do echo fail > $(BUILD)/mutants/baseline/$${name%:}; done
-	@tail -n +2 $(MUTANT_TABLE) | cut -f1 | xargs -P $(MUTANT_JOBS) -n 1 bash dv/mutants/run.sh > /dev/null
+	@rm -rf $(BUILD)/mutants/baseline $(BUILD)/mutants/results.tsv $(BUILD)/mutants/times.tsv
+	@tests=$$(tail -n +2 $(MUTANT_TABLE) | cut -f7 | sort -u); \
+	python3 dv/mutants/baseline.py --suites $(SUITES) --outdir $(BUILD)/test --marks $(BUILD)/mutants/baseline \
+	  --sim-name $(SIM_NAME) --build-cmd='$(SIM_BUILD_$(SIM_NAME))' --run-cmd='$(SIM_RUN_$(SIM_NAME))' \
+	  --param-format='$(SIM_PARAM_$(SIM_NAME))' $$tests
+	@tail -n +2 $(MUTANT_TABLE) | cut -f1 | \
+	  awk 'NR == FNR { if ($$1 !~ /^#/) seconds[$$1] = $$2; next } { print ($$1 in seconds) ? seconds[$$1] : "inf", $$1 }' \
+	  $(MUTANT_TIMES) - | sort -s -g -r -k1,1 | cut -d' ' -f2 | xargs -P $(MUTANT_JOBS) -n 1 bash dv/mutants/run.sh > /dev/null
 	@sort $(BUILD)/mutants/results.tsv | grep -v '^id' | column -t -s $$'\t'
 	@killed=$$(grep -c $$'\tkilled\t' $(BUILD)/mutants/results.tsv || true); \
 	total=$$(tail -n +2 $(MUTANT_TABLE) | wc -l); \

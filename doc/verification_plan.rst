@@ -2113,6 +2113,33 @@ as errors. A fault is killed when its test fails a check or an assertion or
 is stopped by the testbench's cycle watchdog. A fault that does not build,
 or whose test runs out of wall-clock time, is not killed.
 
+The baseline can come from ``make test``. When that ran earlier in the same
+build folder, dv/mutants/baseline.py takes a test's log in ``build/test`` as
+its pass if the log is newer than every file under rtl/, dv/ and tools/ and
+the Makefile, was written by the same command line, seed and suite line, and
+holds ``TEST PASSED`` and no error or failure line. Every other test of the
+table runs in one ``make test``, so ``make mutants`` on its own still runs
+its whole baseline. The runner writes no exit status into the log, which is
+why a log with any error line is refused even when it ends in a pass (the
+simulator exits non-zero only after one). A run with a build step
+(``SIM=verilator``) always runs its baseline again.
+
+The rows run ``MUTANT_JOBS`` at a time (``JOBS`` by default), and the longest
+start first, by the seconds that dv/mutants/times.tsv gives for a past run. A
+row that file does not list starts before all others. Each run writes its own
+times to ``build/mutants/times.tsv``, which is copied over the committed file
+when the table changes. The long rows are faults that make their test report
+errors for the rest of its run (m039 and m002 took 80 s to 175 s in our
+runs), and m039, the last row of the table, ran alone at the end when the
+rows started in table order.
+
+Each copy of the RTL gets the baseline's compile cache as hard links, and the
+simulator then reuses the part of the build that the fault leaves unchanged.
+It replaces a cache entry by writing a new file, so the baseline's entries
+stay as they were. On ``top_random_r4`` with m001 the run took 17 s of CPU
+time from an empty cache, 11 s from the baseline's cache and 1 s from its own
+finished entry, and printed the same log in all three.
+
 dv/mutants/draw.sh draws the lines with ``shuf`` from a random stream made
 from a seed, half from control lines (conditions and the valid, ready,
 pending, busy, done, state and enable signals) and half from datapath lines,
@@ -2145,3 +2172,20 @@ proved equivalent with eqy        3     m023, m031, m036 (a zero extension
 waived                            1     m030 (the credit count changes only
                                         while ``egr_cred_valid`` is low)
 ================================= ===== ========================================
+
+The times below are from runs with ``JOBS=2`` and ``MUTANT_JOBS=2`` on the
+shared machine (load average 15 to 38 on eight cores), before and after the
+baseline's reuse, the longest-first order and the shared compile cache. CPU
+time is that of the whole ``make mutants``. Every run gave the results of
+the table above.
+
+=============================================== ========= ========
+Run                                             Wall time CPU time
+=============================================== ========= ========
+before, baseline of 14 tests run                603 s     717 s
+after, baseline of 14 tests run                 383 s     604 s
+after, baseline taken from ``make test``        275 s     515 s
+=============================================== ========= ========
+
+The baseline took 119 s to 122 s of CPU time when it ran from an empty
+cache. The rows took 583 s of CPU time before and 467 s and 498 s after.

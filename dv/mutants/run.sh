@@ -6,6 +6,7 @@ cd "$(dirname "$0")/../.."
 root=$(pwd)
 table=${MUTANT_TABLE:-dv/mutants/table.tsv}
 results=build/mutants/results.tsv
+times=build/mutants/times.tsv
 mkdir -p build/mutants
 [ -f "$results" ] || printf 'id\tresult\treason\n' > "$results"
 
@@ -21,6 +22,14 @@ make_tree() {
     esac
   done
   cp -r "$root/rtl" "$tree/rtl"
+
+  # Compile cache of the baseline, as hard links, so the simulator can reuse
+  # the unchanged part of the build. It replaces an entry by writing a new file,
+  # never into the old one, so the baseline's cache stays as it was.
+  if [ -d "$root/build/test/sim_cache" ]; then
+    mkdir -p "$tree/build/test"
+    cp -al "$root/build/test/sim_cache" "$tree/build/test/sim_cache"
+  fi
 }
 
 # killed, survived, error or timeout, from the test runner's verdict and log
@@ -51,7 +60,7 @@ baseline() {
 
 run_row() {
   local id=$1 file=$2 line=$3 old=$4 new=$5 test=$7
-  local tree=build/mutants/$id/tree result reason
+  local tree=build/mutants/$id/tree result reason start
   if [ "$test" = - ]; then
     printf '%s\terror\tno test holds %s\n' "$id" "$file" | tee -a "$results"
     return
@@ -81,7 +90,9 @@ EOF
     printf '%s\terror\tstale row\n' "$id" | tee -a "$results"
     return
   fi
+  start=$SECONDS
   (cd "$tree" && make --no-print-directory test T="$test") > "build/mutants/$id/make.log" 2>&1
+  printf '%s\t%d\n' "$id" $((SECONDS - start)) >> "$times"
   result=$(classify "build/mutants/$id/make.log" "$tree/build/test/$test.log")
   reason=$(grep -E '^(PASS|FAIL) ' "build/mutants/$id/make.log" | head -1)
   printf '%s\t%s\t%s\n' "$id" "$result" "$reason" | tee -a "$results"
