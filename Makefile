@@ -149,6 +149,22 @@ ci-mutants: ci-test
 
 # Lint
 
+# Checks of more than 10 s of CPU time, longest first as measured. Make starts
+# the prerequisites of lint-checks in the order they are first named, so these
+# start before the short ones and none of them is left to run alone at the end.
+# A name that no check makes fails lint with no rule for its mark.
+LINT_FIRST := sxb_xpt.RADIX16.verilator sxb_top.RADIX16.verilator sxb_top.RADIX8-NUM_CLASSES8.verilator \
+  sxb_top.RADIX8-DATA_W256.verilator sxb_top.RADIX8-ITERATIONS2.verilator \
+  sxb_top.RADIX8-CELL_BEATS16-ITERATIONS2.verilator sxb_top.RADIX8-ITERATIONS1.verilator \
+  sxb_top.RADIX8-ING_CELLS64-EGR_CELLS128-MAX_PKT_BYTES8192.verilator \
+  sxb_top.RADIX8-DATA_W64-ING_CELLS256-EGR_CELLS512.verilator sxb_top.RADIX8.verilator \
+  sxb_top.RADIX8-CELL_BEATS16-ITERATIONS8.verilator sxb_top.RADIX8-CELL_BEATS16-ITERATIONS1.verilator \
+  sxb_top.RADIX8-CELL_BEATS4-ITERATIONS1-ING_CELLS256-EGR_CELLS512.verilator \
+  sxb_top.RADIX8-CELL_BEATS4-ITERATIONS2-ING_CELLS256-EGR_CELLS512.verilator \
+  sxb_xpt.RADIX128.slang sxb_top.RADIX8-NUM_CLASSES1.verilator sxb_seq.default.verilator \
+  sxb_top.RADIX4.verilator sxb_top.RADIX4-ING_CELLS16-EGR_CELLS32-MAX_PKT_BYTES2048.verilator
+lint-checks: $(addprefix $(BUILD)/lint/,$(addsuffix .ok,$(LINT_FIRST)))
+
 $(call checks,lint,verilator slang,sxb_top,$(LINT_CONFIGS),-f $(RTL_F))
 $(call checks,lint,slang,sxb_top,default,-f $(RTL_F))
 $(call checks,lint,verilator slang,sxb_xpt,$(XPT_CONFIGS),-f $(SCHED_F))
@@ -161,7 +177,7 @@ $(call checks,lint-full,verilator,sxb_xpt,default,-f $(SCHED_F))
 
 lint:
 	@rm -f $(BUILD)/lint/*.ok
-	@$(MAKE) --no-print-directory -k $(call sub_jobs,$(LINT_JOBS)) format-check filelist-check lint-checks
+	@$(MAKE) --no-print-directory -k $(call sub_jobs,$(LINT_JOBS)) lint-checks format-check filelist-check
 	@echo "lint passed"
 
 lint-full: lint
@@ -509,28 +525,40 @@ clean:
 	rm -rf $(BUILD)
 
 # Mutants: every row of dv/mutants/table.tsv on its own copy of rtl/. The tests
-# named in the table run once on the unchanged RTL first, so the rows can run
-# side by side without sharing a log.
+# named in the table pass on the unchanged RTL first, so the rows can run side
+# by side without sharing a log. A test whose log from make test in this build
+# folder is newer than every source and ends in a pass is not run again
+# (dv/mutants/baseline.py), so CI can run make test before the mutants.
 MUTANT_TABLE := dv/mutants/table.tsv
-MUTANT_JOBS ?= 4
+MUTANT_JOBS ?= $(JOBS)
 MUTANT_SURVIVORS := dv/mutants/survivors.txt
+# Seconds of each row in a past run. Rows start longest first, and rows not
+# listed start before all others. make mutants writes the times of its own run
+# to $(BUILD)/mutants/times.tsv.
+MUTANT_TIMES := dv/mutants/times.tsv
 
 .PHONY: mutants
+mutant-%:
+	@bash dv/mutants/run.sh $*
+
 mutants:
-	@rm -rf $(BUILD)/mutants/baseline $(BUILD)/mutants/results.tsv
-	@mkdir -p $(BUILD)/mutants/baseline
-	@tests=$$(tail -n +2 $(MUTANT_TABLE) | cut -f7 | sort -u | paste -sd, -); \
-	$(MAKE) --no-print-directory test T="$$tests" > $(BUILD)/mutants/baseline/run.log 2>&1; \
-	grep -E '^PASS ' $(BUILD)/mutants/baseline/run.log | while read -r verdict name rest; do \
-	  echo pass > $(BUILD)/mutants/baseline/$$name; done; \
-	{ grep -E '^(FAIL|KNOWN FAIL) ' $(BUILD)/mutants/baseline/run.log || true; } | sed 's/^KNOWN //' | \
-	  while read -r verdict name rest; do echo fail > $(BUILD)/mutants/baseline/$${name%:}; done
-	@tail -n +2 $(MUTANT_TABLE) | cut -f1 | xargs -P $(MUTANT_JOBS) -n 1 bash dv/mutants/run.sh > /dev/null
+	@rm -rf $(BUILD)/mutants/baseline $(BUILD)/mutants/results.tsv $(BUILD)/mutants/times.tsv
+	@tests=$$(tail -n +2 $(MUTANT_TABLE) | cut -f7 | sort -u); \
+	python3 dv/mutants/baseline.py --suites $(SUITES) --outdir $(BUILD)/test --marks $(BUILD)/mutants/baseline \
+	  --sim-name $(SIM_NAME) --build-cmd='$(SIM_BUILD_$(SIM_NAME))' --run-cmd='$(SIM_RUN_$(SIM_NAME))' \
+	  --param-format='$(SIM_PARAM_$(SIM_NAME))' $$tests
+	@tail -n +2 $(MUTANT_TABLE) | cut -f1 | \
+	  awk 'NR == FNR { if ($$1 !~ /^#/) seconds[$$1] = $$2; next } { print ($$1 in seconds) ? seconds[$$1] : "inf", $$1 }' \
+	  $(MUTANT_TIMES) - | sort -s -g -r -k1,1 | cut -d' ' -f2 | sed 's/^/mutant-/' | \
+	  xargs $(MAKE) --no-print-directory -k $(call sub_jobs,$(MUTANT_JOBS)) > /dev/null || true
 	@sort $(BUILD)/mutants/results.tsv | grep -v '^id' | column -t -s $$'\t'
 	@killed=$$(grep -c $$'\tkilled\t' $(BUILD)/mutants/results.tsv || true); \
 	total=$$(tail -n +2 $(MUTANT_TABLE) | wc -l); \
 	echo "mutants: $$killed of $$total killed"; \
-	bad=0; for id in $$(grep -v $$'\tkilled\t' $(BUILD)/mutants/results.tsv | grep -v '^id' | cut -f1); do \
+	bad=0; for id in $$(tail -n +2 $(MUTANT_TABLE) | cut -f1); do \
+	  grep -q "^$$id"$$'\t' $(BUILD)/mutants/results.tsv || { echo "no result: $$id"; bad=1; }; \
+	done; \
+	for id in $$(grep -v $$'\tkilled\t' $(BUILD)/mutants/results.tsv | grep -v '^id' | cut -f1); do \
 	  reason=$$(grep "^$$id " $(MUTANT_SURVIVORS) | cut -d' ' -f2-); \
 	  if [ -n "$$reason" ]; then echo "listed $$id: $$reason"; else echo "not killed and not listed: $$id"; bad=1; fi; \
 	done; \
