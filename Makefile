@@ -33,7 +33,7 @@ space := $(subst ,, )
 
 # Under a make -j that runs several steps at once (make ci), the steps share
 # its jobserver, and a step's own -j would start a pool of its own
-jobserver := $(findstring --jobserver-auth,$(MAKEFLAGS))
+jobserver = $(findstring --jobserver-auth,$(MAKEFLAGS))
 sub_jobs = $(if $(jobserver),,-j $(1))
 
 # Builds that ship, as comma-separated top parameters ("default" for none).
