@@ -244,10 +244,19 @@ coverage:
 # Formal proofs: every dv/formal/*/*.sby runs from its own folder into
 # $(BUILD)/formal/<folder>_<name>, one proof per job. Only a proof that ends in
 # PASS passes, and one cut by the time limit fails.
+#
+# The proofs start longest first, by the CPU seconds on the "# cpu" line of
+# each .sby, and a proof without that line starts before all of them. The time
+# limit counts from a proof's own start, so a proof waiting for a job slot
+# loses none of it.
 FORMAL_SBY = $(sort $(wildcard dv/formal/*/*.sby))
+hash := \#
+FORMAL_ORDER = $(shell for f in $(FORMAL_SBY); do \
+  awk -v f=$$f 'BEGIN { c = -1 } $$1 == "$(hash)" && $$2 == "cpu" { c = $$3 } END { print (c < 0 ? 1e9 : c), f }' $$f; \
+  done | sort -k1,1nr -k2,2 | awk '{ print $$2 }')
 formal_name = $(notdir $(patsubst %/,%,$(dir $(1))))_$(basename $(notdir $(1)))
-FORMAL_PROOFS = $(foreach f,$(FORMAL_SBY),$(call formal_name,$(f)))
-FORMAL_JOBS ?= $(words $(FORMAL_SBY))
+FORMAL_PROOFS = $(foreach f,$(FORMAL_ORDER),$(call formal_name,$(f)))
+FORMAL_JOBS ?= $(shell nproc)
 FORMAL_TIMEOUT ?= 3600
 
 formal:
