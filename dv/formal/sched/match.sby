@@ -1,3 +1,4 @@
+# cpu 195
 [options]
 mode bmc
 depth 12

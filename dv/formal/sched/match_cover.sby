@@ -1,3 +1,4 @@
+# cpu 196
 [options]
 mode cover
 depth 16

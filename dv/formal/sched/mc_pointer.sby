@@ -1,3 +1,4 @@
+# cpu 142
 [options]
 mode bmc
 depth 8

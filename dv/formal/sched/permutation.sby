@@ -1,3 +1,4 @@
+# cpu 147
 [options]
 mode bmc
 depth 8

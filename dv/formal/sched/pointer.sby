@@ -1,3 +1,4 @@
+# cpu 173
 [options]
 mode prove
 depth 8

@@ -1,9 +1,10 @@
+# cpu 353
 [options]
 mode bmc
 depth 10
 
 [engines]
-smtbmc yices
+smtbmc bitwuzla
 
 [script]
 read_slang -D SXB_FV_PROGRESS -f rtl/sxb_sched.f dv/tb/tb_sched_core.sv dv/formal/sched/sxb_sched_fv.sv --top sxb_sched_fv -G NUM_CLASSES=2 -G MAX_PKT_BYTES=384

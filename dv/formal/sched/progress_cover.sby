@@ -1,3 +1,4 @@
+# cpu 375
 [options]
 mode cover
 depth 24

@@ -1,9 +1,10 @@
+# cpu 319
 [options]
 mode bmc
 depth 18
 
 [engines]
-smtbmc yices
+abc bmc3
 
 [script]
 read_slang -I . --blackboxed-module fakeram7_64x256 -G MULTICAST=0 --top sxb_voq_fv sxb_voq_fv.sv sxb_secded_ideal.sv sxb_ram_sp.v fakeram7_64x256.sv sxb_voq_read.v sxb_voq_queue.v sxb_voq_ecc.v sxb_voq_links.v sxb_voq_mc.v sxb_voq.v

@@ -1,3 +1,4 @@
+# cpu 50
 [options]
 mode cover
 depth 20
