@@ -1069,18 +1069,67 @@ of them passed. These runs are not in a suite.
 Formal
 ------
 
-``make formal`` runs every SymbiYosys proof in dv/formal/, one job per
-proof, and passes only when every proof ends in PASS. An undecided proof, an
-error and a time-out (``FORMAL_TIMEOUT``, 3,600 s) all fail. It prints one
-line per proof with its result, its kind (bounded with its depth in cycles,
-unbounded with the length ``k`` of its induction, or a cover run, which
-passes only when every cover statement is reached within its depth) and
-its time. Yosys reads the design through its slang frontend, which takes
+``make formal`` runs every SymbiYosys proof in dv/formal/ and passes only
+when every proof ends in PASS. An undecided proof, an error and a time-out
+(``FORMAL_TIMEOUT``, 3,600 s) all fail. It prints one line per proof with
+its result, its kind (bounded with its depth in cycles, unbounded with the
+length ``k`` of its induction, or a cover run, which passes only when every
+cover statement is reached within its depth) and its wall-clock and CPU
+time. Yosys reads the design through its slang frontend, which takes
 immediate assertions and a clocked ``assert property`` of one expression,
 so the harnesses are written that way. Each property is also written as a
 concurrent SVA property in the bound checkers, so every simulation that
-binds them runs it as well. The runs given in this section were made on the
-RTL of commit ``8c6203a``.
+binds them runs it as well.
+
+At most ``FORMAL_JOBS`` proofs run at once, one per core by default, and
+the longest start first. Each .sby file opens with the CPU seconds its
+proof took alone (``# cpu 320``), and the Makefile sorts the proofs by that
+figure. A proof without the line starts ahead of all the others. The time
+limit counts from a proof's own start, so a proof that waits for a free
+core loses none of it. We used to start every proof at once, and on the two
+cores of CI four of them then reached the limit undecided. When a proof's
+engine or harness changes, run it alone again (``make formal-sched_progress``
+and so on) and update its line.
+
+We measured the proofs on the RTL of commit ``3e4d42e``, each alone with
+``make formal-<name>`` on the eight-core machine shared with other jobs,
+with at most three of our proofs running at once. A proof takes one core,
+since each runs one engine. The other engines ran by the same sby command
+on copies of the .sby files that differed only in their engine. CPU time is
+the user and system time of sby and every process it starts, Yosys
+included. Wall-clock time follows the machine's load (a load average of 10
+to 39 during these runs), so only the CPU times can be compared, and even
+these grow by some percent on a busy machine. Every run in the table
+passed.
+
+==================== =========== =============== ======== ======== =============== ========
+Proof                Kind        Engine          CPU time Wall     Earlier engine  CPU time
+==================== =========== =============== ======== ======== =============== ========
+sched_progress_cover cover, 24   smtbmc yices    375 s    866 s
+sched_progress       bounded, 10 smtbmc bitwuzla 353 s    490 s    smtbmc yices    445 s
+voq_voq_conserve     bounded, 15 abc bmc3        346 s    925 s    smtbmc yices    568 s
+voq_voq_conserve_uc  bounded, 18 abc bmc3        319 s    709 s    smtbmc yices    676 s
+sched_match_cover    cover, 16   smtbmc yices    196 s    372 s
+sched_match          bounded, 12 abc bmc3        195 s    210 s
+sched_pointer        k = 8       smtbmc yices    173 s    278 s
+voq_voq_invariants   bounded, 17 abc bmc3        167 s    185 s    smtbmc yices    428 s
+sched_permutation    bounded, 8  smtbmc yices    147 s    141 s
+sched_mc_pointer     bounded, 8  smtbmc yices    142 s    140 s
+voq_voq_order        bounded, 17 abc bmc3        87 s     282 s    smtbmc yices    111 s
+voq_voq_cover        cover, 20   smtbmc yices    50 s     186 s
+voq_voq_mc_order     bounded, 17 abc bmc3        36 s     35 s     smtbmc yices    70 s
+voq_voq_alloc        bounded, 18 abc bmc3        19 s     21 s     smtbmc yices    30 s
+==================== =========== =============== ======== ======== =============== ========
+
+The kind gives the depth in cycles or the length of the induction. An empty
+earlier engine means the engine did not change. With the earlier engines
+the proofs took 3,606 s of CPU time in all and the longest,
+voq_voq_conserve_uc, 676 s. They now take 2,605 s, and the longest is
+sched_progress_cover at 375 s. Two cores therefore spend about 22
+minutes on ``make formal`` even with nothing beside it.
+
+The other runs given in this section were made on the RTL of commit
+``8c6203a`` unless they name another.
 
 Scheduler
 ~~~~~~~~~
@@ -1169,7 +1218,7 @@ model held empty, both in states that reset never reaches. ``sched_match``
 therefore stays bounded.
 
 The other two proofs are bounded. sched_match runs abc bmc3 and
-sched_progress smtbmc with yices. A flush pass takes at
+sched_progress smtbmc with bitwuzla. A flush pass takes at
 least 31 cycles from a disable or a reinitialization request to its strobe
 (a drain of 21 cycles, a walk of RADIX rows and two waits for a snapshot),
 so within their depths the bounded proofs see the disabled ports and masked
@@ -1202,47 +1251,42 @@ a counted VOQ goes a round without a grant    n/a           9
 a flush strobe                                not reached   no flushes
 ============================================= ============= ================
 
-The figures below come from the rehearsal of CI on commit ``3fb9033``
-(``make formal`` beside lint and coverage, eight cores shared with
-synthesis and layout runs). On that RTL the induction steps of
-sched_permutation and sched_mc_pointer fail at ``k = 8``, on the helper
-invariant of the class ranks (``ranks_ok``), after their base cases of 8
-cycles passed. Yosys's solver then stops with an error while it writes the
-trace. The ranks invariant is not inductive on its own, and we have not
-found the invariant that closes it. Both proofs now run as bounded model
-checks of 8 cycles, the depth their base cases passed, so the permutation
-property and the multicast pointer rule are proved only to that depth on
-this RTL. Their bounded forms ran alone on the final commit, and the
-other rows come from the rehearsal. sched_pointer still closes by
-induction at ``k = 8``. Times are
-wall-clock time and, in parentheses, CPU time. ``FORMAL_TIMEOUT`` is
-3,600 s.
+On the RTL of commit ``3fb9033`` the induction steps of sched_permutation
+and sched_mc_pointer fail at ``k = 8``, on the helper invariant of the class ranks
+(``ranks_ok``), after their base cases of 8 cycles passed. Yosys's solver
+then stops with an error while it writes the trace. The ranks invariant is
+not inductive on its own, and we have not found the invariant that closes
+it. Both proofs now run as bounded model checks of 8 cycles, the depth
+their base cases passed, so the permutation property and the multicast
+pointer rule are proved only to that depth. sched_pointer still closes by
+induction at ``k = 8``. The times of every proof are in the
+table at the start of this section.
 
 ==================== =============================================== ======= ========== =============== ======
-Proof                Property                                        Classes Kind       Time            Result
+Proof                Property                                        Classes Kind       Engine          Result
 ==================== =============================================== ======= ========== =============== ======
-sched_permutation    every round's accepts are a partial permutation 2       bounded,   493 s (179 s)   PASS
+sched_permutation    every round's accepts are a partial permutation 2       bounded,   smtbmc yices    PASS
                      (an output once, a unicast input once, a                8 cycles
                      multicast input on one lane), and the matching
                      register presents exactly the round's accepts
-sched_match          the same, and every accept is of a queued       1       bounded,   1218 s (242 s)  PASS
+sched_match          the same, and every accept is of a queued       1       bounded,   abc bmc3        PASS
                      unicast cell or of an output owed a cell by an          12 cycles
                      admitted multicast packet, and the tiles'
                      request state agrees with the buffer model
                      (16-cell packets)
-sched_pointer        every grant and accept pointer, per class and   2       induction, 968 s (219 s)   PASS
+sched_pointer        every grant and accept pointer, per class and   2       induction, smtbmc yices    PASS
                      tier, equals a reference that moves only on an          k = 8
                      iteration 1 accept, to one past the accepted
                      port (unicast traffic)
-sched_mc_pointer     the same for every pointer, the multicast grant 2       bounded,   511 s (184 s)   PASS
+sched_mc_pointer     the same for every pointer, the multicast grant 2       bounded,   smtbmc yices    PASS
                      pointers included, with multicast traffic               8 cycles
-sched_progress       the progress bound of the interface             2       bounded,   1853 s (495 s)  PASS
+sched_progress       the progress bound of the interface             2       bounded,   smtbmc bitwuzla PASS
                      specification and the two round rules it rests          10 cycles
                      on (multicast requests, 12-cell packets, fixed
                      enables)
-sched_match_cover    the cases of sched_match in the table above     1       cover,     996 s (221 s)   PASS
+sched_match_cover    the cases of sched_match in the table above     1       cover,     smtbmc yices    PASS
                                                                              16 cycles
-sched_progress_cover the cases of sched_progress in the table above  2       cover,     1525 s (430 s)  PASS
+sched_progress_cover the cases of sched_progress in the table above  2       cover,     smtbmc yices    PASS
                                                                              24 cycles
 ==================== =============================================== ======= ========== =============== ======
 
@@ -1257,7 +1301,11 @@ cycles before (with 2-cell packets). At a load average of 50, abc needed
 them for the 12th, and 247 s for the first 9 frames of sched_progress, 180
 s of them for the 9th. With frame times growing that fast, both were cut to
 the depths given, and sched_progress moved to smtbmc, which took 424 s of
-CPU time for all 10 steps.
+CPU time for all 10 steps. On commit ``3e4d42e`` we ran sched_progress alone
+with four engines. abc bmc3 passed in 418 s of CPU time, and yices took 410
+s in a second run at a lower load than the one in the table. btormc had
+reached only bound 5 after 267 s when we stopped it. bitwuzla was the
+fastest, so sched_progress now runs it.
 
 The bound ``B`` (22 rounds at RADIX 4, 66 with multicast) lies far beyond
 these depths, so the progress proof checks the bound directly only where it
@@ -1285,8 +1333,14 @@ lies beyond the four cycles of the induction's base case, and the
 induction step fails on it. The grant fault lies beyond the eight cycles of
 ``sched_permutation``'s base case, and its induction step fails on the
 matching check. These faults were run against sched_match at 15 cycles with
-2-cell packets and sched_progress at 16 cycles with one class, and not
-against the changed forms of these two proofs.
+2-cell packets and sched_progress at 16 cycles with one class. After
+sched_progress moved to bitwuzla we ran two of them against its present
+form (10 cycles, two classes) on commit ``3e4d42e``. With the grant fault
+the proof fails on its grant rule (``grant_rule_ok``) at step 6. With the
+pointer fault it passes, because the fault first shows at step 10, one step
+beyond the depth. We did not run the pointer fault with yices at this
+depth, and sched_match has not been run against the grant fault in its
+present form.
 
 ================================================= ================= =========
 Fault                                             Proof             Step
@@ -1299,6 +1353,10 @@ an accept pointer moves to two past the accepted  sched_pointer     induction
 output (``<`` for ``<=`` in ``aarb_ptr_new``)
 the eligible request's pointer bit is held at 1   sched_progress    10
 in its key, so an output grants from input 0
+the grant fault, commit ``3e4d42e``               sched_progress,   6
+                                                  bitwuzla
+the pointer bit fault, commit ``3e4d42e``         sched_progress,   passes
+                                                  bitwuzla
 ================================================= ================= =========
 
 The same properties run in every simulation of tb_sched and tb_top as these
@@ -1418,28 +1476,23 @@ reset, and is run as ``sby -f -d <build dir> <name>.sby`` from
 dv/formal/voq/. The proofs marked unicast leave multicast out, which keeps
 them fast enough to reach a cell that comes back through a read and is
 offered again (step 12 of voq_cover). The others dequeue multicast cells
-through the lanes. voq_alloc ran in the same ``make formal`` as the
-scheduler's proofs, and the others alone (``make formal-voq_voq_cover`` and
-so on), at the same load. A proof marked unfinished had passed every step
-up to the one named below when the run was stopped, and one marked not run
-was not started on this harness. voq_conserve had passed steps 0 to 12 of
-its 15 and voq_conserve_uc steps 0 to 15 of its 18, and on the earlier boundary they
-passed in 1354 s and 1550 s. voq_order, voq_mc_order and voq_invariants last
-passed on the earlier boundary, in 498 s, 938 s and 686 s. Times are
-wall-clock time and, in parentheses, CPU time.
+through the lanes. The bounded proofs run abc bmc3, which needed less CPU
+time than smtbmc with yices at the same depths, and the cover run stays on
+smtbmc, which reports every cover point it reaches. Every proof passed on
+the RTL named at the start of this section, with the times given there.
 
-=============================== ========================= ============ ===== ============== ======
-Property                        Harness                   Engine       Depth Time           Result
-=============================== ========================= ============ ===== ============== ======
-free-list conservation          voq_conserve              smtbmc yices 15    unfinished     \-
-free-list conservation          voq_conserve_uc           smtbmc yices 18    unfinished     \-
+=============================== ========================= ============ ===== ======
+Property                        Harness                   Engine       Depth Result
+=============================== ========================= ============ ===== ======
+free-list conservation          voq_conserve              abc bmc3     15    pass
+free-list conservation          voq_conserve_uc           abc bmc3     18    pass
                                 (unicast)
-exclusive ownership             voq_alloc (unicast)       smtbmc yices 18    57 s (26 s)    pass
-order within a VOQ              voq_order (unicast)       smtbmc yices 17    not run        \-
-multicast queue order           voq_mc_order              smtbmc yices 17    not run        \-
-read and drain invariants       voq_invariants (unicast)  smtbmc yices 17    not run        \-
-reachability                    voq_cover                 smtbmc yices 20    92 s (57 s)    pass
-=============================== ========================= ============ ===== ============== ======
+exclusive ownership             voq_alloc (unicast)       abc bmc3     18    pass
+order within a VOQ              voq_order (unicast)       abc bmc3     17    pass
+multicast queue order           voq_mc_order              abc bmc3     17    pass
+read and drain invariants       voq_invariants (unicast)  abc bmc3     17    pass
+reachability                    voq_cover                 smtbmc yices 20    pass
+=============================== ========================= ============ ===== ======
 
 The harness assertions behind each row are these:
 
@@ -1599,15 +1652,28 @@ at step 12 (``c_free_abort``), so a dropped cell shows in the
 conservation sum a step later, within the depth of both conservation proofs.
 We planted the first fault again as a deliberate test bug, on a copy of
 rtl/units/sxb_voq_links.v in the build folder with the harness's
-assertions as committed, and ran voq_conserve_uc on it alone:
+assertions as committed, and ran voq_conserve_uc on it alone with smtbmc
+and yices on commit ``8c6203a``. After the move to abc bmc3 we ran the
+fault again on commit ``3e4d42e`` against both conservation proofs, and
+against voq_invariants, whose assertions do not see a lost cell. A second
+fault, a freed cell whose pending flag clears only on an abort return,
+shows that voq_invariants with abc bmc3 still fails when the buffer breaks
+one of its assertions:
 
-==================================================== ========================================
-Planted fault in sxb_voq_links.v                     voq_conserve_uc, depth 18
-==================================================== ========================================
-``free_taken || abort_return`` for ``free_taken``    fail: ``a_conserve`` at step 13 (409 s,
-                                                     102 s of CPU time)
-none                                                 pass (see the table of the proofs)
-==================================================== ========================================
+=================================================== ================ ============ ==================================
+Planted fault in sxb_voq_links.v                    Proof            Engine       Result
+=================================================== ================ ============ ==================================
+``free_taken || abort_return`` for ``free_taken``   voq_conserve_uc  smtbmc yices fail: ``a_conserve`` at step 13
+                                                                                  (409 s, 102 s of CPU time)
+the same                                            voq_conserve_uc  abc bmc3     fail: ``a_conserve`` at step 13
+                                                                                  (117 s, 49 s of CPU time)
+the same                                            voq_conserve     abc bmc3     fail: ``a_conserve`` at step 13
+                                                                                  (123 s, 88 s of CPU time)
+the same                                            voq_invariants   abc bmc3     pass (the fault survives)
+``free_taken && abort_return`` for ``free_taken``   voq_invariants   abc bmc3     fail: ``a_free_pend_phase`` at
+                                                                                  step 14 (61 s, 43 s of CPU time)
+none                                                every proof      as committed pass (see the table of the proofs)
+=================================================== ================ ============ ==================================
 
 Not covered yet
 ---------------
