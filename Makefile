@@ -192,12 +192,13 @@ test:
 test-long:
 	@$(MAKE) --no-print-directory test SUITES='dv/tests/long_*.txt'
 
-# Coverage on Verilator. The tests of COV_TESTS run from their suite lines
-# on builds that count lines, branches and the cover points of COV_POINTS, and
-# the tests of COV_TOGGLE_TESTS on builds that count toggles of COV_TOGGLE_UNITS
-# alone. The toggle run is short and goes beside the line run, mostly while
-# that one compiles. A test that fails is left out of the figures, which are
-# still printed, and fails the target.
+# Coverage on Verilator. Each testbench and parameter set is built once,
+# counting lines, branches, the cover points of COV_POINTS and toggles, and
+# every test of COV_TESTS and COV_TOGGLE_TESTS runs once on those builds. The
+# report takes lines, branches and cover points from the tests of COV_TESTS
+# only, and the toggles of COV_TOGGLE_UNITS from those of COV_TOGGLE_TESTS
+# only. A test that fails is left out of the figures, which are still
+# printed, and fails the target.
 COV_DIR := $(BUILD)/coverage
 COV_TESTS := dv/coverage/tests.txt
 COV_TOGGLE_TESTS := dv/coverage/toggle_tests.txt
@@ -210,32 +211,30 @@ COV_BUILD_TIMEOUT ?= 3600
 # The C++ is compiled without optimization. The test sequence of tb_top becomes
 # one coroutine of about 150,000 lines, which takes more than five CPU
 # minutes at -Os and under one at -O0.
-COV_BUILD_line = $(call verilator_build,dv/coverage/coverage.vlt,$(call cxx_opt,-O0) --coverage-line \
-  --coverage-user $(COV_POINTS))
+COV_CXX_OPT ?= -O0
+# The runner sizes each build from every core of the machine, even under
+# taskset, and two builds run at once. We give each half the cores this make
+# may use instead. Verilator takes its first -j and ignores a later one, so
+# the three settings that -j stands for are given explicitly.
+COV_BUILD_JOBS ?= $(shell n=$$(nproc); echo $$(( n > 1 ? n / 2 : 1 )))
 # Toggles are counted on every bit of a signal up to 4,096 bits wide, so the
 # flattened port buses of the top are counted too.
-COV_BUILD_toggle = $(call verilator_build,$(COV_DIR)/toggle.vlt,$(call cxx_opt,-O0) --coverage-toggle \
-  --coverage-max-width 4096)
+COV_BUILD = $(call verilator_build,dv/coverage/coverage.vlt,$(call cxx_opt,$(COV_CXX_OPT)) \
+  $(foreach o,build-jobs verilate-jobs output-groups,--$(o) $(COV_BUILD_JOBS)) \
+  --coverage-line --coverage-toggle --coverage-max-width 4096 --coverage-user $(COV_POINTS))
 COV_RUN := {workdir}/obj/V{top} +verilator+seed+{seed} +verilator+coverage+file+{outdir}/{test}.dat {plusargs}
-cov_tests = $(subst $(space),$(comma),$(strip $(shell sed 's/\#.*//' $(1) | awk 'NF { print $$1 }')))
-# $(call cov_run,kind,test list) runs the tests of one kind into $(COV_DIR)/kind
-cov_run = $(call run_tests,$(SUITES),$(call cov_tests,$(2)),$(COV_DIR)/$(1),$(COV_BUILD_$(1)),$(COV_RUN),\
-  --build-timeout $(COV_BUILD_TIMEOUT)) | tee $(COV_DIR)/$(1)/run.log
+cov_tests = $(subst $(space),$(comma),$(strip $(shell sed 's/\#.*//' $(1) | awk 'NF && !seen[$$1]++ { print $$1 }')))
 
 coverage: SIM_NAME := verilator
 coverage:
-	@rm -rf $(COV_DIR)/*/*.dat $(COV_DIR)/*/*.log $(COV_DIR)/merged.dat
-	@mkdir -p $(COV_DIR)/line $(COV_DIR)/toggle
-	@{ echo '`verilator_config'; \
-	  for f in 'dv/*' 'rtl/include/*' $(filter-out $(COV_TOGGLE_UNITS),$(RTL_FILES)); do \
-	    echo "coverage_off -file \"$$f\""; done; } > $(COV_DIR)/toggle.vlt.new
-	@cmp -s $(COV_DIR)/toggle.vlt.new $(COV_DIR)/toggle.vlt || mv $(COV_DIR)/toggle.vlt.new $(COV_DIR)/toggle.vlt
+	@rm -rf $(COV_DIR)/*/*.dat $(COV_DIR)/*/*.log $(COV_DIR)/merged.dat $(COV_DIR)/toggle.dat
+	@mkdir -p $(COV_DIR)/tests
 	@start=$$(date +%s); status=0; \
-	{ $(call cov_run,toggle,$(COV_TOGGLE_TESTS)); } & toggle=$$!; \
-	$(call cov_run,line,$(COV_TESTS)) || status=1; \
-	wait $$toggle || status=1; \
-	python3 dv/coverage/report.py --runs $(COV_DIR)/line=$(COV_TESTS) $(COV_DIR)/toggle=$(COV_TOGGLE_TESTS) \
-	  --merged $(COV_DIR)/merged.dat --exclusions $(COV_EXCLUSIONS) --covers $(COV_POINTS) \
+	$(call run_tests,$(SUITES),$(call cov_tests,$(COV_TESTS) $(COV_TOGGLE_TESTS)),$(COV_DIR)/tests,$(COV_BUILD),\
+	  $(COV_RUN),--build-timeout $(COV_BUILD_TIMEOUT)) | tee $(COV_DIR)/tests/run.log || status=1; \
+	python3 dv/coverage/report.py --runs $(COV_DIR)/tests=$(COV_TESTS) \
+	  --toggle-runs $(COV_DIR)/tests=$(COV_TOGGLE_TESTS) --merged $(COV_DIR)/merged.dat \
+	  --toggle-merged $(COV_DIR)/toggle.dat --exclusions $(COV_EXCLUSIONS) --covers $(COV_POINTS) \
 	  --units $(RTL_FILES) --toggle-units $(COV_TOGGLE_UNITS) --target $(COV_TARGET) \
 	  --uncovered $(COV_DIR)/uncovered.txt | tee $(COV_DIR)/summary.txt || status=1; \
 	echo "coverage took $$(( $$(date +%s) - start )) s with $(JOBS) jobs"; \

@@ -142,10 +142,22 @@ def collect(runs):
     return data, lost
 
 
+def merge(data, path):
+    result = subprocess.run(["verilator_coverage", "--write", path] + data,
+                            capture_output=True, text=True)
+    if result.returncode != 0:
+        raise Problem(f"merge into {path} failed: {(result.stdout + result.stderr).strip()[-400:]}")
+    return read_points(path)
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("--runs", required=True, nargs="+", help="FOLDER=TEST_LIST of each run")
+    parser.add_argument("--runs", required=True, nargs="+",
+                        help="FOLDER=TEST_LIST of the tests that count lines, branches and cover points")
+    parser.add_argument("--toggle-runs", default=[], nargs="*",
+                        help="FOLDER=TEST_LIST of the tests that count toggles")
     parser.add_argument("--merged", required=True)
+    parser.add_argument("--toggle-merged", default="")
     parser.add_argument("--exclusions", required=True)
     parser.add_argument("--covers", required=True, nargs="+")
     parser.add_argument("--units", required=True, nargs="+", help="RTL files to report")
@@ -155,15 +167,22 @@ def main():
     parser.add_argument("--uncovered", default="")
     args = parser.parse_args()
 
+    # Both kinds of test can share one build and so one data file, which
+    # holds every kind of point. Each figure is taken from its own tests only.
     try:
         data, lost = collect(args.runs)
         if not data:
             raise Problem("no test left coverage data")
-        merge = subprocess.run(["verilator_coverage", "--write", args.merged] + data,
-                               capture_output=True, text=True)
-        if merge.returncode != 0:
-            raise Problem(f"merge failed: {(merge.stdout + merge.stderr).strip()[-400:]}")
-        points = read_points(args.merged)
+        points = [p for p in merge(data, args.merged) if p["t"] != "toggle"]
+        if args.toggle_runs:
+            if not args.toggle_merged:
+                raise Problem("toggle runs given without --toggle-merged")
+            toggle_data, toggle_lost = collect(args.toggle_runs)
+            lost += [test for test in toggle_lost if test not in lost]
+            if not toggle_data:
+                raise Problem("no toggle test left coverage data")
+            known = ("line", "branch", "user")
+            points += [p for p in merge(toggle_data, args.toggle_merged) if p["t"] not in known]
         rules = read_exclusions(args.exclusions)
         labels = []
         for path in args.covers:
