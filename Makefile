@@ -219,7 +219,12 @@ COV_CXX_OPT ?= -O0
 COV_BUILD_JOBS ?= $(shell n=$$(nproc); echo $$(( n > 1 ? n / 2 : 1 )))
 # Toggles are counted on every bit of a signal up to 4,096 bits wide, so the
 # flattened port buses of the top are counted too.
-COV_BUILD = $(call verilator_build,dv/coverage/coverage.vlt,$(call cxx_opt,$(COV_CXX_OPT)) \
+# A control file turns every kind of coverage off at once, so toggles outside
+# COV_TOGGLE_UNITS are cut by turning coverage off on the lines that declare
+# signals at module level elsewhere, which hold no line or branch point.
+# Counted everywhere, those toggles made the tests two to four times slower.
+COV_TOGGLE_OFF = $(COV_DIR)/toggle_off.vlt
+COV_BUILD = $(call verilator_build,dv/coverage/coverage.vlt $(COV_TOGGLE_OFF),$(call cxx_opt,$(COV_CXX_OPT)) \
   $(foreach o,build-jobs verilate-jobs output-groups,--$(o) $(COV_BUILD_JOBS)) \
   --coverage-line --coverage-toggle --coverage-max-width 4096 --coverage-user $(COV_POINTS))
 COV_RUN := {workdir}/obj/V{top} +verilator+seed+{seed} +verilator+coverage+file+{outdir}/{test}.dat {plusargs}
@@ -229,6 +234,9 @@ coverage: SIM_NAME := verilator
 coverage:
 	@rm -rf $(COV_DIR)/*/*.dat $(COV_DIR)/*/*.log $(COV_DIR)/merged.dat $(COV_DIR)/toggle.dat
 	@mkdir -p $(COV_DIR)/tests
+	@python3 dv/coverage/toggle_off.py $(filter-out $(COV_TOGGLE_UNITS),$(RTL_FILES)) $(COV_POINTS) \
+	  > $(COV_TOGGLE_OFF).new
+	@cmp -s $(COV_TOGGLE_OFF).new $(COV_TOGGLE_OFF) || mv $(COV_TOGGLE_OFF).new $(COV_TOGGLE_OFF)
 	@start=$$(date +%s); status=0; \
 	$(call run_tests,$(SUITES),$(call cov_tests,$(COV_TESTS) $(COV_TOGGLE_TESTS)),$(COV_DIR)/tests,$(COV_BUILD),\
 	  $(COV_RUN),--build-timeout $(COV_BUILD_TIMEOUT)) | tee $(COV_DIR)/tests/run.log || status=1; \
