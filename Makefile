@@ -198,7 +198,8 @@ test-long:
 # report takes lines, branches and cover points from the tests of COV_TESTS
 # only, and the toggles of COV_TOGGLE_UNITS from those of COV_TOGGLE_TESTS
 # only. A test that fails is left out of the figures, which are still
-# printed, and fails the target.
+# printed, and fails the target. With JOBS=2 on two cores the target took
+# 2,576 CPU seconds, against 3,273 s with separate line and toggle builds.
 COV_DIR := $(BUILD)/coverage
 COV_TESTS := dv/coverage/tests.txt
 COV_TOGGLE_TESTS := dv/coverage/toggle_tests.txt
@@ -210,7 +211,9 @@ COV_TARGET ?= 90
 COV_BUILD_TIMEOUT ?= 3600
 # The C++ is compiled without optimization. The test sequence of tb_top becomes
 # one coroutine of about 150,000 lines, which takes more than five CPU
-# minutes at -Os and under one at -O0.
+# minutes at -Os and under one at -O0. At -O1 the C++ of tb_sched took five
+# times as long and that of tb_top more than twice, which faster tests did
+# not repay.
 COV_CXX_OPT ?= -O0
 # The runner sizes each build from every core of the machine, even under
 # taskset, and two builds run at once. We give each half the cores this make

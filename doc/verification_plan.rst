@@ -1826,14 +1826,16 @@ Coverage
 ``make coverage`` measures line and branch coverage of the RTL, toggle
 coverage of the modules that hold only continuous assignments, and the hits
 of the cover points, on Verilator 5.052, because the simulator counts
-none of them. It builds every testbench that the chosen tests need with
-``--coverage-line --coverage-user`` through the runner's build step, runs the
-tests named in dv/coverage/tests.txt from their suite lines (so on their
-fixed seeds), merges the data of every test with ``verilator_coverage`` into
-``build/coverage/merged.dat`` and prints the line and branch figures of each
-RTL file and in total against the target of 90% for each. Only the design is
-counted. dv/coverage/coverage.vlt turns coverage off in the testbenches, the
-model, the checkers, the BFMs and the RAM models.
+none of them. It builds every testbench that the chosen tests need once,
+with ``--coverage-line --coverage-toggle --coverage-user``, through the
+runner's build step. It then runs every test named in dv/coverage/tests.txt
+or dv/coverage/toggle_tests.txt once, from its suite line (so on its fixed
+seed), into ``build/coverage/tests``. The data of the tests of tests.txt is
+merged with ``verilator_coverage`` into ``build/coverage/merged.dat``, and
+the line and branch figures of each RTL file and in total are printed
+against the target of 90% for each. Only the design is counted.
+dv/coverage/coverage.vlt turns coverage off in the testbenches, the model,
+the checkers, the BFMs and the RAM models.
 
 Verilator places a point on every statement block, ``case`` item and arm of
 an ``if`` or ``?:``, in every instance of every build. We merge the points of
@@ -1849,15 +1851,23 @@ counts as hit when any instance hit it in any test. The figures are then:
 A continuous assignment without ``?:`` carries no point, so it is in neither
 figure. That leaves out the whole of ``sxb_top.v``, the Brent-Kung prefix
 (``sxb_bk_prefix.v``) and the SECDED coders (``sxb_secded_enc.v``,
-``sxb_secded_dec.v``), so we count toggles of those four files instead. A
-second set of builds runs the tests of dv/coverage/toggle_tests.txt with
-``--coverage-toggle``, and make writes ``build/coverage/toggle.vlt`` to turn
-coverage off in every other file, so the rest of the design adds no points
-and little time. Verilator places two points on each bit of each signal up
-to 4,096 bits wide (wider than its default of 256, so the flattened port
-buses of the top count too), one for a rise and one for a fall. We merge
-them by declaration, bit and direction over all instances and builds. Each
-of the four files must reach 90% of its toggle points on its own.
+``sxb_secded_dec.v``), so we count toggles of those four files instead.
+Verilator places two points on each bit of each signal up to 4,096 bits
+wide (wider than its default of 256, so the flattened port buses of the top
+count too), one for a rise and one for a fall. A control file can only turn
+every kind of coverage on or off together, and toggles counted in every file
+made the tests two to four times slower. So make writes
+``build/coverage/toggle_off.vlt``, which turns coverage off on each line of
+the other RTL files and of the cover points that declares a signal at module
+level and holds nothing else. Such a line carries no line or branch point,
+and declarations inside a procedure or function are left alone, because
+they count among the lines of their block. A few toggles of other files are
+still counted (signals declared with an assignment), and the report drops
+them. The toggle figures come from the tests of
+dv/coverage/toggle_tests.txt only, whose data is merged into
+``build/coverage/toggle.dat``. We merge the points by declaration, bit and
+direction over all instances and builds. Each of the four files must reach
+90% of its toggle points on its own.
 
 The run writes the uncovered lines, branch arms and toggle points to
 ``build/coverage/uncovered.txt``, largest block of lines first.
@@ -1882,7 +1892,12 @@ tb_top becomes one coroutine of about 150,000 lines, which took more than
 five CPU minutes to compile at ``-Os`` and 45 s at ``-O0``. The tests run
 slower: ``top_random_r8`` took 7 s from the ``-Os`` build of ``make test``
 and 25 to 66 s in the coverage runs, which also count coverage, under
-different loads. The shorter build more than repays it.
+different loads. We also tried ``-O1`` (``COV_CXX_OPT=-O1``). The C++ of
+tb_sched took 316 CPU seconds against 61 s at ``-O0``, and its 11 tests
+saved 2 s between them. The C++ of tb_top had used 1,091 CPU seconds, more
+than twice its 454 s at ``-O0``, when we stopped it with two of its files
+still compiling. All 34 tests of tb_top take about 930 CPU seconds at
+``-O0``, so faster tests could not repay the build, and we kept ``-O0``.
 
 Tests of the run
 ~~~~~~~~~~~~~~~~
@@ -1908,13 +1923,54 @@ tb_top         RADIX 8    34 tests: random traffic, drops and occupancy,
                           reset and random start, and registers
 ============== ========== ====================================================
 
-The toggle run makes two more builds, one of tb_ram_secded, which holds
-the coders at eight widths from 8 to 256 bits, and one of tb_top at RADIX 8.
-Its 14 tests are ``ram_secded`` and ``ram_secded_no_hold`` and twelve tests of
-tb_top that between them send random and multicast traffic, rewrite
-groups, drop, disable a port under load, reset in mid-traffic, access the
-registers and inject memory errors. Each of the twelve adds toggles of the
-top that the others miss.
+The toggle figures come from 14 of these tests, listed in
+dv/coverage/toggle_tests.txt. They are ``ram_secded`` and
+``ram_secded_no_hold``, whose testbench holds the coders at eight widths from
+8 to 256 bits, and twelve tests of tb_top that between them send random and
+multicast traffic, rewrite groups, drop, disable a port under load, reset in
+mid-traffic, access the registers and inject memory errors. Each of the
+twelve adds toggles of the top that the others miss. The other tests of
+tb_top would add toggles too, so their data is kept out of the toggle
+figures to hold them to the list. A test in toggle_tests.txt that is not in
+tests.txt runs as well, and its data goes into the toggle figures only.
+
+Run time
+~~~~~~~~
+
+The table gives the CPU time of each build (Verilator and its C++ compile)
+and of the tests, measured with ``make coverage JOBS=2`` on two cores of the
+shared machine. Before is commit ``3e4d42e``, where a line run and a toggle
+run each made their own builds and the twelve toggle tests of tb_top ran
+twice. After is the run described above.
+
+============== ========== ================ ==========
+Testbench      Build      Before (s)       After (s)
+============== ========== ================ ==========
+tb_ram_secded  default    50 (line),       51
+                          53 (toggle)
+tb_csr         RADIX 4    51               41
+tb_egr         RADIX 4    36               44
+tb_voq         RADIX 4    85               74
+tb_seq_smoke   RADIX 4    42               36
+tb_xpt_smoke   RADIX 4    231              89
+tb_sched       RADIX 4    73               86
+tb_top         RADIX 8    640 (line),      513
+                          610 (toggle)
+All builds                1,871            934
+All tests                 1,259            1,325
+make coverage             3,273            2,576
+============== ========== ================ ==========
+
+The last row is the CPU time of the whole target, with the merges and the
+report. Most of a build is C++. The build of tb_top spends 210 s in
+Verilator and 303 s compiling. Before, each build compiled with four jobs
+from the runner, so up to eight compilers of up to 2 GB each shared two
+cores, and the target spent 584 s in the kernel against 48 s now. The tests
+of tb_top now take 37 s each on average against 27 s on the line build,
+because every test counts toggles of the top and the prefix, and 1,253 s
+in all against 1,211 s for the line and toggle runs together. The target
+took 1,464 s of wall time after. The run before took 1,981 s, but it had
+more than two cores for part of that time, so the two are not compared.
 
 Results
 ~~~~~~~
@@ -1928,6 +1984,15 @@ Every line, branch and cover point figure came out equal to the run before
 that (six jobs, 602 s, on the RTL with the held first cell of the lane 1
 admission candidate). An earlier toggle list with other tests of tb_top
 left ``sxb_top.v`` at 89.7% and failed the target.
+
+On the RTL of commit ``3e4d42e``, the shared builds gave the same line,
+branch, toggle and cover point figures as the separate line and toggle
+builds, file by file, and the same list of uncovered lines, arms and toggle
+points. All 52 tests passed and ``make coverage`` passed, with
+``sxb_bk_node.v`` and ``sxb_seq_sum.v`` printed as misses because they carry
+no point in either run. Those figures come from later RTL than the tables
+below (``sxb_top.v`` reached 20100/22046 toggle
+points, 91.2%, and the total 2634/2634 lines and 1093/1094 branches).
 
 ========================= ================= ===============
 RTL file                  Lines             Branches
