@@ -19,6 +19,7 @@ import time
 VERDICT = re.compile(r"^\s*TEST (PASSED|FAILED)\s*$")
 MAX_BUILDS = 2
 DEFAULT_MEM_GB = 0.5
+TABLE = "cpu.tsv"
 
 
 class Test:
@@ -33,6 +34,8 @@ class Test:
         self.timeout_s = 600
         self.mem_gb = DEFAULT_MEM_GB
         self.problem = None
+        self.build = None
+        self.started = None
 
 
 def parse_line(words, where):
@@ -99,24 +102,62 @@ GUARD = threading.Lock()
 STOPPING = threading.Event()
 
 
+def group_cpu(group):
+    # The shell of a command that times out is killed before it reaps its
+    # children, so their CPU time is read here first
+    total = 0
+    for entry in os.listdir("/proc"):
+        if not entry.isdigit():
+            continue
+        try:
+            with open(f"/proc/{entry}/stat") as handle:
+                fields = handle.read().rsplit(")", 1)[1].split()
+        except OSError:
+            continue
+        if int(fields[2]) == group:
+            total += sum(int(value) for value in fields[11:15])
+    return total / os.sysconf("SC_CLK_TCK")
+
+
 def run_command(command, log, timeout_s):
     log.write(f"$ {command}\n")
     log.flush()
     with GUARD:
         if STOPPING.is_set():
-            return None
+            return None, 0.0
         process = subprocess.Popen(command, shell=True, stdout=log, stderr=subprocess.STDOUT,
                                    stdin=subprocess.DEVNULL, start_new_session=True)
         RUNNING.add(process)
-    try:
-        return process.wait(timeout=timeout_s)
-    except subprocess.TimeoutExpired:
-        os.killpg(process.pid, signal.SIGKILL)
-        process.wait()
-        return None
-    finally:
+    state = {"ended": False, "timed_out": False, "cpu": 0.0}
+
+    def expire():
         with GUARD:
+            if state["ended"]:
+                return
+            state["timed_out"] = True
+            state["cpu"] = group_cpu(process.pid)
+            try:
+                os.killpg(process.pid, signal.SIGKILL)
+            except ProcessLookupError:
+                pass
+
+    # Reap the child ourselves, because wait4 gives the CPU time of the whole
+    # command (the shell and every process it waited for) and Popen.wait drops it
+    timer = threading.Timer(timeout_s, expire)
+    timer.daemon = True
+    timer.start()
+    try:
+        _, status, usage = os.wait4(process.pid, 0)
+    finally:
+        timer.cancel()
+        with GUARD:
+            state["ended"] = True
             RUNNING.discard(process)
+    process.returncode = os.waitstatus_to_exitcode(status)
+    cpu = usage.ru_utime + usage.ru_stime
+    if state["timed_out"]:
+        return None, max(cpu, state["cpu"])
+    return process.returncode, cpu
 
 
 def stop_all():
@@ -131,15 +172,17 @@ def stop_all():
 
 # Tests that differ only in seed and plusargs share one build
 class Build:
-    def __init__(self, test, workdir):
+    def __init__(self, test, workdir, key):
         self.top, self.filelist, self.params = test.top, test.filelist, test.params
         self.workdir = workdir
+        self.key = key
         self.log = os.path.join(workdir, "build.log")
         self.tests = []
+        self.started = None
 
     def describe(self):
         params = ",".join(f"{k}={v}" for k, v in self.params) or "default"
-        return f"{self.top} {params}"
+        return f"{self.top} {os.path.basename(self.filelist)} {params}"
 
 
 def fields(item, args, workdir):
@@ -150,20 +193,20 @@ def fields(item, args, workdir):
 
 def run_build(build, args):
     os.makedirs(build.workdir, exist_ok=True)
-    start = time.monotonic()
+    start = build.started = time.monotonic()
     try:
         command = args.build_cmd.format(**fields(build, args, build.workdir))
     except (KeyError, IndexError) as error:
-        return f"build command names {error}, which a build does not have", 0.0
+        return f"build command names {error}, which a build does not have", 0.0, 0.0
     with open(build.log, "w") as log:
         log.write(f"build {build.describe()}, timeout {args.build_timeout} s\n")
-        status = run_command(command, log, args.build_timeout)
+        status, cpu = run_command(command, log, args.build_timeout)
     elapsed = time.monotonic() - start
     if status is None:
-        return f"build timed out after {args.build_timeout} s", elapsed
+        return f"build timed out after {args.build_timeout} s", elapsed, cpu
     if status != 0:
-        return f"build exit status {status}", elapsed
-    return "", elapsed
+        return f"build exit status {status}", elapsed, cpu
+    return "", elapsed, cpu
 
 
 def run_test(test, build, args):
@@ -174,22 +217,22 @@ def run_test(test, build, args):
     values = fields(test, args, workdir)
     values.update(seed=seed, test=test.name,
                   plusargs=" ".join(shlex.quote(p) for p in test.plusargs))
-    start = time.monotonic()
+    start = test.started = time.monotonic()
     try:
         command = args.run_cmd.format(**values)
     except (KeyError, IndexError) as error:
-        return False, f"run command names {error}, which a test does not have", 0.0
+        return False, f"run command names {error}, which a test does not have", 0.0, 0.0
     with open(log_path, "w") as log:
         log.write(f"test {test.name} from {test.source}, seed {seed}, "
                   f"timeout {test.timeout_s} s\n")
         if build:
             log.write(f"build {build.describe()} in {build.workdir}, log {build.log}\n")
-        status = run_command(command, log, test.timeout_s)
+        status, cpu = run_command(command, log, test.timeout_s)
     elapsed = time.monotonic() - start
     if status is None:
-        return False, f"timeout after {test.timeout_s} s", elapsed
+        return False, f"timeout after {test.timeout_s} s", elapsed, cpu
     if status != 0:
-        return False, f"exit status {status}", elapsed
+        return False, f"exit status {status}", elapsed, cpu
     verdict = None
     with open(log_path, errors="replace") as handle:
         for line in handle:
@@ -197,10 +240,10 @@ def run_test(test, build, args):
             if match:
                 verdict = match.group(1)
     if verdict is None:
-        return False, "no TEST PASSED or TEST FAILED line", elapsed
+        return False, "no TEST PASSED or TEST FAILED line", elapsed, cpu
     if verdict != "PASSED":
-        return False, "TEST FAILED", elapsed
-    return True, "", elapsed
+        return False, "TEST FAILED", elapsed, cpu
+    return True, "", elapsed, cpu
 
 
 def available_gb():
@@ -254,16 +297,32 @@ def main():
     os.makedirs(args.outdir, exist_ok=True)
     passed, failed = [], []
 
-    def record(test, ok, reason, elapsed):
+    # Table of every build and test run, one row as each ends
+    began = time.monotonic()
+    table = open(os.path.join(args.outdir, TABLE), "w")
+    table.write("kind\tname\tbuild\tkey\tverdict\tstart_s\twall_s\tcpu_s\n")
+
+    def tabulate(kind, name, build, verdict, item, elapsed, cpu):
+        start = item.started - began if item.started is not None else 0.0
+        table.write(f"{kind}\t{name}\t{build.describe() if build else '-'}\t"
+                    f"{build.key if build else '-'}\t{verdict}\t{start:.1f}\t"
+                    f"{elapsed:.1f}\t{cpu:.1f}\n")
+        table.flush()
+
+    def record(test, ok, reason, elapsed, cpu):
         log = os.path.join(args.outdir, f"{test.name}.log")
+        ran = test.started is not None
+        if ran:
+            tabulate("test", test.name, test.build, "pass" if ok else "fail", test, elapsed, cpu)
         if ok:
             passed.append(test.name)
             note = " (listed as known fail)" if test.name in known else ""
-            print(f"PASS {test.name} {elapsed:.1f} s{note}", flush=True)
+            print(f"PASS {test.name} {elapsed:.1f} s, cpu {cpu:.1f} s{note}", flush=True)
             return
         failed.append(test.name)
         prefix = "KNOWN FAIL" if test.name in known else "FAIL"
-        print(f"{prefix} {test.name}: {reason}, see {log}", flush=True)
+        spent = f", {elapsed:.1f} s, cpu {cpu:.1f} s" if ran else ""
+        print(f"{prefix} {test.name}: {reason}{spent}, see {log}", flush=True)
 
     names = {t.name for t in tests}
     for pattern in patterns:
@@ -278,17 +337,20 @@ def main():
         else:
             runnable.append(test)
 
-    # One build per distinct top, file list, parameters and build command
-    builds = {}
-    if args.build_cmd:
-        for test in runnable:
-            text = "\n".join([args.build_cmd, test.top, test.filelist]
-                             + [f"{k}={v}" for k, v in test.params])
-            key = hashlib.sha1(text.encode()).hexdigest()[:12]
-            if key not in builds:
-                workdir = os.path.join(args.outdir, args.sim_name, f"{test.top}_{key}")
-                builds[key] = Build(test, workdir)
-            builds[key].tests.append(test)
+    # One build per distinct top, file list, parameters and build command.
+    # Without a build command the groups only name the tests that share the
+    # simulator's compile.
+    groups = {}
+    for test in runnable:
+        text = "\n".join([args.build_cmd, test.top, test.filelist]
+                         + [f"{k}={v}" for k, v in test.params])
+        key = hashlib.sha1(text.encode()).hexdigest()[:12]
+        if key not in groups:
+            workdir = os.path.join(args.outdir, args.sim_name, f"{test.top}_{key}")
+            groups[key] = Build(test, workdir, key)
+        groups[key].tests.append(test)
+        test.build = groups[key]
+    builds = groups if args.build_cmd else {}
     print(f"{len(runnable)} tests to run, at most {args.jobs} at once "
           f"in {args.mem_gb:.1f} GB", flush=True)
     max_builds = max(1, min(MAX_BUILDS, len(builds)))
@@ -336,25 +398,29 @@ def main():
                     try:
                         result = future.result()
                     except Exception as error:
-                        result = (f"runner error {error!r}", 0.0) if kind == "build" \
-                            else (False, f"runner error {error!r}", 0.0)
+                        result = (f"runner error {error!r}", 0.0, 0.0) if kind == "build" \
+                            else (False, f"runner error {error!r}", 0.0, 0.0)
                     if kind == "test":
                         record(item, *result)
                         continue
-                    reason, elapsed = result
+                    reason, elapsed, cpu = result
+                    if item.started is not None:
+                        tabulate("build", item.describe(), item, "fail" if reason else "pass",
+                                 item, elapsed, cpu)
                     if not reason:
-                        print(f"BUILD {item.describe()} made in {elapsed:.1f} s "
+                        print(f"BUILD {item.describe()} made in {elapsed:.1f} s, cpu {cpu:.1f} s "
                               f"for {len(item.tests)} tests", flush=True)
                         queue_tests(item.tests, item)
                         continue
-                    print(f"BUILD FAILED {item.describe()}: {reason}, see {item.log}", flush=True)
+                    print(f"BUILD FAILED {item.describe()}: {reason}, cpu {cpu:.1f} s, "
+                          f"see {item.log}", flush=True)
                     for line in log_tail(item.log, 5):
                         print(f"  {line.rstrip()}", flush=True)
                     for test in item.tests:
                         with open(os.path.join(args.outdir, f"{test.name}.log"), "w") as log:
                             log.write(f"test {test.name}: build failed ({reason}), "
                                       f"see {item.log}\n")
-                        record(test, False, f"build failed ({reason})", 0.0)
+                        record(test, False, f"build failed ({reason})", 0.0, 0.0)
                 start_tests(test_pool)
         except KeyboardInterrupt:
             # Queued builds and tests must not start while the pools wind down
@@ -369,8 +435,10 @@ def main():
         print(f"known fails: {' '.join(sorted(known_failed))}")
     if unexpected:
         print(f"failures: {' '.join(sorted(unexpected))}")
+    table.close()
     usage = resource.getrusage(resource.RUSAGE_CHILDREN)
-    print(f"CPU time of builds and tests: {usage.ru_utime + usage.ru_stime:.0f} s")
+    print(f"CPU time of builds and tests: {usage.ru_utime + usage.ru_stime:.0f} s, "
+          f"each in {os.path.join(args.outdir, TABLE)}")
     print(f"{len(passed)} passed, {len(failed)} failed")
     return 1 if unexpected else 0
 
