@@ -354,7 +354,8 @@ def main():
     print(f"{len(runnable)} tests to run, at most {args.jobs} at once "
           f"in {args.mem_gb:.1f} GB", flush=True)
     max_builds = max(1, min(MAX_BUILDS, len(builds)))
-    args.build_jobs = max(1, (os.cpu_count() or 1) // max_builds)
+    # Cores this process may use, which taskset narrows and os.cpu_count ignores
+    args.build_jobs = max(1, len(os.sched_getaffinity(0)) // max_builds)
 
     # Tests wait longest first (their time limit stands for their length), and
     # start while a job is free and their memory fits in what the running
