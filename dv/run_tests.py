@@ -179,6 +179,8 @@ class Build:
         self.log = os.path.join(workdir, "build.log")
         self.tests = []
         self.started = None
+        self.running = 0
+        self.warm = False
 
     def describe(self):
         params = ",".join(f"{k}={v}" for k, v in self.params) or "default"
@@ -368,6 +370,13 @@ def main():
         waiting.extend((test, build) for test in queued)
         waiting.sort(key=lambda entry: -entry[0].timeout_s)
 
+    # The simulator compiles on a cache miss, and tests of one group that
+    # start together all miss. So one test of a group runs alone until it ends
+    # and leaves the compile in the cache for the others.
+    def held_back(test):
+        group = test.build
+        return not args.build_cmd and not group.warm and group.running > 0
+
     def start_tests(pool):
         running = [item for kind, item in pending.values() if kind == "test"]
         memory = sum(test.mem_gb for test in running)
@@ -377,9 +386,12 @@ def main():
             test, build = entry
             if running and memory + test.mem_gb > args.mem_gb:
                 continue
+            if held_back(test):
+                continue
             waiting.remove(entry)
             running.append(test)
             memory += test.mem_gb
+            test.build.running += 1
             pending[pool.submit(run_test, test, build, args)] = ("test", test)
 
     with concurrent.futures.ThreadPoolExecutor(max_workers=max_builds) as build_pool, \
@@ -402,6 +414,8 @@ def main():
                         result = (f"runner error {error!r}", 0.0, 0.0) if kind == "build" \
                             else (False, f"runner error {error!r}", 0.0, 0.0)
                     if kind == "test":
+                        item.build.running -= 1
+                        item.build.warm = True
                         record(item, *result)
                         continue
                     reason, elapsed, cpu = result
