@@ -1630,26 +1630,54 @@ Running
 that matches no test fails.
 
 On Verilator the runner first groups the selected tests by build: the
-testbench, its file list, its parameters and the build options. Each build is
-made once, in a step of its own with a limit of 3,600 s (``--build-timeout``),
-and the tests that share it then run under their own limits (600 s unless
-the suite line sets ``+timeout_s``). At most two builds run at once, because
-a build of tb_top can take 3 to 4 GB, and a build's tests start as soon as it
-is made. A build that fails or runs out of time fails every test that needs
-it, and its log is in the build folder under ``build/test/verilator/``. The
-simulator has no build step. It keeps its compiled work in
-``build/test/sim_cache``, so tests of one testbench and parameter set
-compile once between them.
+testbench, its file list, its parameters and the build options. Each build
+is made once, in a step of its own with a limit of 3,600 s
+(``--build-timeout``), and the tests that share it then run under their own
+limits (600 s unless the suite line sets ``+timeout_s``). At most two builds
+run at once, because a build of tb_top can take 3 to 4 GB, and they share
+the cores that the runner may use (``-j``, counted from its CPU affinity, so
+that ``taskset`` narrows it). A build's tests start as soon as it is made. A
+build that fails or runs out of time fails every test that needs it, and its
+log is in the build folder under ``build/test/verilator/``. The simulator
+has no build step. It keeps its compiled work in ``build/test/sim_cache``
+and compiles whenever a test finds nothing there, so tests of one testbench,
+file list and parameter set that start together would each compile the same
+design. The runner therefore groups the tests as it does for Verilator and
+lets one test of each group run alone. The others of that group start once
+it has ended, whatever its result, and find its compile in the cache.
 
-The runner starts the tests in the order of their time limits, longest
-first, and keeps the tests that run at once within a memory budget. A suite
-line gives a test's peak memory in GB with ``+mem_gb`` (0.5 GB when it
+The runner starts the tests in the order of their time limits, longest first
+(a test held back behind the first of its group is passed over until that
+one ends), and keeps the tests that run at once within a memory budget. A
+suite line gives a test's peak memory in GB with ``+mem_gb`` (0.5 GB when it
 gives none), and a test waits while its memory does not fit beside the tests
 already running. The budget is ``MEM_GB``, or what the machine has available
 when the runner starts, less 1 GB. A test larger than the budget runs alone.
 The RADIX 64 and 128 runs carry their figure, so a smaller CI machine, or
 one shared with other work, runs fewer of them at once rather than running
 out of memory.
+
+Every ``PASS``, ``FAIL`` and ``BUILD`` line gives the wall time and the CPU
+time of its command, the processes it started included. The runner also
+writes ``cpu.tsv`` to the output folder (``build/test/cpu.tsv`` for
+``make test``), one row per test and build with its group, result, start,
+wall time and CPU time. The CPU time of a test that runs out of time is read from its
+processes just before they are killed.
+
+We measured the suites with ``JOBS=2`` on two cores of the shared machine
+(``taskset``), on the 247 tests below RADIX 64. RADIX 64 is the default of
+most testbenches, so the 35 tests that set no smaller one were not run. The
+selection has 63 builds, and in neither run did two tests of one build run
+side by side. The compiles of 61 of them took 153 s of CPU time in all,
+measured as a first run of their shortest test from an empty cache less a
+second run from the full one (the builds of ``top_dr_jumbo_last2_r8`` and
+``_r16`` were not measured this way). In one run the tests took 4,231 s of
+CPU time and 46 minutes. There ``top_dr_jumbo_last2_r16`` ran out of its
+1,800 s after the simulator had restarted it twice (1,273 s of CPU time),
+and ``top_port_disable_two_r16`` restarted too and took 470 s. In a second
+run neither restarted (249 s and 25 s), and the tests took 2,590 s and 23
+minutes. The simulator already sizes its compile threads by the cores it may
+use, and capping them at one saved no CPU time.
 
 With the build step, ``make test SIM=verilator T='voq_*,egr_*'`` made 24
 builds and passed its 25 tests in 11 minutes with ``JOBS=2`` on the shared
@@ -1775,9 +1803,9 @@ same command line restarted in one run and not in another, and we saw no
 restart at RADIX 16 or 32, nor in four runs at RADIX 64 with the checkers,
 the tile and grant arbiter checkers or the matcher's per-cycle work left
 out. A run that restarted leaves no reusable entry in the compile cache. In
-CI the three RADIX 64 tests of tb_top start together and compile one build
-each in any case. A run without the restart peaked at 4.3 GB of memory, one
-with it at 2.3 GB.
+CI ``top_fairness_r64`` starts after ``top_random_r64``, whose build it
+shares, and ``top_latency``, which sets no RADIX, is a group of its own. A
+run without the restart peaked at 4.3 GB of memory, one with it at 2.3 GB.
 
 Most of the time is simulation of the design and its bound checkers. At
 RADIX 32 the fairness test takes about 8 ms per cycle, at RADIX 64 about
