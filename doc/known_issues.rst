@@ -96,13 +96,16 @@ Targets missed
   are checked in simulation by ``sxb_xpt_garb_chk``, and the other three
   are not among the simulation checkers.
 * ``make formal`` runs fourteen proofs, seven of the scheduler (two of
-  them cover runs) and seven of the input buffer. In the rehearsal of CI on
-  commit ``3fb9033`` every proof but the two inductions above passed, the
-  longest in 1,990 s of wall time (``voq_conserve``) beside lint, coverage,
-  synthesis and layout runs. ``FORMAL_TIMEOUT`` is 3,600 s, so a proof on a
-  loaded machine can come near the limit. ``voq_conserve_uc`` did not
-  finish in that rehearsal before it was read. It passed at 18 cycles in
-  786 s on the final input buffer, run alone.
+  them cover runs) and seven of the input buffer, at most one per core and
+  the longest first. Run alone on commit ``3e4d42e`` they took 2,605 s of
+  CPU time in all, the longest (``sched_progress_cover``) 375 s, against a
+  ``FORMAL_TIMEOUT`` of 3,600 s (verification plan, Formal).
+* The pointer bit fault of the verification plan's table of planted faults
+  (the eligible request's pointer bit held at 1) passes the progress proof
+  in its present form, because its effect first shows at step 10 and the
+  proof is bounded at 10 cycles. It was caught at step 10 by the earlier
+  form of 16 cycles with one class. No other proof of this tree has been
+  run against it.
 
 Mutants
 -------
@@ -182,9 +185,14 @@ tests of the coverage run on Verilator.
 Test time
 ---------
 
-* A RADIX 64 run of tb_top can restart twice on the simulator a few cycles
+* A run of tb_top can restart twice on the simulator a few cycles
   after its start, on an internal fault of the simulator, and compile its
-  build a second time. That adds about 50 s of CPU time before the first
+  build a second time. We saw it at RADIX 64 and 128, and at RADIX 16 on a
+  heavily loaded machine, where ``top_dr_jumbo_last2_r16`` then ran out of
+  its 1,800 s (1,273 s of CPU time against 249 s in a run without the
+  restart) and ``top_port_disable_two_r16`` took 470 s against 25 s. Such
+  a restart can therefore fail CI on a time-out, and nothing in the
+  project controls it. That adds about 50 s of CPU time before the first
   real cycle. Four of our six runs of it restarted, and the same command
   line restarted in one run and not in another. After a restart the
   compile cache keeps no reusable entry.
@@ -200,6 +208,31 @@ Test time
 
 Weaknesses
 ----------
+
+* CI on eight cores took 35 minutes on commit ``5398501``, over its aim of
+  half an hour, and used almost twice the CPU time of the same run on two
+  cores (74 minutes there). The simulator's helper threads, which it sizes
+  by the cores it may use, cost most of it: a run of ``top_random_r8`` from
+  the compile cache took 16 to 21 s of user time on eight cores and 2.6 to
+  3.7 s with ``--build-threads 1``, which tools/tools.mk does not yet pass.
+  The test runner also asks the jobserver for a token only once a second,
+  while the other steps' sub-makes wait on it, so on many cores the tests
+  get fewer jobs and end last (verification plan, Running, CI).
+
+* The coverage builds count toggles only in the toggle units. Verilator's
+  control file turns every kind of coverage off at once, so
+  dv/coverage/toggle_off.py turns coverage off on the lines that declare
+  signals at module level in the other files, found by a text pattern. Such
+  a line holds no line, branch or cover point today (the figures came out
+  the same as with separate toggle builds), but a later line that declared
+  a signal and also held a statement would drop out of the figures with no
+  message.
+* ``make mutants`` takes a test's baseline from its log of ``make test``
+  when the log is newer than every source, holds the command the runner
+  would give now and exactly one ``TEST PASSED`` with no error line. The
+  log records no exit status, so a test that printed its pass and then
+  exited non-zero without an error line would be taken as passing. The
+  simulator prints an error line before every non-zero exit we have seen.
 
 * An egress takes the LEN of a first cell as the length the scheduler
   reserved. A LEN from 1 to ``MAX_PKT_CELLS`` that is larger than the

@@ -1743,7 +1743,8 @@ CPU time and 46 minutes. There ``top_dr_jumbo_last2_r16`` ran out of its
 and ``top_port_disable_two_r16`` restarted too and took 470 s. In a second
 run neither restarted (249 s and 25 s), and the tests took 2,590 s and 23
 minutes. The simulator already sizes its compile threads by the cores it may
-use, and capping them at one saved no CPU time.
+use, and capping them at one saved no CPU time on two cores (the CI section
+below gives what it saves on eight).
 
 With the build step, ``make test SIM=verilator T='voq_*,egr_*'`` made 24
 builds and passed its 25 tests in 11 minutes with ``JOBS=2`` on the shared
@@ -1765,6 +1766,78 @@ and branch coverage is measured (see Coverage). The random start of
 read it. ``top_rand_init_r8_vl`` runs the same test from dv/tb/top.f and
 takes its random start from ``+verilator+rand+reset+2``. On the simulator it
 is an ordinary random test.
+
+CI
+~~
+
+``.ci/run`` installs what the machine lacks and then starts one
+``make -j N ci``, where N is the number of cores it may use (``nproc``, so
+``taskset`` narrows it). Each step (formal, test, coverage, lint, elab and
+mutants) is a goal of that make and writes ``build/ci_<step>.log``, and a
+line per step gives its result and the second it ended. The logs are
+printed after the last step, followed by the closing line of ``make test``.
+
+The steps share the jobserver of that make. A step's own sub-make takes no
+``-j`` of its own under it, and the test runner takes a token from the
+jobserver for every build or test beyond its first, so N jobs run at once
+across all the steps, however they overlap. A proof, test or lint check
+therefore starts only when a core is free, and its time limit runs from
+its own start. We used to start lint, the 14 proofs and elaboration beside
+coverage, and on two cores four proofs then ran out of their 3,600 s. The
+steps whose single jobs are longest start first (the proofs, longest first,
+and the tests, which start with the RADIX 128 and 64 runs), and the
+mutants follow the tests, whose logs on the unchanged RTL are their
+baseline. The tests may hold all but 8 GB of the memory available when CI
+starts (``MEM_GB``, at least 12 GB), which leaves room for the jobs of the
+other steps.
+
+We rehearsed CI on commit ``5398501`` from a fresh clone with an empty
+HOME, once on two cores (cores 0 and 1 alone, through a cpuset, so
+``nproc`` gave 2) while the other six cores ran little else, and
+once on all eight. Both passed every step, with 282 tests passed and none
+failed. The table gives the second each step ended and its CPU time on two
+cores. The CPU time of a step comes from its own figures (the proofs'
+lines, the runners' ``cpu.tsv`` and the mutants' rows), and lint and
+elaboration share what is left of the total.
+
+========= ======== ========== ============================================
+Step      Ended    CPU time   Jobs
+========= ======== ========== ============================================
+formal    1,943 s  1,845 s    14 proofs, the longest 278 s
+test      3,380 s  3,531 s    282 tests, the array at RADIX 128 519 s
+coverage  4,224 s  2,136 s    8 builds (tb_top at RADIX 8 426 s), 52 tests
+elab      4,255 s  1,029 s    with lint
+lint      4,283 s             135 checks, format and file lists
+mutants   4,432 s  313 s      30 rows, baseline taken from the tests' logs
+all       4,433 s  8,854 s    user 8,568 s, system 286 s, peak 9.3 GB
+========= ======== ========== ============================================
+
+On all eight cores CI took 2,105 s, over its aim of half an hour. The
+steps ended at 56 s (elab), 1,002 s (lint), 1,044 s (formal), 1,759 s
+(coverage), 2,006 s (test) and 2,104 s (mutants), and the whole run used
+16,581 s of CPU time, almost twice as much as on two cores. Most of the
+difference is the simulator: the tests took 8,308 s of CPU time against
+3,531 s. The simulator sizes its helper threads by the cores it may use,
+and on eight cores they cost far more CPU time than they save. Three runs
+of ``top_random_r8`` from a full compile cache took 16 to 21 s of user
+time and 5.6 to 6.4 s of wall time on eight cores, and 2.6 to 3.7 s and
+1.7 to 2.4 s with ``--build-threads 1`` on the simulator's command line.
+On two cores the two forms took the same time (2.4 to 5.2 s of user time).
+That option is not yet in tools/tools.mk. Also note that the test runner
+asks the jobserver for a token once a second, while the sub-makes of the
+other steps wait on it, so on many cores the tests get fewer jobs than the
+other steps and end last.
+
+Before these changes the same run on two cores, on commit ``3e4d42e``,
+took 7,197 s and failed, because four proofs ran out of their 3,600 s
+beside everything else. It used 12,318 s of user CPU time. What saved the
+most: proofs that no longer wait beside other work, the engines chosen per
+proof (2,605 s against 3,606 s with the earlier engines, each proof alone
+on the busy machine), one coverage build per testbench that counts every
+kind at once (2,576 s against 3,273 s in a run of each form on the busy
+machine), and a mutants' baseline read from the tests' logs. The CPU times of the proofs and tests also come out lower on
+a machine with few other jobs than in the figures measured beside other
+work (Formal, and the runner figures above).
 
 Verilator in CI
 ~~~~~~~~~~~~~~~
@@ -2236,7 +2309,9 @@ with rtl/lint_waivers.vlt) and slang (``-Werror``). That is 66 Verilator and
 ``build/lint/``, and a failed check prints the first lines of its log.
 
 The checks run ``LINT_JOBS`` at a time, which is ``JOBS`` (all cores by
-default) but at most one job per 4 GB of available memory. The largest
+default) but at most one job per 4 GB of available memory. In CI they take
+their jobs from the jobserver of ``make ci`` instead, and the memory cap
+does not apply there. The largest
 check held 3.3 GB (slang on the array at RADIX 128). The 19 checks of 10 s
 or more took 1,106 s of the 1,182 s of CPU time, so ``LINT_FIRST`` in the
 Makefile starts them first, longest first, and the short ones fill the
@@ -2283,7 +2358,9 @@ why a log with any error line is refused even when it ends in a pass (the
 simulator exits non-zero only after one). A run with a build step
 (``SIM=verilator``) always runs its baseline again.
 
-The rows run ``MUTANT_JOBS`` at a time (``JOBS`` by default), and the longest
+Each row is a goal of a sub-make, which runs ``MUTANT_JOBS`` of them at a
+time (``JOBS`` by default) or, in CI, as many as the jobserver of
+``make ci`` has free. The longest rows
 start first, by the seconds that dv/mutants/times.tsv gives for a past run. A
 row that file does not list starts before all others. Each run writes its own
 times to ``build/mutants/times.tsv``, which is copied over the committed file

@@ -76,7 +76,7 @@ make lint      # Verible format check, file lists, Verilator -Wall and slang on 
 make elab      # synthesis read of the whole design: no latch, loop, undriven or multiply driven net
 make test      # every test suite in dv/tests/ on the simulator; T=glob selects, SIM=verilator switches
 make coverage  # line, branch, toggle and cover-point coverage of fixed test sets on Verilator
-make formal    # every SymbiYosys proof in dv/formal/, one job per proof
+make formal    # every SymbiYosys proof in dv/formal/, the longest first, one per core
 make mutants   # the 30 one-line faults of dv/mutants/table.tsv, each against its test
 make synth     # synthesis of the units, the tile array at RADIX 64 and the default build (not in CI)
 make pnr       # place and route of the RADIX 8 build unit by unit and the array at RADIX 8 (not in CI)
@@ -88,20 +88,18 @@ make lint-full # lint plus Verilator on the default build and the array at RADIX
 Verilator lints the top at RADIX 4 to 16 and every module alone at its
 default parameters. The default build and the tile array at RADIX 64 are
 too large for it in CI, so slang alone reads them there
-(doc/known_issues.rst gives the figures). `make lint` runs 123 checks and
-took 14.4 minutes of CPU time (27 minutes with two jobs on the loaded shared
-machine), against 14.1 minutes for the 70 checks it ran before the modules
-were linted alone.
+(doc/known_issues.rst gives the figures). `make lint` runs 135 checks
+besides the format and file-list checks, the longest first.
 
 `make test` is the test command. `.ci/run` runs lint, elab, coverage,
-formal, mutants and the tests (282). In the last rehearsal from a fresh
-clone with an empty HOME, on eight cores shared with synthesis and layout
-runs, elab, coverage, lint and formal took 38 minutes together, the
-longest proof 33 minutes. That rehearsal was stopped before its mutants
-and tests, which were run on their own (doc/known_issues.rst). The
-longest test, the tile array at RADIX 128, takes about 16 minutes, most
-of it compiling, and starts first. The tools behind each step, and their versions, are in
-tools/README.rst.
+formal, mutants and the tests (282) as the goals of one `make -j ci` with a
+job per core, and every step takes its jobs from that make's jobserver, so
+no more jobs run at once than there are cores (doc/verification_plan.rst,
+Running). From a fresh clone with an empty HOME, CI on commit 5398501
+passed in 74 minutes on two cores (4,433 s, with `nproc` giving 2) and in
+35 minutes on eight (2,105 s), over its aim of half an hour
+(doc/known_issues.rst). The tools behind each step, and their versions,
+are in tools/README.rst.
 
 ## Measured results
 
@@ -117,9 +115,9 @@ specification's.
 | Matching equal to the reference matcher | every cell time | no mismatch in any passing test, RADIX 4 to 128 | `sched_*`, `top_*` |
 | Clock at RADIX 64, slow corner, per path group | 575 MHz (1739 ps) | missed. Default build: worst -462 ps, from the sequencer's admission broadcast (`bcast_valid_q`) into its table read, then the room and credit sums from the tiles' accept registers (-309 ps). Grant step +359 ps and accept step +436 ps in place, grant keys -193 ps, snapshot -183 ps, sxb_csr logs -174 ps, sxb_egr enables -130 ps. Array alone: grant +588 ps, accept +418 ps. Units between their own registers: sxb_ing +17, sxb_voq +27, sxb_egr +163, sxb_xbar +951, sxb_seq -39, sxb_csr -7 ps | `make synth-NAME` on commit 020626f |
 | Mutants killed | 30 drawn, at most two waived | 26 killed, 3 proved equivalent, 1 waived | `make mutants` |
-| Scheduler proofs at RADIX 4 | permutation, pointer rule and progress bound proved, depth stated | All seven pass. The unicast pointer proof is unbounded by k-induction (k = 8). The permutation and multicast pointer proofs fail their induction step on the registered grant keys and run as bounded model checks of 8 cycles. Model check bounded at 12 cycles with 16-cell packets, progress at 10 cycles with two classes and multicast, and two cover runs show holds, the class 0 reserve and multicast residues within those depths | `make formal`, CI rehearsal of commit 3fb9033 (the two bounded forms run alone on the final commit) |
-| Input buffer proofs at RADIX 4, ING_CELLS 16 | free-list conservation proved, depth stated | All seven pass, bounded at 15 to 18 cycles, none unbounded: conservation with multicast dequeue (15 cycles), unicast conservation (18 cycles, fails at step 13 on a planted free-list fault), ownership, order within a VOQ, multicast order, the read invariants and a cover run | `make formal`, CI rehearsal of commit 3fb9033, and the final input buffer alone |
-| Line and branch coverage of the RTL, toggles of the top, the Brent-Kung prefix and the SECDED coders | 90% each | 100.0% of lines (2,632), 99.9% of branches (1,093 of 1,094), toggles 91.2% in `sxb_top` and 100% in the prefix and the SECDED coders, all 17 cover points hit, 4 exclusions with reasons. `sxb_bk_node` and `sxb_seq_sum` hold only continuous assignments and are in no figure | `make coverage` in the CI rehearsal of commit 3fb9033, report run again after two exclusions were moved to their lines |
+| Scheduler proofs at RADIX 4 | permutation, pointer rule and progress bound proved, depth stated | All seven pass. The unicast pointer proof is unbounded by k-induction (k = 8). The permutation and multicast pointer proofs fail their induction step on the registered grant keys and run as bounded model checks of 8 cycles. Model check bounded at 12 cycles with 16-cell packets, progress at 10 cycles with two classes and multicast, and two cover runs show holds, the class 0 reserve and multicast residues within those depths | `make formal` in the CI rehearsals of commit 5398501 |
+| Input buffer proofs at RADIX 4, ING_CELLS 16 | free-list conservation proved, depth stated | All seven pass, bounded at 15 to 18 cycles, none unbounded: conservation with multicast dequeue (15 cycles), unicast conservation (18 cycles, fails at step 13 on a planted free-list fault), ownership, order within a VOQ, multicast order, the read invariants and a cover run | `make formal` in the CI rehearsals of commit 5398501 |
+| Line and branch coverage of the RTL, toggles of the top, the Brent-Kung prefix and the SECDED coders | 90% each | 100.0% of lines (2,634), 99.9% of branches (1,093 of 1,094), toggles 91.2% in `sxb_top` and 100% in the prefix and the SECDED coders, all 17 cover points hit, 4 exclusions with reasons. `sxb_bk_node` and `sxb_seq_sum` hold only continuous assignments and are in no figure | `make coverage` in the CI rehearsals of commit 5398501 |
 | Layout, RADIX 8 build unit by unit and the array at RADIX 8, WC and BC | routed, no DRC, no negative setup or hold slack | met by the six units of the RADIX 8 build and by the array at RADIX 8: every net routed, no DRC, worst setup +3 ps at WC (`sxb_voq`), worst hold +4 ps (`sxb_xbar` at BC), array setup +30 ps at WC and hold +28 ps at BC. Every routed block, the array included, was proved equal to its RTL, and the netlist test passed | `make pnr-CONFIG.UNIT` on commit 020626f |
 | Layout, array at RADIX 16, WC and BC | routed, no DRC, no negative setup or hold slack | missed. Routed with no DRC violation, setup -226 ps at WC (`xpt_row_flush_adj`), hold met. One run on commit bac2bff with the earlier port budgets, 104 minutes | `make pnr-xpt16.sxb_xpt PNR_PARAMS_xpt16=RADIX=16` |
 
