@@ -1305,7 +1305,9 @@ CPU time for all 10 steps. On commit ``3e4d42e`` we ran sched_progress alone
 with four engines. abc bmc3 passed in 418 s of CPU time, and yices took 410
 s in a second run at a lower load than the one in the table. btormc had
 reached only bound 5 after 267 s when we stopped it. bitwuzla was the
-fastest, so sched_progress now runs it.
+fastest, so sched_progress now runs it. On sched_progress_cover bitwuzla
+had reached 2 of the 8 cover statements after 366 s of solver time, when
+we stopped it, so the cover run stays on yices.
 
 The bound ``B`` (22 rounds at RADIX 4, 66 with multicast) lies far beyond
 these depths, so the progress proof checks the bound directly only where it
