@@ -211,22 +211,35 @@ def run_build(build, args):
     return "", elapsed, cpu
 
 
-def run_test(test, build, args):
-    workdir = build.workdir if build else os.path.join(args.outdir, args.sim_name, test.top)
-    os.makedirs(workdir, exist_ok=True)
-    log_path = os.path.join(args.outdir, f"{test.name}.log")
-    seed = args.seed or test.seed
+# The folder, first log line and command of a test run. The mutants' baseline
+# compares a log's first two lines with these before it reuses the log.
+def test_workdir(test, build, args):
+    return build.workdir if build else os.path.join(args.outdir, args.sim_name, test.top)
+
+
+def test_header(test, seed):
+    return f"test {test.name} from {test.source}, seed {seed}, timeout {test.timeout_s} s"
+
+
+def test_command(test, args, workdir, seed):
     values = fields(test, args, workdir)
     values.update(seed=seed, test=test.name,
                   plusargs=" ".join(shlex.quote(p) for p in test.plusargs))
+    return args.run_cmd.format(**values)
+
+
+def run_test(test, build, args):
+    workdir = test_workdir(test, build, args)
+    os.makedirs(workdir, exist_ok=True)
+    log_path = os.path.join(args.outdir, f"{test.name}.log")
+    seed = args.seed or test.seed
     start = test.started = time.monotonic()
     try:
-        command = args.run_cmd.format(**values)
+        command = test_command(test, args, workdir, seed)
     except (KeyError, IndexError) as error:
         return False, f"run command names {error}, which a test does not have", 0.0, 0.0
     with open(log_path, "w") as log:
-        log.write(f"test {test.name} from {test.source}, seed {seed}, "
-                  f"timeout {test.timeout_s} s\n")
+        log.write(test_header(test, seed) + "\n")
         if build:
             log.write(f"build {build.describe()} in {build.workdir}, log {build.log}\n")
         status, cpu = run_command(command, log, test.timeout_s)

@@ -4,7 +4,6 @@
 import argparse
 import os
 import re
-import shlex
 import subprocess
 import sys
 
@@ -25,16 +24,6 @@ def newest_source():
     return newest
 
 
-# The command that make test gives the runner for this test, as the runner
-# writes it into the log
-def expected_command(test, args):
-    workdir = os.path.join(args.outdir, args.sim_name, test.top)
-    values = run_tests.fields(test, args, workdir)
-    values.update(seed=test.seed, test=test.name,
-                  plusargs=" ".join(shlex.quote(p) for p in test.plusargs))
-    return args.run_cmd.format(**values)
-
-
 # A log of make test counts when it was written after every source changed,
 # by the same command, and ends in TEST PASSED with no failure or error line.
 # The runner writes no exit status into the log, and the simulator exits
@@ -48,8 +37,11 @@ def reusable(test, args, newest):
             lines = handle.read().splitlines()
     except OSError:
         return False
-    header = f"test {test.name} from {test.source}, seed {test.seed}, timeout {test.timeout_s} s"
-    if len(lines) < 3 or lines[0] != header or lines[1] != f"$ {expected_command(test, args)}":
+    # The header and command that make test would write for this test now
+    header = run_tests.test_header(test, test.seed)
+    workdir = run_tests.test_workdir(test, None, args)
+    command = run_tests.test_command(test, args, workdir, test.seed)
+    if len(lines) < 3 or lines[0] != header or lines[1] != f"$ {command}":
         return False
     verdicts = [m.group(1) for m in map(run_tests.VERDICT.match, lines[2:]) if m]
     if verdicts != ["PASSED"]:
