@@ -256,11 +256,6 @@ COV_BUILD_TIMEOUT ?= 3600
 # times as long and that of tb_top more than twice, which faster tests did
 # not repay.
 COV_CXX_OPT ?= -O0
-# The runner sizes each build from every core of the machine, even under
-# taskset, and two builds run at once. We give each half the cores this make
-# may use instead. Verilator takes its first -j and ignores a later one, so
-# the three settings that -j stands for are given explicitly.
-COV_BUILD_JOBS ?= $(shell n=$$(nproc); echo $$(( n > 1 ? n / 2 : 1 )))
 # Toggles are counted on every bit of a signal up to 4,096 bits wide, so the
 # flattened port buses of the top are counted too.
 # A control file turns every kind of coverage off at once, so toggles outside
@@ -269,7 +264,6 @@ COV_BUILD_JOBS ?= $(shell n=$$(nproc); echo $$(( n > 1 ? n / 2 : 1 )))
 # Counted everywhere, those toggles made the tests two to four times slower.
 COV_TOGGLE_OFF = $(COV_DIR)/toggle_off.vlt
 COV_BUILD = $(call verilator_build,dv/coverage/coverage.vlt $(COV_TOGGLE_OFF),$(call cxx_opt,$(COV_CXX_OPT)) \
-  $(foreach o,build-jobs verilate-jobs output-groups,--$(o) $(COV_BUILD_JOBS)) \
   --coverage-line --coverage-toggle --coverage-max-width 4096 --coverage-user $(COV_POINTS))
 COV_RUN := {workdir}/obj/V{top} +verilator+seed+{seed} +verilator+coverage+file+{outdir}/{test}.dat {plusargs}
 cov_tests = $(subst $(space),$(comma),$(strip $(shell sed 's/\#.*//' $(1) | awk 'NF && !seen[$$1]++ { print $$1 }')))
