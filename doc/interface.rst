@@ -205,6 +205,23 @@ cells of that packet arrive later. Output 3 returns 4 credits at the purge,
 discards the two cells, adds 2 to ``EGR_ERR_DROP`` and sends nothing of the
 packet.
 
+Purges and error drops at an output
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+An output gives the cells of a purged partial packet, and of a packet it
+drops for ``ERR``, back to its free memory in one step each, with the
+packet's credit. A purge goes first. A packet dropped for ``ERR`` while the
+output purges waits until the purge has no partial packet left to give
+back, and several such packets wait together. Each of them counts in
+``EGR_ERR_DROP`` and sets ``IRQ_EGR_ERR`` when its last cell has arrived,
+not when its cells are given back. Neither error drops nor the cells that
+the output receives, sends or drops under a first cell can hold a purge
+beyond the bound given under Passes, at any ``CELL_BEATS``. For example, at
+``CELL_BEATS`` 4 an output that receives a packet with ``ERR`` and drops a
+packet under a first cell in every cell time, while it sends stored
+single-beat packets, still finishes a purge of ``N`` partial packets within
+``4 + 7 * N`` cycles of its start.
+
 Ordering and delivery
 ~~~~~~~~~~~~~~~~~~~~~
 
@@ -697,8 +714,28 @@ set.
 
 ``FLUSH_DONE`` of the port and ``IRQ_FLUSH_DONE`` are set when both the
 pass and the purge of the port's own output are over. Setting ``PORT_EN``
-again and applying brings the port back from the next round. Software must
-wait for ``FLUSH_DONE`` before it enables the port again.
+again and applying brings the port back from the next round.
+
+The port's flush is running from the apply that disables it until the cycle
+in which its ``FLUSH_DONE`` is set. An apply that enables the port while its
+flush is running does not enable it at once. The block holds the enable, and
+the port stays disabled, with its bit of ``PORT_EN_ACTIVE`` reading 0, until
+the first round boundary (apply cycle) at or after the first cycle in which
+``FLUSH_DONE`` reads 1. There the enable takes effect as if applied in that
+cycle: the port takes part from the next round, and the multicast group
+vector is rebuilt as after any apply that changes an enable. Other fields
+of the holding apply, and the enables of other ports, take effect at that
+apply as usual. An apply that disables the port again while the enable is
+held cancels it: the port stays disabled, the running flush goes on, no
+second flush starts, and ``FLUSH_DONE`` is set once, when the running flush
+ends. Clearing ``FLUSH_DONE`` does not change a held enable. For example,
+with port 3 disabled at an apply in cycle 100, ``PORT_EN`` bit 3 written
+back to 1 and applied at the next round boundary in cycle 108, and
+``FLUSH_DONE`` bit 3 reading 1 from cycle 290, port 3 stays disabled
+through the apply cycles of 108 to 288 and is enabled by the first apply
+cycle from 290 on. Software need not wait for ``FLUSH_DONE`` before it
+writes the enable, but it sees the port enabled only once ``PORT_EN_ACTIVE``
+says so.
 
 Passes
 ~~~~~~
@@ -727,8 +764,9 @@ purges start its action cycle. It is the cycle after the first snapshot
 cycle that comes ``2 * CELL_BEATS + RADIX + 14`` or more cycles after the
 start of the pass. An output whose purge of the port starts with ``N``
 partial packets of the port finishes it at most ``4 + 7 * N`` cycles after
-the action cycle, plus ``CELL_BEATS`` cycles for every packet that the
-output drops for ``ERR`` in that time. ``N`` is at most
+the action cycle, whatever cells the output receives, frees or drops in that
+time: a purge never waits for a packet dropped for ``ERR`` or under a first
+cell (see Purges and error drops at an output). ``N`` is at most
 ``2 * NUM_CLASSES``, one packet per class and cast. The pass is over in the
 first cycle in which every output that it waits for has finished, and the
 next pass can start at the first snapshot cycle after that one, never in
@@ -736,8 +774,8 @@ it. A reinitialized input is matched again from the round of that same
 snapshot.
 
 Let ``M`` be the largest ``N`` over the outputs that a pass waits for.
-Without drops for ``ERR``, at most ``PASS = 4 * CELL_BEATS + RADIX + 19 +
-7 * M`` cycles lie between the start of a pass and the start of the next
+Under any traffic, at most ``PASS = 4 * CELL_BEATS + RADIX + 19 + 7 * M``
+cycles lie between the start of a pass and the start of the next
 one. At the defaults that is 115 cycles with ``M`` 0 and 171 with ``M`` at
 its largest of 8. The purges at the outputs that a pass waits for delay the
 next pass, and the purge of a disabled port's own output does not.
@@ -796,7 +834,8 @@ Offset   Name               Access Fields
 0x0034   GRP_CTRL           RW     [0] WRITE, [1] READ, [31] BUSY (RO)
 0x0040   GRP_DATA0..3       RW     member bits, port ``32*k+b`` at word k bit b, reset 0
 0x0080   PORT_EN0..3        RW     shadow port enables, port ``32*k+b``, reset 1
-0x0090   PORT_EN_ACTIVE0..3 RO     port enables in use
+0x0090   PORT_EN_ACTIVE0..3 RO     port enables in use; an enable held for a
+                                   running flush reads 0 (Port disable and enable)
 0x00A0   FLUSH_DONE0..3     W1C    port flush done, port ``32*k+b``
 0x00C0   WEIGHT0..7         RW     [7:0] shadow weight of class k, reset 1
 0x00E0   THRESH0..7         RW     [9:0] shadow threshold of class k, reset ING_CELLS
@@ -951,6 +990,12 @@ Where two events meet on one resource in one cycle the outcome is:
 * An interrupt event and a write that clears its bit: the bit stays set.
 * A group table write and an admission's table read: they never fall in
   one cycle (see Multicast group table).
+* An apply that enables a port and that port's running flush: the enable
+  is held until the first round boundary at or after the cycle
+  ``FLUSH_DONE`` reads 1 (see Port disable and enable).
+* A purge and a packet dropped for ``ERR`` at one output: the purge takes
+  the free list first, and the dropped packet's cells and credit are
+  returned after it (see Purges and error drops at an output).
 * An apply and a port's packet in progress: a packet whose first beat was
   taken before the apply keeps the enables checked then, and is checked
   again at its last beat.
