@@ -210,17 +210,21 @@ Purges and error drops at an output
 
 An output gives the cells of a purged partial packet, and of a packet it
 drops for ``ERR``, back to its free memory in one step each, with the
-packet's credit. A purge goes first. A packet dropped for ``ERR`` while the
-output purges waits until the purge has no partial packet left to give
-back, and several such packets wait together. Each of them counts in
-``EGR_ERR_DROP`` and sets ``IRQ_EGR_ERR`` when its last cell has arrived,
-not when its cells are given back. Neither error drops nor the cells that
-the output receives, sends or drops under a first cell can hold a purge
-beyond the bound given under Passes, at any ``CELL_BEATS``. For example, at
-``CELL_BEATS`` 4 an output that receives a packet with ``ERR`` and drops a
-packet under a first cell in every cell time, while it sends stored
-single-beat packets, still finishes a purge of ``N`` partial packets within
-``4 + 7 * N`` cycles of its start.
+packet's credit. A purge goes first: a packet dropped for ``ERR`` gives its
+cells back only in a cycle in which the purge has none to give back, and
+several such packets can wait together and be given back in one step. A
+packet dropped for ``ERR`` counts in ``EGR_ERR_DROP`` and sets
+``IRQ_EGR_ERR`` when its last cell has been stored, not when its cells are
+given back, and each such packet and each cell or packet under Cells that
+fit no packet counts once, even when two of them meet in one cycle. One
+credit return can then carry up to ``EGR_CELLS`` credits.
+
+Neither error drops nor the cells that the output receives, sends or drops
+under a first cell can hold a purge beyond the bound given under Passes, at
+any ``CELL_BEATS``. For example, at ``CELL_BEATS`` 4 an output that receives
+a packet with ``ERR`` and drops a packet under a first cell in every cell
+time, while it sends stored short packets, still finishes a purge of ``N``
+partial packets within ``4 + 7 * N`` cycles of its start.
 
 Ordering and delivery
 ~~~~~~~~~~~~~~~~~~~~~
@@ -704,38 +708,44 @@ cycle, takes some cycles at each output (see Passes below). The pass is not
 over until each output that can receive from the port again has finished
 it. That is every output except a disabled one whose own ``FLUSH_DONE`` is
 still to come. Such an output is
-not enabled again before its ``FLUSH_DONE``, which waits for every purge it
-was given, so it gets no new packet before its purge is over either. The
+not enabled again before its flush is over (below), which waits for every
+purge it was given, so it gets no new packet before its purge is over either. The
 port's input takes part in no round until its pass is over. A packet that
 the port sends after it is enabled again, or that a reinitialized input
 sends after its pass, therefore never meets a purge of its own source at
-any output, even when the port is enabled in the cycle ``FLUSH_DONE`` is
-set.
+any output, even when the port is enabled at the first round boundary
+after its flush is over.
 
 ``FLUSH_DONE`` of the port and ``IRQ_FLUSH_DONE`` are set when both the
 pass and the purge of the port's own output are over. Setting ``PORT_EN``
 again and applying brings the port back from the next round.
 
-The port's flush is running from the apply that disables it until the cycle
-in which its ``FLUSH_DONE`` is set. An apply that enables the port while its
-flush is running does not enable it at once. The block holds the enable, and
-the port stays disabled, with its bit of ``PORT_EN_ACTIVE`` reading 0, until
-the first round boundary (apply cycle) at or after the first cycle in which
-``FLUSH_DONE`` reads 1. There the enable takes effect as if applied in that
-cycle: the port takes part from the next round, and the multicast group
-vector is rebuilt as after any apply that changes an enable. Other fields
-of the holding apply, and the enables of other ports, take effect at that
-apply as usual. An apply that disables the port again while the enable is
-held cancels it: the port stays disabled, the running flush goes on, no
-second flush starts, and ``FLUSH_DONE`` is set once, when the running flush
-ends. Clearing ``FLUSH_DONE`` does not change a held enable. For example,
-with port 3 disabled at an apply in cycle 100, ``PORT_EN`` bit 3 written
-back to 1 and applied at the next round boundary in cycle 108, and
-``FLUSH_DONE`` bit 3 reading 1 from cycle 290, port 3 stays disabled
-through the apply cycles of 108 to 288 and is enabled by the first apply
-cycle from 290 on. Software need not wait for ``FLUSH_DONE`` before it
-writes the enable, but it sees the port enabled only once ``PORT_EN_ACTIVE``
-says so.
+A port's flush is running from the apply that disables it until the cycle
+in which the block sets its ``FLUSH_DONE`` bit for that flush, the first
+cycle in which the bit reads 1 because of it. This holds whatever software
+did with the bit: a bit left at 1 from an earlier flush, or cleared by a
+write in the cycle the block sets it, does not change when the flush is
+over. An apply that enables the port while its flush is running does not
+enable it at once. The block holds the enable, and the port stays disabled,
+with its bit of ``PORT_EN_ACTIVE`` reading 0, until the first round boundary
+(apply cycle) at or after the cycle in which the flush is over. There the
+enable takes effect as if applied in that cycle: the port takes part from
+the next round, and the multicast group vector is rebuilt as after any
+apply that changes an enable. Other fields of the holding apply, and the
+enables of other ports, take effect at that apply as usual. An apply that
+disables the port again while the enable is held cancels the hold: the port
+stays disabled, the running flush goes on, no second flush starts, and
+``FLUSH_DONE`` is set once, when the running flush ends. When such an apply
+falls at the boundary that would have released the enable, the apply's
+value wins and the port stays disabled.
+
+For example, at ``CELL_BEATS`` 8 port 3 is disabled at an apply in cycle
+100, so the round boundaries fall at 108, 116 and so on. ``PORT_EN`` bit 3
+is written back to 1 and applied at 108, and the block sets ``FLUSH_DONE``
+bit 3 in cycle 290. Port 3 stays disabled at the boundaries from 108 to 284
+and is enabled at 292, and it takes part from the round that starts there.
+Software need not wait for ``FLUSH_DONE`` before it writes the enable, but
+the port is enabled only once ``PORT_EN_ACTIVE`` says so.
 
 Passes
 ~~~~~~
@@ -896,7 +906,8 @@ The ingress checks a multicast packet against a vector of groups that have
 an enabled member. A table write updates its own group at once, for every
 beat taken after the cycle in which the entry is written, as the enables do
 at an apply. After an
-apply that changes port enables the vector is rebuilt in the background, one
+apply that changes port enables, a held enable's release included, the
+vector is rebuilt in the background, one
 entry per free cycle of the table's read port, which takes at most 256 cell
 times and 257 cycles on a quiet block. While it is rebuilt, a packet to a
 group whose only enabled member was just enabled can be dropped as
@@ -991,8 +1002,8 @@ Where two events meet on one resource in one cycle the outcome is:
 * A group table write and an admission's table read: they never fall in
   one cycle (see Multicast group table).
 * An apply that enables a port and that port's running flush: the enable
-  is held until the first round boundary at or after the cycle
-  ``FLUSH_DONE`` reads 1 (see Port disable and enable).
+  is held until the first round boundary at or after the cycle in which the
+  flush is over (see Port disable and enable).
 * A purge and a packet dropped for ``ERR`` at one output: the purge takes
   the free list first, and the dropped packet's cells and credit are
   returned after it (see Purges and error drops at an output).
