@@ -24,6 +24,7 @@ module sxb_csr_chk #(
     input wire apply_pending,
     input wire [RADIX-1:0] port_en_shadow,
     input wire [RADIX-1:0] csr_port_en,
+    input wire [((RADIX+7)/8)*RADIX-1:0] csr_port_en_copy,
     input wire [NUM_CLASSES*8-1:0] csr_weight,
     input wire [NUM_CLASSES*$clog2(ING_CELLS+1)-1:0] csr_thresh,
     input wire [5:0] irq_raw,
@@ -44,12 +45,17 @@ module sxb_csr_chk #(
     input wire [7:0] tbl_index,
     input wire [RADIX-1:0] tbl_data,
     input wire [RADIX-1:0] port_en_next,
+    input wire [RADIX-1:0] grp_port_en,
+    input wire walk_active,
+    input wire [7:0] walk_idx,
+    input wire walk_wait,
     input wire ram_en,
     input wire ram_we,
     input wire [7:0] ram_addr
 );
 
   localparam MAX_WAITS = 4;
+  localparam COPIES = (RADIX + 7) / 8;
 
   // Access length
   int waits;
@@ -88,6 +94,40 @@ module sxb_csr_chk #(
       live_expected <= |(tbl_data & port_en_next);
     end
   end
+
+  // Running flushes and held enables. A flush runs from the apply that
+  // clears a port's enable until the cycle after its done event, in which
+  // FLUSH_DONE is set for it.
+  logic [RADIX-1:0] flush_running;
+  logic [RADIX-1:0] enable_held;
+  logic [RADIX-1:0] flush_running_now;
+  logic [RADIX-1:0] enable_release;
+  logic [RADIX-1:0] flush_done_ev_q;
+
+  assign flush_running_now = flush_running & ~flush_done_ev_q;
+  assign enable_release = enable_held & ~flush_running_now;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flush_running <= '0;
+      enable_held <= '0;
+      flush_done_ev_q <= '0;
+    end else begin
+      flush_done_ev_q <= flush_done_ev;
+      flush_running   <= flush_running_now;
+      if (seq_cfg_apply && apply_pending) begin
+        enable_held   <= port_en_shadow & flush_running_now;
+        flush_running <= flush_running_now | (csr_port_en & ~port_en_shadow);
+      end else if (seq_cfg_apply) begin
+        enable_held <= enable_held & flush_running_now;
+      end
+    end
+  end
+
+  // Live bits the group table gives with the enables in use
+  logic [255:0] live_model;
+  always_comb
+    for (int g = 0; g < 256; g++) live_model[g] = table_valid[g] && |(table_model[g] & csr_port_en);
 
   default clocking cb @(posedge clk);
   endclocking
@@ -133,20 +173,54 @@ module sxb_csr_chk #(
   ))
   else $error("APB request changed in the access phase");
 
-  // Active configuration moves only at an apply
+  // Active configuration moves only at an apply, and held enables only at
+  // an apply strobe
   a_active_hold :
-  assert property (!(seq_cfg_apply && apply_pending) |=> $stable(
-      csr_port_en
-  ) && $stable(
-      csr_weight
-  ) && $stable(
-      csr_thresh
-  ))
+  assert property (!(seq_cfg_apply && apply_pending) |=> $stable(csr_weight) && $stable(csr_thresh))
   else $error("active configuration changed without an apply");
 
+  a_enables_hold :
+  assert property (!seq_cfg_apply |=> $stable(csr_port_en))
+  else $error("enables changed outside an apply strobe");
+
   a_active_copy :
-  assert property (seq_cfg_apply && apply_pending |=> csr_port_en == $past(port_en_shadow))
-  else $error("apply did not copy the enable shadow");
+  assert property (seq_cfg_apply && apply_pending |=> csr_port_en == $past(
+      port_en_shadow & ~flush_running_now
+  ))
+  else $error("apply did not copy the enable shadow, less the ports still flushing");
+
+  a_release :
+  assert property (seq_cfg_apply && !apply_pending |=> csr_port_en == $past(
+      csr_port_en | enable_release
+  ))
+  else $error("held enable not released at the first apply strobe after its flush");
+
+  a_flush_keeps_disabled :
+  assert property ((flush_running_now & csr_port_en) == '0)
+  else $error("port enabled while its flush runs");
+
+  // Every copy of the enables
+  a_enable_copies :
+  assert property (csr_port_en_copy == {COPIES{csr_port_en}})
+  else $error("ingress copy of the enables differs from the active enables");
+
+  a_group_enables :
+  assert property (grp_port_en == csr_port_en && (seq_cfg_apply || port_en_next == csr_port_en))
+  else $error("group table enables differ from the active enables");
+
+  a_group_next :
+  assert property (##1 csr_port_en == $past(port_en_next))
+  else $error("next enables of the group table differ from the enables that follow");
+
+  // Any change of the enables starts the live rebuild again from the first
+  // entry, and outside a rebuild every live bit is right
+  a_rebuild_start :
+  assert property (##1 csr_port_en != $past(csr_port_en) |-> walk_active && walk_idx == 8'd0)
+  else $error("enables changed without starting the live rebuild");
+
+  a_live_outside_rebuild :
+  assert property (!walk_active && !walk_wait |-> csr_grp_live == live_model)
+  else $error("live vector wrong outside a rebuild");
 
   a_pending_cleared :
   assert property (seq_cfg_apply && apply_pending && !(psel && penable && pwrite) |=>
@@ -205,6 +279,7 @@ bind sxb_csr sxb_csr_chk #(
     .apply_pending(apply_pending_q),
     .port_en_shadow(port_en_shadow_q),
     .csr_port_en(csr_port_en),
+    .csr_port_en_copy(csr_port_en_copy),
     .csr_weight(csr_weight),
     .csr_thresh(csr_thresh),
     .irq_raw(irq_raw_q),
@@ -221,6 +296,10 @@ bind sxb_csr sxb_csr_chk #(
     .tbl_index(grp_index_q),
     .tbl_data(grp_data_q),
     .port_en_next(port_en_next),
+    .grp_port_en(u_grp.grp_port_en),
+    .walk_active(u_grp.walk_active_q),
+    .walk_idx(u_grp.walk_idx_q),
+    .walk_wait(u_grp.walk_wait_q),
     .ram_en(u_grp.ram_en),
     .ram_we(u_grp.tbl_write),
     .ram_addr(u_grp.ram_addr)

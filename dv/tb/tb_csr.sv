@@ -15,6 +15,7 @@ module tb_csr #(
   localparam CELL_BYTES = CELL_BEATS * DATA_W / 8;
   localparam MAX_PKT_CELLS = (MAX_PKT_BYTES + CELL_BYTES - 1) / CELL_BYTES;
   localparam SNAP = 2 * ITERATIONS - 1;
+  localparam COPIES = (RADIX + 7) / 8;
   localparam MAX_WAITS = 4;
   localparam WATCHDOG_CYCLES = 2000000;
 
@@ -63,6 +64,7 @@ module tb_csr #(
   logic seq_grp_rd = 1'b0;
   logic [7:0] seq_grp_idx = '0;
   wire [RADIX-1:0] csr_port_en;
+  wire [COPIES*RADIX-1:0] csr_port_en_copy;
   wire [NUM_CLASSES*8-1:0] csr_weight;
   wire [NUM_CLASSES*ING_CNT_W-1:0] csr_thresh;
   // The group vector itself stays inside the register block
@@ -116,6 +118,7 @@ module tb_csr #(
       .csr_port_en(csr_port_en),
       .csr_weight(csr_weight),
       .csr_thresh(csr_thresh),
+      .csr_port_en_copy(csr_port_en_copy),
       .seq_grp_rd(seq_grp_rd),
       .seq_grp_idx(seq_grp_idx),
       .csr_grp_members(csr_grp_members),
@@ -200,6 +203,18 @@ module tb_csr #(
   logic [31:0] m_drop_log;
   logic [RADIX-1:0] m_flush_done;
   logic [RADIX-1:0] m_reinit_owed;
+  longint m_apply_cycle;
+
+  // A port's flush runs from the apply that disables it until FLUSH_DONE is
+  // set for it, which is the second cycle after the sequencer's done strobe.
+  // An enable applied meanwhile is held.
+  bit m_flush_running[RADIX];
+  longint m_flush_over[RADIX];
+  logic [RADIX-1:0] m_enable_held;
+
+  function automatic bit model_flush_running(input int p, input longint at);
+    return m_flush_running[p] && (m_flush_over[p] < 0 || m_flush_over[p] > at);
+  endfunction
 
   function automatic int clamp_thresh(input logic [9:0] value);
     return (value > ING_CELLS) ? ING_CELLS : value;
@@ -225,6 +240,12 @@ module tb_csr #(
     m_drop_log = '0;
     m_flush_done = '0;
     m_reinit_owed = '0;
+    m_apply_cycle = -1;
+    for (int p = 0; p < RADIX; p++) begin
+      m_flush_running[p] = 1'b0;
+      m_flush_over[p] = -1;
+    end
+    m_enable_held = '0;
   endtask
 
   function automatic logic [RADIX-1:0] model_members(input int g);
@@ -285,13 +306,36 @@ module tb_csr #(
         m_table_valid[m_grp_write_index] = 1'b1;
         m_grp_write_pending = 1'b0;
       end
+
+      // Enables, held enables and flushes
+      for (int p = 0; p < RADIX; p++) begin
+        if (seq_flush_done[p] && model_flush_running(p, cycle) && m_flush_over[p] < 0)
+          m_flush_over[p] = cycle + 2;
+      end
+      if (seq_cfg_apply) begin
+        for (int p = 0; p < RADIX; p++) begin
+          automatic bit running = model_flush_running(p, cycle);
+          if (m_apply_pending) begin
+            m_enable_held[p] = m_port_en_shadow[p] && running;
+            if (m_port_en_active[p] && !m_port_en_shadow[p]) begin
+              m_flush_running[p] = 1'b1;
+              m_flush_over[p] = -1;
+            end
+            m_port_en_active[p] = m_port_en_shadow[p] && !running;
+          end else if (m_enable_held[p] && !running) begin
+            m_port_en_active[p] = 1'b1;
+            m_enable_held[p] = 1'b0;
+          end
+        end
+      end
+
       if (seq_cfg_apply && m_apply_pending) begin
-        m_port_en_active = m_port_en_shadow;
         for (int c = 0; c < NUM_CLASSES; c++) begin
           m_weight_active[c] = m_weight_shadow[c];
           m_thresh_active[c] = clamp_thresh(m_thresh_shadow[c]);
         end
         m_apply_pending = 1'b0;
+        m_apply_cycle   = cycle;
       end
     end
   end
@@ -304,6 +348,15 @@ module tb_csr #(
       checks++;
       if (csr_port_en !== m_port_en_active)
         fail($sformatf("csr_port_en %h, expected %h", csr_port_en, m_port_en_active));
+      for (int c = 0; c < COPIES; c++) begin
+        if (csr_port_en_copy[c*RADIX+:RADIX] !== m_port_en_active)
+          fail($sformatf(
+               "csr_port_en_copy %0d %h, expected %h",
+               c,
+               csr_port_en_copy[c*RADIX+:RADIX],
+               m_port_en_active
+               ));
+      end
       for (int c = 0; c < NUM_CLASSES; c++) begin
         if (csr_weight[c*8+:8] !== m_weight_active[c])
           fail($sformatf(
@@ -345,6 +398,25 @@ module tb_csr #(
     seq_rd_prev  = seq_grp_rd;
     seq_idx_prev = seq_grp_idx;
   end
+
+  // Apply cycle that last enabled each port, disables seen, apply strobes
+  longint enabled_at[RADIX];
+  int disables_seen[RADIX];
+  int strobes = 0;
+  logic [RADIX-1:0] port_en_seen = '1;
+
+  always @(negedge clk) begin
+    if (!rst_n) port_en_seen = '1;
+    else begin
+      for (int p = 0; p < RADIX; p++) begin
+        if (csr_port_en[p] && !port_en_seen[p]) enabled_at[p] = cycle - 1;
+        if (!csr_port_en[p] && port_en_seen[p]) disables_seen[p]++;
+      end
+      port_en_seen = csr_port_en;
+    end
+  end
+
+  always @(posedge clk) if (seq_cfg_apply) strobes <= strobes + 1;
 
   // APB master
   int max_waits_seen = 0;
@@ -460,6 +532,101 @@ module tb_csr #(
     wide = 128'(bits);
     return wide[k*32+:32];
   endfunction
+
+  // Waits for n apply strobes and stops in the cycle after the last
+  task automatic wait_boundaries(input int n);
+    repeat (n) begin
+      @(negedge clk);
+      while (!seq_cfg_apply) @(negedge clk);
+    end
+    @(negedge clk);
+  endtask
+
+  // First apply cycle at or after cycle c, while no apply is held back
+  function automatic longint boundary_at_or_after(input longint c);
+    longint at_phase = (longint'(phase) + c - cycle) % CELL_BEATS;
+    return c + (SNAP - at_phase + CELL_BEATS) % CELL_BEATS;
+  endfunction
+
+  // Done strobes of the given ports in the current cycle. Their flushes are
+  // over in the cycle given back, when FLUSH_DONE first reads 1.
+  task automatic flush_done_strobe(input logic [RADIX-1:0] ports, output longint over);
+    seq_flush_done = ports;
+    over = cycle + 2;
+    @(negedge clk);
+    seq_flush_done = '0;
+  endtask
+
+  task automatic finish_flushes();
+    logic [RADIX-1:0] ports;
+    longint over;
+    ports = '0;
+    for (int p = 0; p < RADIX; p++) ports[p] = model_flush_running(p, cycle) && m_flush_over[p] < 0;
+    if (ports != '0) begin
+      flush_done_strobe(ports, over);
+      wait_cycles(2);
+    end
+  endtask
+
+  task automatic write_enables(input logic [RADIX-1:0] enables);
+    for (int k = 0; k < (RADIX + 31) / 32; k++) begin
+      clear_of_apply(3);
+      reg_write(A_PORT_EN + 16'(4 * k), port_word(enables, k));
+    end
+    m_port_en_shadow = enables;
+  endtask
+
+  task automatic request_apply();
+    clear_of_apply(3);
+    reg_write(A_CTRL, 32'h1);
+    m_apply_pending = 1'b1;
+  endtask
+
+  task automatic apply_enables(input logic [RADIX-1:0] enables, output longint at);
+    write_enables(enables);
+    request_apply();
+    while (m_apply_pending) @(negedge clk);
+    at = m_apply_cycle;
+  endtask
+
+  task automatic clear_flush_done(input int p);
+    reg_write(A_FLUSH_DONE + 16'(4 * (p / 32)), 32'h1 << (p % 32));
+    m_flush_done[p] = 1'b0;
+  endtask
+
+  task automatic expect_port_active(input int p, input bit value, input string what);
+    logic [31:0] data;
+    clear_of_apply(3);
+    reg_read(A_PORT_EN_ACTIVE + 16'(4 * (p / 32)), data);
+    checks++;
+    if (data[p%32] !== value || csr_port_en[p] !== value)
+      fail($sformatf(
+           "%s: port %0d reads %b in PORT_EN_ACTIVE and %b on csr_port_en, expected %b",
+           what,
+           p,
+           data[p%32],
+           csr_port_en[p],
+           value
+           ));
+  endtask
+
+  task automatic expect_flush_done(input int p, input bit value, input string what);
+    logic [31:0] data;
+    reg_read(A_FLUSH_DONE + 16'(4 * (p / 32)), data);
+    checks++;
+    if (data[p%32] !== value)
+      fail($sformatf("%s: FLUSH_DONE of port %0d reads %b", what, p, data[p%32]));
+  endtask
+
+  task automatic expect_enabled_at(input int p, input longint at, input string what);
+    while (cycle <= at + 1) @(negedge clk);
+    checks++;
+    if (enabled_at[p] != at)
+      fail(
+          $sformatf(
+          "%s: port %0d enabled at the apply of cycle %0d, expected %0d", what, p, enabled_at[p], at
+          ));
+  endtask
 
   // Reset values and the first cycle after reset
   task automatic test_reset_values();
@@ -629,7 +796,8 @@ module tb_csr #(
     reg_write(A_CTRL, 32'h1, 4'b1110);
     expect_read(A_STATUS, 0, "STATUS after unstrobed APPLY");
 
-    // Everything enabled again for the tests that follow
+    // Everything enabled again for the tests that follow. The ports disabled
+    // above are held until their flushes end.
     for (int k = 0; k < words; k++) begin
       clear_of_apply(3);
       reg_write(A_PORT_EN + 16'(4 * k), 32'hFFFF_FFFF);
@@ -639,6 +807,11 @@ module tb_csr #(
     reg_write(A_CTRL, 32'h1);
     m_apply_pending = 1'b1;
     while (m_apply_pending) @(negedge clk);
+    for (int k = 0; k < 4; k++)
+      expect_read(A_PORT_EN_ACTIVE + 16'(4 * k), port_word(m_port_en_active, k),
+                  "PORT_EN_ACTIVE with enables held");
+    finish_flushes();
+    wait_boundaries(1);
     enables = csr_port_en;
     checks++;
     if (enables !== {RADIX{1'b1}}) fail("enables not restored");
@@ -775,6 +948,7 @@ module tb_csr #(
       checks++;
       if (lag > bound) fail("live vector later than its bound");
       check_live_all("after the live walk");
+      finish_flushes();
     end
     seq_read_busy = 1'b0;
   endtask
@@ -1144,10 +1318,14 @@ module tb_csr #(
   endtask
 
   bit first_access_apply;
+  longint first_access_at;
   bit in_access = 1'b0;
   always @(posedge clk) begin
     if (psel && penable) begin
-      if (!in_access) first_access_apply <= seq_cfg_apply;
+      if (!in_access) begin
+        first_access_apply <= seq_cfg_apply;
+        first_access_at <= cycle;
+      end
       in_access <= !pready;
     end else in_access <= 1'b0;
   end
@@ -1198,6 +1376,7 @@ module tb_csr #(
     checks++;
     if (csr_port_en !== new_enables || csr_weight[7:0] !== 8'd7)
       fail("the next apply missed the write");
+    finish_flushes();
 
     // An APPLY in the apply cycle is taken at the next boundary
     clear_of_apply(3);
@@ -1264,6 +1443,410 @@ module tb_csr #(
     checks++;
     if (csr_grp_live[g] !== model_live(g)) fail("live bit of the entry written at the boundary");
     grp_read_check(g);
+  endtask
+
+  // Waits for the live vector to match the enables, within the bound of a
+  // rebuild with the sequencer reading in every phase it may
+  task automatic wait_live(input string what);
+    int bound = (256 / 2 + 2) * CELL_BEATS;
+    int lag = 0;
+    while (lag <= bound) begin
+      bit same = 1'b1;
+      for (int g = 0; g < 256; g++) if (csr_grp_live[g] !== model_live(g)) same = 1'b0;
+      if (same) break;
+      @(negedge clk);
+      lag++;
+    end
+    checks++;
+    if (lag > bound) fail($sformatf("%s: live vector later than %0d cycles", what, bound));
+    check_live_all(what);
+  endtask
+
+  task automatic restore_enables();
+    longint at;
+    finish_flushes();
+    apply_enables('1, at);
+    checks++;
+    if (csr_port_en !== {RADIX{1'b1}}) fail("enables not restored");
+    wait_live("after the enables were restored");
+  endtask
+
+  function automatic int other_port(input int p);
+    return (p + 1 + $urandom % (RADIX - 1)) % RADIX;
+  endfunction
+
+  // An enable applied at the boundary right after the disable's is held
+  // until the flush is over. The rest of that apply takes effect at once.
+  task automatic test_hold_next_apply();
+    int p = $urandom % RADIX;
+    int q = other_port(p);
+    logic [RADIX-1:0] enables;
+    logic [7:0] weight;
+    longint disabled_at;
+    longint over;
+    longint release_at;
+    int strobes_before;
+    enables = '1;
+    weight = 8'(2 + $urandom % 200);
+
+    enables[p] = 1'b0;
+    apply_enables(enables, disabled_at);
+    strobes_before = strobes;
+
+    apply_hold = 1'b1;
+    enables[p] = 1'b1;
+    enables[q] = 1'b0;
+    write_enables(enables);
+    reg_write(A_WEIGHT, 32'(weight));
+    m_weight_shadow[0] = weight;
+    request_apply();
+    apply_hold = 1'b0;
+    while (m_apply_pending) @(negedge clk);
+    checks++;
+    if (strobes != strobes_before + 1) fail("the enable missed the boundary after the disable");
+    checks++;
+    if (csr_port_en[q] !== 1'b0 || csr_weight[7:0] !== weight)
+      fail("the rest of the holding apply was not taken");
+    expect_port_active(p, 1'b0, "enable at the next boundary");
+    expect_read(A_PORT_EN + 16'(4 * (p / 32)), port_word(m_port_en_shadow, p / 32),
+                "PORT_EN with the enable held");
+    expect_read(A_STATUS, 0, "STATUS with the enable held");
+    wait_boundaries(4);
+    expect_port_active(p, 1'b0, "enable held four boundaries on");
+
+    wait_cycles($urandom % CELL_BEATS);
+    flush_done_strobe(RADIX'(1) << p, over);
+    release_at = boundary_at_or_after(over);
+    expect_enabled_at(p, release_at, "release after the flush");
+    expect_port_active(p, 1'b1, "after the release");
+    expect_flush_done(p, 1'b1, "after the release");
+    wait_live("after the release");
+    restore_enables();
+  endtask
+
+  // An enable applied some boundaries into the flush, and an apply of other
+  // fields while it is held
+  task automatic test_hold_late();
+    int p = $urandom % RADIX;
+    logic [RADIX-1:0] enables;
+    logic [7:0] weight;
+    longint at;
+    longint over;
+    longint release_at;
+    enables = '1;
+    weight = 8'(2 + $urandom % 200);
+
+    enables[p] = 1'b0;
+    apply_enables(enables, at);
+    wait_boundaries(1 + $urandom % 4);
+    enables[p] = 1'b1;
+    apply_enables(enables, at);
+    expect_port_active(p, 1'b0, "enable applied during the flush");
+
+    clear_of_apply(3);
+    reg_write(A_WEIGHT, 32'(weight));
+    m_weight_shadow[0] = weight;
+    request_apply();
+    while (m_apply_pending) @(negedge clk);
+    checks++;
+    if (csr_weight[7:0] !== weight) fail("weight not applied while an enable is held");
+    expect_port_active(p, 1'b0, "enable held over an apply of other fields");
+
+    wait_cycles(20 + $urandom % 100);
+    flush_done_strobe(RADIX'(1) << p, over);
+    release_at = boundary_at_or_after(over);
+    expect_enabled_at(p, release_at, "late release");
+    wait_live("after the late release");
+    restore_enables();
+  endtask
+
+  // Port p is disabled, and its flush ends so that FLUSH_DONE first reads 1
+  // at boundary B (lead 2) or in the cycle after it (lead 1). The enable is
+  // applied at B or held from an earlier apply.
+  task automatic boundary_case(input int p, input bit enable_at_boundary, input int lead);
+    logic [RADIX-1:0] enables;
+    logic [31:0] data;
+    longint at;
+    longint over;
+    longint boundary;
+    longint expected;
+    string what;
+    what = $sformatf(
+        "enable %s, done %0d cycles before the boundary",
+        enable_at_boundary ? "applied at the boundary" : "held",
+        lead
+    );
+    enables = '1;
+    clear_flush_done(p);
+    enables[p] = 1'b0;
+    apply_enables(enables, at);
+    enables[p] = 1'b1;
+    if (enable_at_boundary) begin
+      apply_hold = 1'b1;
+      write_enables(enables);
+      request_apply();
+    end else begin
+      apply_enables(enables, at);
+      expect_port_active(p, 1'b0, what);
+    end
+
+    align_to_apply();
+    apply_hold = 1'b0;
+    boundary   = cycle + 2;
+    fork
+      reg_read(A_FLUSH_DONE + 16'(4 * (p / 32)), data);
+      begin
+        repeat (2 - lead) @(negedge clk);
+        flush_done_strobe(RADIX'(1) << p, over);
+      end
+    join
+    check_landed($sformatf("FLUSH_DONE read, %s", what));
+    checks++;
+    if (data[p%32] !== (lead == 2))
+      fail($sformatf("%s: FLUSH_DONE reads %b at the boundary", what, data[p%32]));
+    expected = (lead == 2) ? boundary : boundary + CELL_BEATS;
+    checks++;
+    if (boundary_at_or_after(over) != expected) fail($sformatf("%s: boundary misplaced", what));
+    expect_enabled_at(p, expected, what);
+    expect_port_active(p, 1'b1, what);
+  endtask
+
+  task automatic test_hold_boundary();
+    int p = $urandom % RADIX;
+    boundary_case(p, 1'b1, 2);
+    boundary_case(p, 1'b1, 1);
+    boundary_case(p, 1'b0, 2);
+    boundary_case(p, 1'b0, 1);
+    wait_live("after the boundary cases");
+    restore_enables();
+  endtask
+
+  // A disable while the enable is held cancels it, also at the boundary that
+  // would have released it
+  task automatic test_hold_cancel();
+    int p = $urandom % RADIX;
+    int disables_before = disables_seen[p];
+    logic [RADIX-1:0] enables;
+    longint at;
+    longint over;
+    longint boundary;
+    enables = '1;
+    clear_flush_done(p);
+
+    enables[p] = 1'b0;
+    apply_enables(enables, at);
+    enables[p] = 1'b1;
+    apply_enables(enables, at);
+    expect_port_active(p, 1'b0, "enable held");
+    enables[p] = 1'b0;
+    apply_enables(enables, at);
+    wait_boundaries(2);
+    flush_done_strobe(RADIX'(1) << p, over);
+    wait_boundaries(3);
+    expect_port_active(p, 1'b0, "cancelled enable after the flush");
+    expect_flush_done(p, 1'b1, "after the cancelled enable");
+    clear_flush_done(p);
+    wait_boundaries(3);
+    expect_flush_done(p, 1'b0, "a while after the clear");
+    checks++;
+    if (disables_seen[p] != disables_before + 1)
+      fail("the cancelled enable disabled the port again");
+    enables[p] = 1'b1;
+    apply_enables(enables, at);
+    expect_enabled_at(p, at, "enable after the cancelled one");
+
+    // The disabling apply falls at the release boundary
+    enables[p] = 1'b0;
+    apply_enables(enables, at);
+    enables[p] = 1'b1;
+    apply_enables(enables, at);
+    apply_hold = 1'b1;
+    enables[p] = 1'b0;
+    write_enables(enables);
+    request_apply();
+    align_to_apply();
+    apply_hold = 1'b0;
+    boundary   = cycle + 2;
+    flush_done_strobe(RADIX'(1) << p, over);
+    while (cycle <= boundary + 1) @(negedge clk);
+    checks++;
+    if (m_apply_cycle != boundary || over != boundary)
+      fail("the disable did not meet the release boundary");
+    wait_boundaries(3);
+    expect_port_active(p, 1'b0, "disable at the release boundary");
+    checks++;
+    if (disables_seen[p] != disables_before + 2) fail("port disabled again after the boundary");
+    enables[p] = 1'b1;
+    apply_enables(enables, at);
+    expect_enabled_at(p, at, "enable after the disable at the boundary");
+    restore_enables();
+  endtask
+
+  // The done event ends the flush, whatever FLUSH_DONE reads
+  task automatic test_hold_done_clear();
+    int p = $urandom % RADIX;
+    logic [RADIX-1:0] enables;
+    longint at;
+    longint over;
+    longint boundary;
+    enables = '1;
+
+    // A bit left at 1 by an earlier flush
+    enables[p] = 1'b0;
+    apply_enables(enables, at);
+    flush_done_strobe(RADIX'(1) << p, over);
+    wait_cycles(2);
+    enables[p] = 1'b1;
+    apply_enables(enables, at);
+    expect_enabled_at(p, at, "enable after a finished flush");
+    enables[p] = 1'b0;
+    apply_enables(enables, at);
+    enables[p] = 1'b1;
+    apply_enables(enables, at);
+    expect_flush_done(p, 1'b1, "left from the earlier flush");
+    wait_boundaries(3);
+    expect_port_active(p, 1'b0, "enable held with FLUSH_DONE at 1");
+
+    // Cleared while the enable is held
+    clear_flush_done(p);
+    expect_flush_done(p, 1'b0, "cleared while held");
+    wait_boundaries(2);
+    expect_port_active(p, 1'b0, "enable held after the clear");
+
+    // Clear in the cycle the block sets the bit. The event wins.
+    do @(negedge clk); while (phase != (SNAP + CELL_BEATS - 3) % CELL_BEATS);
+    boundary = cycle + 3;
+    fork
+      reg_write(A_FLUSH_DONE + 16'(4 * (p / 32)), 32'h1 << (p % 32));
+      begin
+        @(negedge clk);
+        flush_done_strobe(RADIX'(1) << p, over);
+      end
+    join
+    checks++;
+    if (first_access_at != boundary - 1) fail("the clear did not meet the setting of FLUSH_DONE");
+    expect_enabled_at(p, boundary, "clear in the cycle FLUSH_DONE is set");
+    expect_flush_done(p, 1'b1, "after a clear in its setting cycle");
+
+    // Clear in the first cycle the bit reads 1
+    clear_flush_done(p);
+    enables[p] = 1'b0;
+    apply_enables(enables, at);
+    enables[p] = 1'b1;
+    apply_enables(enables, at);
+    align_to_apply();
+    boundary = cycle + 2;
+    fork
+      reg_write(A_FLUSH_DONE + 16'(4 * (p / 32)), 32'h1 << (p % 32));
+      flush_done_strobe(RADIX'(1) << p, over);
+    join
+    m_flush_done[p] = 1'b0;
+    checks++;
+    if (first_access_at != boundary) fail("the clear did not land in the boundary cycle");
+    expect_enabled_at(p, boundary, "clear in the first cycle FLUSH_DONE reads 1");
+    expect_flush_done(p, 1'b0, "after a clear in its first cycle");
+    restore_enables();
+  endtask
+
+  // Two ports held at once, released one after the other and then together
+  task automatic test_hold_two_ports();
+    int p = $urandom % RADIX;
+    int q = other_port(p);
+    logic [RADIX-1:0] enables;
+    longint at;
+    longint over;
+    longint release_at;
+    enables = '1;
+
+    enables[p] = 1'b0;
+    apply_enables(enables, at);
+    enables[p] = 1'b1;
+    enables[q] = 1'b0;
+    apply_enables(enables, at);
+    enables[q] = 1'b1;
+    apply_enables(enables, at);
+    expect_port_active(p, 1'b0, "first port held");
+    expect_port_active(q, 1'b0, "second port held");
+
+    wait_cycles($urandom % (2 * CELL_BEATS));
+    flush_done_strobe(RADIX'(1) << q, over);
+    release_at = boundary_at_or_after(over);
+    expect_enabled_at(q, release_at, "second port released first");
+    expect_port_active(p, 1'b0, "first port still held");
+    wait_boundaries(1 + $urandom % 3);
+    wait_cycles($urandom % CELL_BEATS);
+    flush_done_strobe(RADIX'(1) << p, over);
+    release_at = boundary_at_or_after(over);
+    expect_enabled_at(p, release_at, "first port released");
+    wait_live("after two releases");
+
+    enables[p] = 1'b0;
+    enables[q] = 1'b0;
+    apply_enables(enables, at);
+    enables = '1;
+    apply_enables(enables, at);
+    wait_cycles($urandom % CELL_BEATS);
+    flush_done_strobe((RADIX'(1) << p) | (RADIX'(1) << q), over);
+    release_at = boundary_at_or_after(over);
+    expect_enabled_at(p, release_at, "released together, first port");
+    expect_enabled_at(q, release_at, "released together, second port");
+    wait_live("after a common release");
+    restore_enables();
+  endtask
+
+  // A release while the rebuild that the disable started still runs. Groups
+  // whose only member is the port spread over the table, so the rebuild must
+  // start again to set the ones it has already cleared.
+  task automatic test_hold_rebuild();
+    int p = $urandom % RADIX;
+    logic [RADIX-1:0] only_port;
+    logic [RADIX-1:0] enables;
+    int groups[$];
+    int cleared = 0;
+    longint at;
+    longint over;
+    longint release_at;
+    only_port = '0;
+    only_port[p] = 1'b1;
+    enables = '1;
+
+    for (int g = 1; g < 256; g += 4) begin
+      grp_write(g, only_port);
+      wait_grp_idle();
+      groups.push_back(g);
+    end
+    check_live_all("before the disable");
+
+    seq_read_busy = 1'b1;
+    enables[p] = 1'b0;
+    apply_enables(enables, at);
+    enables[p] = 1'b1;
+    apply_enables(enables, at);
+    wait_boundaries(4 + $urandom % 4);
+    wait_cycles($urandom % CELL_BEATS);
+    flush_done_strobe(RADIX'(1) << p, over);
+    release_at = boundary_at_or_after(over);
+    while (cycle < release_at) @(negedge clk);
+    foreach (groups[i]) if (csr_grp_live[groups[i]] === 1'b0) cleared++;
+    $display("release at cycle %0d with %0d of %0d groups of port %0d cleared", release_at,
+             cleared, groups.size(), p);
+    checks++;
+    if (cleared == 0 || cleared == groups.size())
+      fail("the release did not fall inside the rebuild");
+    expect_enabled_at(p, release_at, "release during the rebuild");
+    wait_live("after a release during the rebuild");
+    seq_read_busy = 1'b0;
+    restore_enables();
+  endtask
+
+  task automatic run_hold_tests();
+    test_hold_next_apply();
+    test_hold_late();
+    test_hold_boundary();
+    test_hold_cancel();
+    test_hold_done_clear();
+    test_hold_two_ports();
+    test_hold_rebuild();
   endtask
 
   // Group registers refuse writes while BUSY, every word of them
@@ -1523,13 +2106,33 @@ module tb_csr #(
 
   initial begin
     int seed;
+    string only;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("test=%s", only)) only = "";
     void'($urandom(seed));
     model_reset();
     quiet_events();
     rst_n = 1'b0;
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
+
+    if (only != "") begin
+      case (only)
+        "hold_next_apply": test_hold_next_apply();
+        "hold_late": test_hold_late();
+        "hold_boundary": test_hold_boundary();
+        "hold_cancel": test_hold_cancel();
+        "hold_done_clear": test_hold_done_clear();
+        "hold_two_ports": test_hold_two_ports();
+        "hold_rebuild": test_hold_rebuild();
+        default: fail($sformatf("no test named %s", only));
+      endcase
+      check_status_regs();
+      $display("%0d checks, %0d errors", checks, errors);
+      if (errors == 0) $display("TEST PASSED");
+      else $display("TEST FAILED");
+      $finish;
+    end
 
     test_reset_values();
     test_errors();
@@ -1543,6 +2146,7 @@ module tb_csr #(
     test_read_only_writes();
     test_group_busy();
     test_apply_cycle();
+    run_hold_tests();
     test_irq_sources();
     test_ecc_counts();
     test_flush_counts();

@@ -2,7 +2,8 @@
 // Every access is decoded in its first access cycle and answered with pready
 // one cycle later, except statistics reads, which take one more cycle through
 // the counter read mux. Shadow enables, weights and thresholds move to the
-// active outputs together at the sequencer's apply strobe.
+// active outputs together at the sequencer's apply strobe, except that the
+// enable of a port whose flush still runs waits for the flush to end.
 module sxb_csr #(
     parameter RADIX = 64,
     parameter DATA_W = 128,
@@ -295,11 +296,21 @@ module sxb_csr #(
   reg [THRESH_FIELD_W-1:0] thresh_shadow_q[0:NUM_CLASSES-1];
   reg [ING_CNT_W-1:0] thresh_active_q[0:NUM_CLASSES-1];
   reg apply_pending_q;
+  reg [RADIX-1:0] flush_running_q;
+  reg [RADIX-1:0] enable_held_q;
   wire apply_now;
+  wire [RADIX-1:0] enable_release;
+  wire [RADIX-1:0] port_en_apply;
   wire [RADIX-1:0] port_en_next;
 
+  // An enable applied while the port's flush runs is held until the first
+  // apply strobe at or after the cycle FLUSH_DONE is set. A release needs no
+  // CTRL.APPLY, so the active enables and their copies load at every strobe.
   assign apply_now = seq_cfg_apply && apply_pending_q;
-  assign port_en_next = apply_now ? port_en_shadow_q : port_en_active_q;
+  assign enable_release = enable_held_q & ~flush_running_q;
+  assign port_en_apply = apply_pending_q ? port_en_shadow_q & ~flush_running_q :
+      port_en_active_q | enable_release;
+  assign port_en_next = seq_cfg_apply ? port_en_apply : port_en_active_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -326,8 +337,23 @@ module sxb_csr #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       port_en_active_q <= {RADIX{1'b1}};
-    end else if (apply_now) begin
-      port_en_active_q <= port_en_shadow_q;
+    end else if (seq_cfg_apply) begin
+      port_en_active_q <= port_en_apply;
+    end
+  end
+
+  // A flush ends on the registered done event, in the edge that sets
+  // FLUSH_DONE, so an apply in the cycle the bit first reads 1 releases. The
+  // event rather than the bit ends it, because software may clear the bit.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flush_running_q <= {RADIX{1'b0}};
+      enable_held_q   <= {RADIX{1'b0}};
+    end else begin
+      flush_running_q <= (flush_running_q & ~ev_flush_done_q) | (port_en_active_q & ~port_en_next);
+      if (seq_cfg_apply) begin
+        enable_held_q <= (apply_pending_q ? port_en_shadow_q : enable_held_q) & flush_running_q;
+      end
     end
   end
 
@@ -391,8 +417,8 @@ module sxb_csr #(
       port_en_copy_q  <= {(COPIES * RADIX) {1'b1}};
       grp_live_copy_q <= {(COPIES * NUM_GROUPS) {1'b0}};
     end else begin
-      if (apply_now) begin
-        port_en_copy_q <= {COPIES{port_en_shadow_q}};
+      if (seq_cfg_apply) begin
+        port_en_copy_q <= {COPIES{port_en_apply}};
       end
       grp_live_copy_q <= {COPIES{csr_grp_live}};
     end
@@ -458,7 +484,7 @@ module sxb_csr #(
       .csr_grp_live(csr_grp_live),
       .grp_port_en(port_en_active_q),
       .grp_port_en_next(port_en_next),
-      .grp_walk_start(apply_now && (port_en_shadow_q != port_en_active_q)),
+      .grp_walk_start(seq_cfg_apply && (port_en_apply != port_en_active_q)),
       .grp_cmd_write(grp_cmd_write),
       .grp_cmd_read(grp_cmd_read),
       .grp_cmd_index(grp_index_q),
