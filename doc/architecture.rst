@@ -650,8 +650,8 @@ would be without the registers, long before any read of its cell.
 ``seq_phase``, so the broadcast phase drives no logic in the buffer. The bound
 checker holds the two equal. ``sxb_csr`` keeps one copy of the active enables
 and one of the group vector for every eight input ports, so no register
-drives every ingress. The enable copies load at the apply edge with the
-active enables.
+drives every ingress. The enable copies load in the same edge as the
+active enables (see Enables and apply under the register block).
 
 The statistics reports of the ingress and the buffer enter ``sxb_csr``
 through its event registers. ``FLUSH_CELLS`` adds a whole count per event, so
@@ -994,6 +994,64 @@ the walk had not reached yet, and the walk would purge it. For example, at
 RADIX 16 with 16 partial packets held at the disable, the walk runs until
 about 150 cycles after the apply, while the pass alone would set
 ``FLUSH_DONE`` within 66.
+
+Register block
+--------------
+
+Enables and apply
+~~~~~~~~~~~~~~~~~
+
+At an apply cycle (``seq_cfg_apply`` with ``APPLY_PENDING`` set) ``sxb_csr``
+copies the shadow registers to the active configuration at the end of the
+cycle. The active enables (``csr_port_en``), their copies for the ingress
+(``csr_port_en_copy``) and the enables that the group table uses all load
+the same value in that edge, so every unit sees the new enables from the
+next cycle on.
+
+A port whose enable falls at an apply has a running flush until the edge
+that sets its ``FLUSH_DONE``. We keep a flag per port for it
+(``flush_running_q``), set at the disabling apply and cleared by the
+registered done event (``ev_flush_done_q``), which is the same edge that sets
+the bit. The flag follows the event and not the bit, because software may
+leave the bit at 1 from an earlier flush or clear it at any time. An apply
+that enables a port whose flush is running copies a 0 for that port and
+sets its held bit (``enable_held_q``). At every apply strobe, with or
+without ``APPLY_PENDING``, a held port whose flush is over gets its enable
+and its held bit clears. An apply with ``APPLY_PENDING`` writes every held
+bit again from the shadow, so a 0 there cancels the hold, also at the
+boundary that would have released it. Other ports and the weights and
+thresholds take the apply as usual.
+
+Say the port's ``ev_flush_done_q`` is high in cycle ``d``. ``FLUSH_DONE``
+reads 1 from ``d+1`` and the flag is clear there, so the first apply strobe
+in a cycle ``a >= d+1`` releases the enable. ``csr_port_en``, every copy
+and ``PORT_EN_ACTIVE`` read 1 from ``a+1``, as after an apply in ``a``. A
+strobe in ``d`` itself keeps the hold for one more cell time. For example,
+at ``CELL_BEATS`` 8 with port 3 disabled at the apply of cycle 100 and
+enabled again at 108, ``seq_flush_done`` is high in 288 and the event
+register in 289. ``FLUSH_DONE`` reads 1 from 290, and the strobe of 292
+releases the enable, which the active enables show from 293.
+
+The next enables are computed from registers only (shadow, flush flag,
+held bit and ``APPLY_PENDING``), so the release puts one gate and one mux
+in front of each enable flop and of the rebuild's start compare.
+
+The live-group rebuild starts again from entry 0 at every strobe that
+changes the enables, a release included. A running rebuild is abandoned,
+and every entry, including those it had passed, is read again with the new
+enables. A walk result still in flight at the restart is written with the
+old enables, and the new walk overwrites it when it reaches that entry, so
+the vector ends right for the final enables. A release usually comes about
+200 cycles after the disable, while the rebuild that the disable started is
+still running, and the rebuild then takes up to 257 cycles from the
+release on a quiet block.
+
+The bound checker keeps its own flush flags and held bits from
+``csr_port_en`` and the done events. It asserts that no port is enabled
+while its flush runs, that a held enable is taken at the first strobe after
+its flush, that every copy of the enables agrees, that a change of the
+enables restarts the rebuild, and that outside a rebuild every live bit
+matches the table and the enables.
 
 Memories
 --------
