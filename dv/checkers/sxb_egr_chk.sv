@@ -33,6 +33,9 @@ module sxb_egr_chk #(
     input wire arr_alloc,
     input wire arr_stray,
     input wire arr_restart,
+    input wire arr_stray_s1,
+    input wire arr_restart_s1,
+    input wire arr_link_write,
     input wire [$clog2(EGR_CELLS)-1:0] arr_new_cell,
     input wire [$clog2(2*RADIX*NUM_CLASSES)-1:0] arr_ctx,
     input wire pg_clear,
@@ -57,6 +60,11 @@ module sxb_egr_chk #(
     input wire [$clog2(EGR_CELLS+1)-1:0] drop_reserved,
     input wire [$clog2(EGR_CELLS)-1:0] link_next[EGR_CELLS],
     input wire err_done,
+    input wire [$clog2(EGR_CELLS)-1:0] cmp_head,
+    input wire [$clog2(EGR_CELLS)-1:0] cmp_tail,
+    input wire [$clog2(EGR_CELLS+1)-1:0] cmp_count,
+    input wire err_join,
+    input wire [$clog2(EGR_CELLS)-1:0] err_join_tail,
     input wire sp_err_valid,
     input wire sp_take_err,
     input wire sp_take_pg,
@@ -166,6 +174,7 @@ module sxb_egr_chk #(
   int   ctx_len   [NUM_CTX];
   int   ctx_cells [NUM_CTX];
   bit   ctx_open  [NUM_CTX];
+  bit   ctx_open_q[NUM_CTX];
   logic count_last;
   logic model_open;
   logic len_bad;
@@ -194,6 +203,7 @@ module sxb_egr_chk #(
         ctx_open[arr_ctx] = (ctx_cells[arr_ctx] != ctx_len[arr_ctx]);
       end
     end
+    ctx_open_q <= ctx_open;
   end
 
   // Statements of the normal flow: a purge comes only after the drain, so no
@@ -337,9 +347,98 @@ module sxb_egr_chk #(
                    !(fl_drop && (fl_splice || arr_alloc)))
   else $error("two free list operations in one cycle");
 
-  a_error_drop_kept :
-  assert property (err_done |-> !sp_err_valid || sp_take_err)
-  else $error("error drop arrived while the previous one still waits");
+  // Packets dropped for ERR. They complete in even slots and join the waiting
+  // chain through the arrival link port, which arrivals and drops under a
+  // first cell use in odd slots only. A packet that completes in the cycle the
+  // chain is spliced starts a new chain. We keep the chain from the
+  // completions and compare every splice of it.
+  int err_wait_pkts;
+  int err_wait_cells;
+  logic [CELL_W-1:0] err_wait_head;
+  logic [CELL_W-1:0] err_wait_tail;
+  int err_joins;
+  int err_meets;
+  int err_most_pkts;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      err_wait_pkts = 0;
+      err_wait_cells = 0;
+      err_joins = 0;
+      err_meets = 0;
+      err_most_pkts = 0;
+    end else begin
+      if (sp_take_err) begin
+        if (err_wait_pkts == 0) $error("error drop spliced with no packet waiting");
+        else if (fl_splice_head != err_wait_head || fl_splice_tail != err_wait_tail ||
+                 int'(fl_splice_cells) != err_wait_cells)
+          $error(
+              "error chain spliced as %0d..%0d with %0d cells, expected %0d..%0d with %0d",
+              fl_splice_head,
+              fl_splice_tail,
+              fl_splice_cells,
+              err_wait_head,
+              err_wait_tail,
+              err_wait_cells
+          );
+        if (err_wait_pkts > err_most_pkts) err_most_pkts = err_wait_pkts;
+        if (err_done) err_meets++;
+        err_wait_pkts  = 0;
+        err_wait_cells = 0;
+      end
+      if (err_done) begin
+        if (err_wait_pkts == 0) err_wait_head = cmp_head;
+        else err_joins++;
+        err_wait_tail = cmp_tail;
+        err_wait_cells += int'(cmp_count);
+        err_wait_pkts++;
+      end
+    end
+  end
+
+  a_err_done_even :
+  assert property (err_done |-> !seq_phase[0])
+  else $error("packet dropped for ERR completed in an odd slot");
+
+  a_err_join_port :
+  assert property (err_join |-> !arr_link_write && !fl_drop)
+  else $error("error chain join met an arrival link write");
+
+  a_err_join_tail :
+  assert property (err_join |-> err_wait_pkts > 0 && err_join_tail == err_wait_tail)
+  else $error("error chain joined behind cell %0d", err_join_tail);
+
+  a_err_join_when :
+  assert property (err_done |-> err_join == (err_wait_pkts > 0 && !sp_take_err))
+  else $error("error drop joined %b with %0d packets waiting", err_join, err_wait_pkts);
+
+  a_err_wait :
+  assert property (sp_err_valid == (err_wait_pkts > 0))
+  else $error("error chain flag %b with %0d packets waiting", sp_err_valid, err_wait_pkts);
+
+  // A purge splice goes first, and the waiting chain takes every other free slot
+  a_err_splice_order :
+  assert property (!(sp_take_err && sp_take_pg))
+  else $error("error chain and purge spliced in one cycle");
+
+  a_err_free_slot :
+  assert property (sp_err_valid && !sp_take_pg &&
+                   (seq_phase[0] ? !(fl_push || fl_drop) : !arr_alloc) |-> sp_take_err)
+  else $error("error chain left a free splice slot unused");
+
+  // Every error drop counts once: a completion in its even slot, a discard or
+  // a drop under a first cell in the odd slot after its arrival
+  a_err_count_alone :
+  assert property (!(err_done && (arr_stray_s1 || arr_restart_s1)))
+  else $error("error drop count met a discard or a drop under a first cell");
+
+  a_err_counted :
+  assert property (err_done |=> egr_err_drop)
+  else $error("packet dropped for ERR not counted");
+
+  a_err_count_source :
+  assert property (egr_err_drop |-> $past(err_done || arr_stray_s1 || arr_restart_s1))
+  else $error("error drop counted with no event");
 
   // Credits: cells freed plus the rest of a purged reservation
   a_credit_return :
@@ -422,23 +521,45 @@ module sxb_egr_chk #(
 
   // Purge of a source at an enabled output. The sequencer keeps the source
   // out of every round until the flag is low, so no cell of it may arrive
-  // from the strobe until then. The purge must end within 4 + 7 * N cycles
-  // of the strobe, N being the partial packets of the source here, plus two
-  // and 7 * N for every further source queued behind it and CELL_BEATS for
-  // every packet dropped for ERR meanwhile.
+  // from the strobe until then. The flag must fall within 4 + 7 * N cycles
+  // of the strobe, N being the partial packets of the source here, plus
+  // 2 + 7 * N for every further source queued behind it, whatever the output
+  // receives, sends or drops meanwhile.
+  //
+  // We also check the tighter bound of the engine itself. With at most one
+  // arrival per cell time, in its fixed phase, the context port is free in
+  // the cycle before the next arrival and an even slot is free between two
+  // arrivals, so a context takes at most four cycles once the walk runs, and
+  // the first context of a source waits up to three more for the port. That
+  // gives 4 for a source with nothing to purge and 7 + 4 * N otherwise, and
+  // 2 more for each further source. A first cell that a stray flow sends for
+  // a source under purge can open one more context, worth 7 in both.
   bit [RADIX-1:0] purging;
   bit pg_open;
   int pg_age;
   int pg_budget;
+  int pg_walk_budget;
+  int pg_longest;
 
+  // Partial packets of a source in the strobe cycle, before its arrival. The
+  // copy taken at the edge before keeps this apart from the update of the
+  // flags at the same edge, so a last cell that arrives with the strobe
+  // still counts.
   function automatic int source_open(input int src);
     int count = 0;
     for (int class_id = 0; class_id < NUM_CLASSES; class_id++) begin
-      count += int'(ctx_open[src*NUM_CLASSES+class_id]);
-      count += int'(ctx_open[(RADIX+src)*NUM_CLASSES+class_id]);
+      count += int'(ctx_open_q[src*NUM_CLASSES+class_id]);
+      count += int'(ctx_open_q[(RADIX+src)*NUM_CLASSES+class_id]);
     end
     return count;
   endfunction
+
+  function automatic int walk_cycles(input int contexts);
+    return (contexts == 0) ? 0 : 3 + 4 * contexts;
+  endfunction
+
+  logic late_context;
+  always_comb late_context = arr_alloc && hdr_first && hdr_len > 9'd1 && purging[hdr_src];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -446,6 +567,8 @@ module sxb_egr_chk #(
       pg_open <= 1'b0;
       pg_age <= 0;
       pg_budget <= 0;
+      pg_walk_budget <= 0;
+      pg_longest <= 0;
     end else begin
       if (seq_purge_valid) purging[seq_purge_src] <= 1'b1;
       else if (!egr_flush_busy) purging <= '0;
@@ -454,12 +577,17 @@ module sxb_egr_chk #(
         pg_open <= 1'b1;
         pg_age <= 1;
         pg_budget <= 4 + 7 * source_open(int'(seq_purge_src));
+        pg_walk_budget <= 4 + walk_cycles(source_open(int'(seq_purge_src)));
       end else if (pg_open) begin
         pg_age <= pg_age + 1;
         pg_budget <= pg_budget + (seq_purge_valid ? 2 + 7 * source_open(
             int'(seq_purge_src)
-        ) : 0) + (err_done ? CELL_BEATS : 0);
-        if (!egr_flush_busy || !csr_port_en || stray_allowed) pg_open <= 1'b0;
+        ) : 0) + (late_context ? 7 : 0);
+        pg_walk_budget <= pg_walk_budget + (seq_purge_valid ? 2 + walk_cycles(
+            source_open(int'(seq_purge_src))
+        ) : 0) + (late_context ? 7 : 0);
+        if (!egr_flush_busy || !csr_port_en) pg_open <= 1'b0;
+        if (!egr_flush_busy && csr_port_en && pg_age > pg_longest) pg_longest <= pg_age;
       end
     end
   end
@@ -469,16 +597,28 @@ module sxb_egr_chk #(
   else $error("cell from source %0d arrived while its purge was still running", hdr_src);
 
   a_purge_bound :
-  assert property (pg_open && !egr_flush_busy && csr_port_en && !stray_allowed |->
-      pg_age <= pg_budget)
+  assert property (pg_open && csr_port_en |-> pg_age <= pg_budget)
   else
     $error(
-        "purge of a source ended %0d cycles after its strobe, over the bound of %0d",
+        "purge of a source at %0d cycles from its strobe, over the bound of %0d",
         $sampled(
             pg_age
         ),
         $sampled(
             pg_budget
+        )
+    );
+
+  a_purge_walk :
+  assert property (pg_open && csr_port_en |-> pg_age <= pg_walk_budget)
+  else
+    $error(
+        "purge of a source at %0d cycles from its strobe, over the walk bound of %0d",
+        $sampled(
+            pg_age
+        ),
+        $sampled(
+            pg_walk_budget
         )
     );
 
@@ -513,6 +653,9 @@ bind sxb_egr sxb_egr_chk #(
     .arr_alloc(arr_alloc),
     .arr_stray(arr_stray),
     .arr_restart(arr_restart),
+    .arr_stray_s1(arr_stray_s1),
+    .arr_restart_s1(arr_restart_s1),
+    .arr_link_write(arr_valid_s1 && !arr_first_s1),
     .arr_new_cell(arr_new_cell),
     .arr_ctx(arr_ctx),
     .pg_clear(pg_clear),
@@ -533,6 +676,11 @@ bind sxb_egr sxb_egr_chk #(
     .drop_reserved(ctx_old_len),
     .link_next(link_next),
     .err_done(err_done),
+    .cmp_head(cmp_head),
+    .cmp_tail(cmp_tail),
+    .cmp_count(cmp_count),
+    .err_join(err_join),
+    .err_join_tail(err_join_tail),
     .sp_err_valid(sp_err_valid),
     .sp_take_err(sp_take_err),
     .sp_take_pg(sp_take_pg),

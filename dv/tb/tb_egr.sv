@@ -386,9 +386,38 @@ module tb_egr;
     m_tready <= ($urandom_range(99) < ready_percent);
   end
 
+  // Stream of one-cell packets with ERR, each a first cell over one of the
+  // open packets listed, kept two cells ahead of the source
+  bit stream_on;
+  int stream_ctx[$];
+  int stream_sent;
+
+  always @(negedge clk) begin
+    if (stream_on && force_cells.size() < 2) begin
+      if (stream_ctx.size() == 0) begin
+        fail("the stream ran out of open packets to drop");
+        stream_on = 1'b0;
+      end else begin
+        int ctx;
+        int old_id;
+        int id;
+        ctx = stream_ctx.pop_front();
+        old_id = ctx_pkt[ctx];
+        id = new_packet(pkts[old_id].src, pkts[old_id].class_id, pkts[old_id].mc, 64);
+        pkts[id].err_cell = 0;
+        err_drops_expected++;
+        restarts++;
+        stream_sent++;
+        force_cells.push_back(id);
+      end
+    end
+  end
+
   // Credits
+  int largest_return;
   always @(posedge clk) begin
     if (rst_n && egr_cred_valid) begin
+      if (int'(egr_cred_cnt) > largest_return) largest_return = int'(egr_cred_cnt);
       credit += int'(egr_cred_cnt);
       if (credit > EGR_CELLS) fail($sformatf("credit %0d above EGR_CELLS", credit));
     end
@@ -685,9 +714,8 @@ module tb_egr;
   endtask
 
   // A purge while nearly every cell time brings a one-cell packet with ERR.
-  // At CELL_BEATS 4 the arrivals and the error drops take every even slot,
-  // so the purge must find its splices elsewhere and still end within the
-  // bound of a quiet output.
+  // The purge splices before the error drops, so they add nothing to its
+  // bound.
   task automatic scenario_purge_err_load();
     int victim = 1;
     int partial = 0;
@@ -724,10 +752,10 @@ module tb_egr;
       @(negedge clk);
       waited++;
     end
-    limit = 4 + 7 * partial + 2 * CELL_BEATS;
-    if (egr_flush_busy || waited > limit)
+    limit = 4 + 7 * partial;
+    if (egr_flush_busy || waited + 1 > limit)
       fail($sformatf("purge of %0d packets under error drops took %0d cycles, limit %0d", partial,
-                     waited, limit));
+                     waited + 1, limit));
 
     // Only packets in progress finish, then the rest drains
     no_new = 1'b1;
@@ -740,6 +768,186 @@ module tb_egr;
     foreach (ctx_pkt[ctx]) if (ctx_pkt[ctx] >= 0 && pkts[ctx_pkt[ctx]].src == victim) ctx_pkt[ctx] = -1;
     blocked[victim] = 1'b0;
     drain(200000);
+  endtask
+
+  // The worst traffic for a purge at CELL_BEATS 4. Every cell time brings a
+  // one-cell packet with ERR that is also a first cell over an open packet of
+  // another source, so each cell time has an arrival, a drop under a first
+  // cell and a packet completing with ERR, while the sender frees stored
+  // packets of 64 bytes (the shortest legal ones, one cell each) in the other
+  // odd slot. The purge of a source with a partial packet in every class and
+  // cast must end within 4 + 7 * N cycles of its strobe, and within 7 + 4 * N,
+  // the worst case of the engine, at every strobe phase. The last rounds stop
+  // the stream during the purge, so that a packet completes in the cycle its
+  // waiting chain is spliced.
+  task automatic scenario_purge_progress();
+    int victim;
+    int partial;
+    int open_count;
+    int backlog;
+    int backlog_src;
+    int id;
+    int offset;
+    int cut;
+    int age;
+    int longest;
+    int frees;
+    int free_cycles;
+    int arrivals;
+    int drops;
+    int completions;
+    int whole;
+    int drops_before;
+    int sent_before;
+    int delivered_before;
+    int push_phase[$];
+    int drop_slot;
+    int needed;
+    $display("scenario: purge under a stream of error drops and drops under a first cell");
+    dut.u_egr_chk.stray_allowed = 1'b1;
+    traffic_on = 1'b0;
+    idle_percent = 0;
+    victim = 1;
+    backlog_src = 2 % RADIX;
+    drop_slot = (ARRIVE_PHASE + 1) % CELL_BEATS;
+    longest = 0;
+    frees = 0;
+    free_cycles = 0;
+    largest_return = 0;
+    // Cell times of stream: up to 32 to release the sink and align the
+    // sender, and the purge. The sender frees a cell every four cycles.
+    open_count = 32 + (7 + 8 * NUM_CLASSES) / CELL_BEATS;
+    backlog = 4 + (open_count * CELL_BEATS) / 4;
+    needed = 2 * NUM_CLASSES * 3 + 2 * open_count + backlog;
+    if (CELL_BYTES < 64 || needed > EGR_CELLS) begin
+      fail($sformatf("the scenario needs a cell of 64 bytes and %0d cells, not %0d and %0d", needed,
+                     CELL_BYTES, EGR_CELLS));
+      return;
+    end
+
+    for (int round = 0; round < CELL_BEATS + 4; round++) begin
+      offset = (round < CELL_BEATS) ? round : CELL_BEATS - 2;
+      cut = (round < CELL_BEATS) ? 0 : round - CELL_BEATS + 1;
+      drops_before = err_drops_seen;
+      sent_before = stream_sent;
+      delivered_before = delivered;
+
+      // Partial packets of the victim, open packets of others and the backlog
+      // behind a stalled sink
+      ready_percent = 0;
+      wait_cycles(2);
+      partial = 0;
+      for (int class_id = 0; class_id < NUM_CLASSES; class_id++) begin
+        for (int cast = 0; cast < 2; cast++) begin
+          force_cells.push_back(new_packet(victim, class_id, cast[0], 3 * CELL_BYTES));
+          partial++;
+        end
+      end
+      stream_ctx.delete();
+      for (int index = 0; index < NUM_CTX && stream_ctx.size() < open_count; index++) begin
+        int src;
+        src = (index / NUM_CLASSES) % RADIX;
+        if (src == victim || src == backlog_src || ctx_pkt[index] >= 0) continue;
+        id = new_packet(src, index % NUM_CLASSES, index >= RADIX * NUM_CLASSES, 2 * CELL_BYTES);
+        force_cells.push_back(id);
+        stream_ctx.push_back(index);
+      end
+      for (int count = 0; count < backlog; count++) begin
+        force_cells.push_back(new_packet(backlog_src, 0, 1'b0, 64));
+      end
+      while (force_cells.size() > 0) @(negedge clk);
+      wait_cycles(2 * CELL_BEATS);
+      if (!m_tvalid || expected.size() < backlog - 4) fail("no backlog behind the stalled sink");
+
+      // Stream and sender at their full rates. The sender must not free its
+      // cells in the odd slot of the drops, and a stalled cycle moves its
+      // frees to the other one.
+      stream_on = 1'b1;
+      ready_percent = 100;
+      wait_cycles(2 * CELL_BEATS);
+      for (int attempt = 0; attempt < 6; attempt++) begin
+        push_phase.delete();
+        for (int cycle = 0; cycle < 2 * CELL_BEATS; cycle++) begin
+          @(negedge clk);
+          if (dut.fl_push) push_phase.push_back(int'(phase));
+        end
+        if (push_phase.size() > 0 && !(drop_slot inside {push_phase})) break;
+        ready_percent = 0;
+        @(negedge clk);
+        ready_percent = 100;
+        wait_cycles(CELL_BEATS);
+      end
+      if (push_phase.size() == 0 || drop_slot inside {push_phase})
+        fail("the sender's frees could not be moved off the slot of the drops");
+
+      // Purge strobe in the chosen phase, then the window until the flag falls
+      while (phase != PHASE_W'((ARRIVE_PHASE + offset) % CELL_BEATS)) @(negedge clk);
+      seq_purge_valid = 1'b1;
+      seq_purge_src   = PORT_W'(victim);
+      @(negedge clk);
+      seq_purge_valid = 1'b0;
+      age = 1;
+      arrivals = 0;
+      drops = 0;
+      completions = 0;
+      push_phase.delete();
+      while (egr_flush_busy && age < 100 * CELL_BEATS * (partial + 1)) begin
+        if (cut > 0 && age == cut * CELL_BEATS) stream_on = 1'b0;
+        arrivals += int'(dut.arr_alloc);
+        drops += int'(dut.fl_drop);
+        completions += int'(dut.err_done);
+        if (dut.fl_push) push_phase.push_back(int'(phase));
+        @(negedge clk);
+        age++;
+      end
+      if (egr_flush_busy || age > 4 + 7 * partial)
+        fail($sformatf("purge of %0d packets at phase %0d took %0d cycles, bound %0d", partial,
+                       (ARRIVE_PHASE + offset) % CELL_BEATS, age, 4 + 7 * partial));
+      if (age > 7 + 4 * partial)
+        fail($sformatf("purge of %0d packets at phase %0d took %0d cycles, over the worst case %0d",
+                       partial, (ARRIVE_PHASE + offset) % CELL_BEATS, age, 7 + 4 * partial));
+      if (age > longest) longest = age;
+
+      // In a round that does not cut the stream, every whole cell time of the
+      // cycles sampled after the strobe brought its arrival, drop, completion
+      // and frees
+      whole = (age - 1) / CELL_BEATS;
+      if (cut == 0) begin
+        frees += push_phase.size();
+        free_cycles += age;
+        if (!stream_on || arrivals < whole || drops < whole - 1 || completions < whole - 1 ||
+            4 * push_phase.size() < whole * CELL_BEATS - 4 || drop_slot inside {push_phase})
+          fail($sformatf("purge of %0d cycles met %0d arrivals, %0d drops, %0d ERR and %0d frees",
+                         age, arrivals, drops, completions, push_phase.size()));
+      end
+
+      // The open packets left are finished, and everything drains
+      stream_on = 1'b0;
+      while (force_cells.size() > 0) @(negedge clk);
+      foreach (ctx_pkt[index]) begin
+        if (ctx_pkt[index] >= 0 && pkts[ctx_pkt[index]].src == victim) ctx_pkt[index] = -1;
+      end
+      foreach (stream_ctx[index]) force_cells.push_back(ctx_pkt[stream_ctx[index]]);
+      while (force_cells.size() > 0) @(negedge clk);
+      wait_cycles(2 * CELL_BEATS);
+      check_step("purge under the stream", drops_before, 2 * (stream_sent - sent_before),
+                 delivered_before, backlog + stream_ctx.size());
+    end
+
+    $display("purge under the stream: longest %0d cycles for %0d packets, bound %0d, worst %0d",
+             longest, partial, 4 + 7 * partial, 7 + 4 * partial);
+    $display("purge under the stream: sender freed %0d cells in %0d cycles of purge", frees,
+             free_cycles);
+    $display("purge under the stream: %0d ERR packets joined a waiting chain, at most %0d at once",
+             dut.u_egr_chk.err_joins, dut.u_egr_chk.err_most_pkts);
+    $display("purge under the stream: %0d completed as their chain was spliced, largest return %0d",
+             dut.u_egr_chk.err_meets, largest_return);
+    // Only CELL_BEATS 4 leaves the error drops so few slots that they queue
+    if (CELL_BEATS == 4 && (dut.u_egr_chk.err_joins == 0 || dut.u_egr_chk.err_most_pkts < 2))
+      fail("no packet dropped for ERR waited behind another");
+    if (CELL_BEATS == 4 && dut.u_egr_chk.err_meets == 0)
+      fail("no packet completed in the cycle its chain was spliced");
+    dut.u_egr_chk.stray_allowed = 1'b0;
   endtask
 
   // Two sources purged in consecutive cycles while the sink is stalled. One
@@ -1202,30 +1410,8 @@ module tb_egr;
     dut.u_egr_chk.stray_allowed = 1'b0;
   endtask
 
-  initial begin
-    int seed;
-    if (!$value$plusargs("seed=%d", seed)) seed = 1;
-    void'($urandom(seed));
-    credit = EGR_CELLS;
-    #1 rst_n = 1'b0;
-    repeat (5) @(negedge clk);
-    rst_n = 1'b1;
-    scenario_unicast();
-    scenario_line_rate();
-    scenario_slow_sink();
-    scenario_errors();
-    scenario_broken_headers();
-    scenario_purge();
-    scenario_purge_stalled();
-    scenario_purge_err_load();
-    scenario_disable();
-    scenario_disable_started();
-    scenario_disable_presented();
-    scenario_stray_cells();
-    scenario_stray_purge_race();
-    scenario_stray_traffic();
-
-    // Final accounting
+  // Final accounting
+  task automatic finish_test(input int least_delivered);
     wait_cycles(20 * CELL_BEATS);
     if (credit != EGR_CELLS)
       fail($sformatf("credit %0d at the end, expected %0d", credit, EGR_CELLS));
@@ -1235,12 +1421,43 @@ module tb_egr;
       fail($sformatf("%0d discards, expected %0d", discards_seen, discards_expected));
     if (tx_pkts_seen != delivered)
       fail($sformatf("%0d tx_pkt pulses for %0d packets", tx_pkts_seen, delivered));
-    if (delivered < 100) fail($sformatf("only %0d packets delivered", delivered));
+    if (delivered < least_delivered) fail($sformatf("only %0d packets delivered", delivered));
     $display("packets %0d, delivered %0d, error drops %0d, discards %0d, errors %0d", pkts.size(),
              delivered, err_drops_seen, discards_seen, errors);
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED");
     $finish;
+  endtask
+
+  initial begin
+    int seed;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    credit = EGR_CELLS;
+    #1 rst_n = 1'b0;
+    repeat (5) @(negedge clk);
+    rst_n = 1'b1;
+    if ($test$plusargs("purge_progress")) begin
+      scenario_purge_progress();
+      finish_test(0);
+    end else begin
+      scenario_unicast();
+      scenario_line_rate();
+      scenario_slow_sink();
+      scenario_errors();
+      scenario_broken_headers();
+      scenario_purge();
+      scenario_purge_stalled();
+      scenario_purge_err_load();
+      scenario_disable();
+      scenario_disable_started();
+      scenario_disable_presented();
+      scenario_stray_cells();
+      scenario_stray_purge_race();
+      scenario_stray_traffic();
+
+      finish_test(100);
+    end
   end
 
 endmodule

@@ -432,7 +432,9 @@ module sxb_egr #(
     end
   end
 
-  // Packet completion
+  // Packet completion. A packet dropped for ERR is counted here, in an even
+  // slot, while discards and drops under a first cell are counted in the odd
+  // slot after their arrival, so no two error drops meet in one cycle.
   wire pkt_done = cell_done && cmp_last;
   wire pkt_err = cmp_err || wr_err;
   wire cq_push = pkt_done && !pkt_err;
@@ -443,6 +445,8 @@ module sxb_egr #(
   wire [CTX_W-1:0] pg_found_ctx;
   wire sp_take_err;
   wire sp_take_pg;
+  wire err_join;
+  wire [EGR_CELL_W-1:0] err_join_tail;
   wire [CRED_W-1:0] pg_reserved;
   wire pg_discard;
 
@@ -493,6 +497,8 @@ module sxb_egr #(
       .sp_err_valid(sp_err_valid),
       .sp_take_err(sp_take_err),
       .sp_take_pg(sp_take_pg),
+      .err_join(err_join),
+      .err_join_tail(err_join_tail),
       .pg_reserved(pg_reserved),
       .pg_discard(pg_discard),
       .pg_idle(pg_idle),
@@ -554,13 +560,17 @@ module sxb_egr #(
       .m_tuser(m_tuser)
   );
 
-  // Link writes: the arrival link and one push or splice per cycle. A dropped
-  // chain goes in behind a cell pushed in the same cycle.
+  // Link writes: the arrival port and one push or splice per cycle. A dropped
+  // chain goes in behind a cell pushed in the same cycle. Arrivals and drops
+  // use the arrival port in odd slots only, which leaves it to the error drop
+  // chain in the even slots where packets complete.
   always @(posedge clk) begin
     if (arr_valid_s1 && !arr_first_s1) begin
       link_next[ctx_old_tail] <= arr_cell_s1;
     end else if (fl_drop) begin
       link_next[ctx_old_tail] <= fl_head;
+    end else if (err_join) begin
+      link_next[err_join_tail] <= cmp_head;
     end
     if (fl_push) begin
       link_next[fl_push_cell] <= fl_drop ? ctx_old_head : fl_head;
@@ -630,7 +640,7 @@ module sxb_egr #(
         egr_cred_cnt_q <= {CRED_W{1'b0}};
       end
       egr_tx_pkt_q   <= tx_pkt;
-      egr_err_drop_q <= sp_take_err || arr_stray_s1 || arr_restart_s1;
+      egr_err_drop_q <= err_done || arr_stray_s1 || arr_restart_s1;
       egr_discard_q  <= disc_report;
     end
   end

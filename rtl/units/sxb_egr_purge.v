@@ -2,7 +2,8 @@
 // the engine walks that source's open contexts one at a time, reading each
 // record and splicing its chain onto the free list with its whole reservation
 // as credit. After a disable and its drain every source is marked at once.
-// Error drops share the splice slot and go first.
+// Packets dropped for ERR take only the splice slots that the purge leaves,
+// and those that complete while one waits are chained and freed together.
 module sxb_egr_purge #(
     parameter RADIX = 64,
     // verilator lint_off UNUSEDPARAM
@@ -58,6 +59,8 @@ module sxb_egr_purge #(
     output reg sp_err_valid,
     output wire sp_take_err,
     output wire sp_take_pg,
+    output wire err_join,
+    output wire [$clog2(EGR_CELLS)-1:0] err_join_tail,
     output reg [$clog2(EGR_CELLS + 1)-1:0] pg_reserved,
 
     output wire pg_discard,
@@ -90,7 +93,7 @@ module sxb_egr_purge #(
     end
   endfunction
 
-  // Error drop, waiting for a splice slot
+  // Error drops waiting for a splice slot, as one chain
   reg [EGR_CELL_W-1:0] sp_err_head;
   reg [EGR_CELL_W-1:0] sp_err_tail;
   reg [CRED_W-1:0] sp_err_cells;
@@ -197,12 +200,12 @@ module sxb_egr_purge #(
   assign pg_read = (pg_state == PG_SCAN) && pg_found && ctx_free;
   // A splice takes a slot that no other free-list operation uses: an even
   // slot without an arrival, or an odd slot in which the sender frees no cell
-  // and no packet is dropped under a first cell. The odd slots keep a purge
-  // from being starved at CELL_BEATS 4, where an arrival and an error drop
-  // can take both even slots of every cell time.
+  // and no packet is dropped under a first cell. The purge goes first, so an
+  // error drop can never starve it, and at CELL_BEATS 4 it still finds the
+  // even slot between two arrivals when drops and frees take every odd slot.
   wire sp_slot = slot_write ? !arr_alloc : !(fl_push || fl_drop);
-  assign sp_take_err = sp_err_valid && sp_slot;
-  assign sp_take_pg = !sp_err_valid && (pg_state == PG_SPLICE) && sp_slot;
+  assign sp_take_pg = (pg_state == PG_SPLICE) && sp_slot;
+  assign sp_take_err = sp_err_valid && sp_slot && !sp_take_pg;
 
   assign pg_clear = (pg_state == PG_READ);
   assign pg_clear_ctx = pg_ctx;
@@ -287,7 +290,14 @@ module sxb_egr_purge #(
     end
   end
 
-  // Splices onto the free list, error drops before purges
+  // Error drop chain. A packet completes only in an even slot, where the
+  // arrival link port is idle, so a packet that completes while the chain
+  // waits is linked behind its tail through that port. One that completes in
+  // the cycle the chain is spliced starts a new chain instead, because the
+  // splice is already linking the old tail to the free list.
+  assign err_join = err_done && sp_err_valid && !sp_take_err;
+  assign err_join_tail = sp_err_tail;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sp_err_valid <= 1'b0;
@@ -301,7 +311,10 @@ module sxb_egr_purge #(
   end
 
   always @(posedge clk) begin
-    if (err_done) begin
+    if (err_join) begin
+      sp_err_tail  <= cmp_tail;
+      sp_err_cells <= sp_err_cells + cmp_count;
+    end else if (err_done) begin
       sp_err_head  <= cmp_head;
       sp_err_tail  <= cmp_tail;
       sp_err_cells <= cmp_count;
