@@ -871,8 +871,9 @@ without ``ERR``. The sender (``sxb_egr_tx``) reads on odd slots through a
 small prefetch buffer, so ``tvalid`` has no gaps inside a packet. A cell goes back to the free list once its last word has
 been read, and every freed cell returns one credit on ``egr_cred_valid`` and
 ``egr_cred_cnt``. A packet with ``ERR`` on any beat is dropped whole when its
-last cell has been written: its chain is spliced onto the free list in one
-link write and all its cells are credited in one return.
+last cell has been written. It is counted then, and its chain goes back to
+the free list in one link write with all its cells credited in one return,
+once the purge leaves a slot (see Purge).
 
 Purge
 ~~~~~
@@ -887,20 +888,58 @@ error drops are in ``sxb_egr_purge``.
 
 A splice takes a cycle in which the free list has nothing else to do. That
 is an even slot without an arrival, or an odd slot in which the sender
-frees no cell and no packet is dropped under a first cell. An error drop
-waiting for a splice goes before the purge. Even slots alone would not do,
-because at ``CELL_BEATS`` 4 an arrival and an error drop in every cell time
-take both even slots and would starve the purge.
+frees no cell and no packet is dropped under a first cell. The purge has
+the first claim on every such slot, and packets dropped for ``ERR`` take the
+ones it leaves, so an error drop never delays a purge.
+
+Packets dropped for ``ERR`` wait as one chain, kept as a head, a tail and a
+cell count. A packet completes when its last word is written, always in an
+even slot, and ``egr_err_drop`` pulses in the next cycle. With no chain
+waiting the packet becomes the chain. Otherwise we write the link of the
+chain's tail to the packet's head and move the tail and count to it. That
+write uses the arrival link port, which arrivals and drops under a first cell
+only use in odd slots. A packet that completes in the cycle the chain is
+spliced starts a new chain instead, because the splice writes the old
+tail's link to the free-list head in that cycle. The chain goes back in one
+splice with one credit return for all its cells, so a return can carry up
+to ``EGR_CELLS`` credits. For example, at ``CELL_BEATS`` 4 with a purge
+taking the only free slot of each cell time, nine one-cell packets with
+``ERR`` can complete during the purge and come back after it as nine cells
+and nine credits in one cycle.
 
 Purges of several sources are queued. A source takes two cycles to pick and
 scan, and each open context three more on a quiet output: the scan that
-finds it, the context read, and the splice. An arriving cell holds the
-context port for three cycles and cells come at least four cycles apart,
-so a context takes at most seven cycles under traffic. ``egr_flush_busy``
-falls two cycles after the engine goes idle, so a single source with ``N``
-open contexts clears the flag at most ``4 + 7 * N`` cycles after its
-strobe. Each packet dropped for ``ERR`` meanwhile can take a slot that the
-purge wanted.
+finds it, the context read and the splice. The scan reads in the cycle it
+finds a context if the context port is free. Cells arrive in one fixed
+phase, at most one per cell time, and an arrival holds the port for three
+cycles (its read, its write and the cycle in which the open flags follow).
+The port is therefore free in the cycle before the next arrival, and the even
+slot two cycles after an arrival is free for a splice. Once the walk runs, a
+context takes at most four cycles, and the first context of a source can
+wait three more for the port. ``egr_flush_busy`` falls two cycles after the
+engine goes idle, which gives these bounds from the strobe:
+
+=================================== ========================= ==============
+Purge                               Engine's worst case       Interface
+=================================== ========================= ==============
+one source, no open context         4                         4
+one source, ``N`` open contexts     ``7 + 4 * N``             ``4 + 7 * N``
+each further source queued          ``2``, or ``5 + 4 * N``   ``2 + 7 * N``
+=================================== ========================= ==============
+
+They hold at every ``CELL_BEATS``. The worst case needs an arrival in every
+cell time, a drop under a first cell in the odd slot after it and the sender
+freeing a cell in the other odd slot, which leaves the purge one splice slot
+and one context read per cell time. At ``CELL_BEATS`` 4 that is one context
+per cell time. The directed test ``egr_purge_progress_cb4`` sends exactly
+this traffic, with a packet with ``ERR`` completing in every cell time, and
+measures 39 cycles for ``N`` of 8 at the worst strobe phase, as do its runs
+at ``CELL_BEATS`` 8 and 16 (``egr_purge_progress`` and
+``egr_purge_progress_cb16``). ``sxb_egr_chk``
+asserts both columns (``a_purge_walk`` and ``a_purge_bound``), also while
+tb_egr sends stray cells. A first cell that such a flow sends for a source
+under purge can open one more context, and the checker allows 7 cycles for
+it.
 
 The sequencer purges only after the cell times in flight have drained, so
 in normal operation no cell of a purged packet arrives later.
@@ -937,7 +976,9 @@ even phases, so the second cycle is odd and meets no pop, and a splice
 waits for another slot.
 
 A discarded cell and a dropped packet each pulse ``egr_err_drop`` two
-cycles after the first beat. The checker ``sxb_egr_chk`` keeps open flags
+cycles after the first beat, which is an even cycle. A packet dropped for
+``ERR`` pulses it in an odd cycle, so two error drops never meet in one
+cycle and each counts once. The checker ``sxb_egr_chk`` keeps open flags
 of its own from the lengths and counts and checks every arrival against
 them. It also asserts the normal flow (``a_continuation_open``,
 ``a_first_idle``, ``a_first_len``, ``a_class_range``), except while tb_egr
