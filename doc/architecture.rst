@@ -911,13 +911,14 @@ Purges of several sources are queued. A source takes two cycles to pick and
 scan, and each open context three more on a quiet output: the scan that
 finds it, the context read and the splice. The scan reads in the cycle it
 finds a context if the context port is free. Cells arrive in one fixed
-phase, at most one per cell time, and an arrival holds the port for three
-cycles (its read, its write and the cycle in which the open flags follow).
-The port is therefore free in the cycle before the next arrival, and the even
-slot two cycles after an arrival is free for a splice. Once the walk runs, a
-context takes at most four cycles, and the first context of a source can
-wait three more for the port. ``egr_flush_busy`` falls two cycles after the
-engine goes idle, which gives these bounds from the strobe:
+phase (``a_sop_phase``), at most one per cell time, and an arrival holds the
+port for three cycles (its read, its write and the cycle in which the open
+flags follow). The port is therefore free in the cycle before the next
+arrival, and the even slot two cycles after an arrival is free for a
+splice. Once the walk runs, a context takes at most four cycles, and the
+first context of a source can wait three more for the port.
+``egr_flush_busy`` falls two cycles after the engine goes idle, which gives
+these bounds from the strobe:
 
 =================================== ========================= ==============
 Purge                               Engine's worst case       Interface

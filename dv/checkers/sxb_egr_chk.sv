@@ -6,7 +6,8 @@ module sxb_egr_chk #(
     parameter CELL_BEATS = 8,
     parameter NUM_CLASSES = 4,
     parameter EGR_CELLS = 256,
-    parameter MAX_PKT_CELLS = 72
+    parameter MAX_PKT_CELLS = 72,
+    parameter ARRIVE_PHASE = 0
 ) (
     input wire clk,
     input wire rst_n,
@@ -168,6 +169,11 @@ module sxb_egr_chk #(
   a_sop_even :
   assert property (xb_eg_sop |-> !seq_phase[0])
   else $error("cell arrived in an odd phase");
+
+  // The purge bounds below rely on one arrival phase
+  a_sop_phase :
+  assert property (xb_eg_sop |-> int'(seq_phase) == ARRIVE_PHASE)
+  else $error("cell arrived in phase %0d", seq_phase);
 
   // Contexts. We keep our own open flag per context from the lengths and
   // counts, and check every arrival against it.
@@ -630,7 +636,8 @@ bind sxb_egr sxb_egr_chk #(
     .CELL_BEATS(CELL_BEATS),
     .NUM_CLASSES(NUM_CLASSES),
     .EGR_CELLS(EGR_CELLS),
-    .MAX_PKT_CELLS(MAX_PKT_CELLS)
+    .MAX_PKT_CELLS(MAX_PKT_CELLS),
+    .ARRIVE_PHASE((DEQ_LAT + XBAR_LAT) % CELL_BEATS)
 ) u_egr_chk (
     .clk(clk),
     .rst_n(rst_n),
