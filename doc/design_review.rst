@@ -9,9 +9,10 @@ changes of the architecture were reviewed the same way, each by a reviewer
 who saw only the interface specification, the architecture description and
 the change: the grant keys registered in the tile (DR-19 to DR-29), the
 sequencer pipeline and the group table write slot (DR-30 to DR-36), the
-registered boundaries of the input side (DR-40 to DR-46) and the flush pass
-that waits for the purges (DR-50 to DR-53). Every finding changed the plan
-or its documents, and the fix column says where a finding led to no change
+registered boundaries of the input side (DR-40 to DR-46), the flush pass
+that waits for the purges (DR-50 to DR-53), and the purge's first claim on
+the free list with the held enable (DR-54 to DR-63). Every finding changed
+the plan or its documents, and the fix column says where a finding led to no change
 of the RTL. DR-36 was found by a top-level test after the sequencer
 change. The last column names the test or run that covers the case.
 
@@ -460,7 +461,8 @@ change. The last column names the test or run that covers the case.
        so an error drop in every cell time no longer starves a purge. The
        bound gives ``CELL_BEATS`` per such drop and ``N`` at most
        ``2 * NUM_CLASSES``, and the examples state their partial packets.
-       The case left at ``CELL_BEATS`` 4 is listed as a known issue.
+       The case left at ``CELL_BEATS`` 4 was listed as a known issue, and
+       DR-55 closed it by letting the purge go first.
      - ``egr_cb4`` (purge under an error drop in nearly every cell time,
        which took 570 cycles against a limit of 68 with even slots only),
        ``a_purge_bound`` of ``sxb_egr_chk`` in the egress suite and the
@@ -472,6 +474,101 @@ change. The last column names the test or run that covers the case.
      - The next pass starts at the first snapshot after the cycle the wait
        ends, never in it. The unit is idle only from the next cycle.
      - No test aims at this cycle.
+
+   * - DR-54
+     - A packet with ``ERR`` completes in the cycle in which the waiting
+       error chain is spliced. Linked behind the chain, its cells would lie
+       beyond the free-list tail and be lost, or the chain would be freed
+       twice.
+     - high
+     - A packet that completes in the splice cycle starts a new chain, with
+       no link write. Only a packet completing while the chain waits is
+       linked behind it.
+     - ``a_err_join_when`` and the chain checks of ``sxb_egr_chk``;
+       ``egr_purge_progress*`` meet the case 4 times. A copy of the RTL
+       with the link written in that cycle fails.
+   * - DR-55
+     - The proposed ``4 + 7 * N`` purge bound was not derived. At
+       ``CELL_BEATS`` 4, with an arrival in every cell time and the sender
+       freeing cells in odd slots, the purge has one context read and one
+       splice slot per cell time, and the count of cycles per context
+       depends on whether the scan reads in the cycle it finds a context.
+     - medium
+     - The scan reads in the cycle it finds a context when the port is
+       free, so a context takes at most 4 cycles and a source ``7 + 4 * N``,
+       within ``4 + 7 * N`` at every ``CELL_BEATS`` while cells arrive in
+       one phase. The engine's bound and the phase are asserted.
+     - ``a_purge_walk``, ``a_purge_bound``, ``a_sop_phase``;
+       ``egr_purge_progress_cb4`` (39 cycles for ``N`` of 8, bound 60)
+   * - DR-56
+     - The interface said a dropped packet waits until the purge has no
+       partial packet left, while the proposal let it take any slot the
+       purge leaves. The two give different credit return cycles.
+     - low
+     - The interface now says the dropped packet gives its cells back only
+       in a cycle in which the purge has none to give back.
+     - ``a_err_splice_order``, ``a_err_free_slot``
+   * - DR-57
+     - The cycle in which an ``ERR`` drop counts was left open, and a drop
+       under a first cell and an ``ERR`` completion could have met in one
+       cycle of the one-per-cycle count.
+     - medium
+     - A packet counts when its last cell is stored. Completions fall in
+       even slots and the other error drops in odd ones, so they never
+       meet, and the checker asserts it.
+     - ``a_err_count_alone``, ``a_err_counted``; ``egr_purge_progress*``
+   * - DR-58
+     - A merged error chain returns up to ``EGR_CELLS`` credits at once,
+       where one return used to carry at most ``MAX_PKT_CELLS + 1``.
+     - low
+     - The interface states the new largest return. ``egr_cred_cnt`` is
+       ``$clog2(EGR_CELLS + 1)`` bits wide and no consumer caps a return.
+     - The credit check of ``sxb_egr_chk`` (a 9-credit return in
+       ``egr_purge_progress_cb4``)
+   * - DR-59
+     - The interface example sent stored single-beat packets, which are
+       runts and never stored.
+     - low
+     - The example sends stored short packets. The test sends one-cell
+       packets of 64 bytes.
+     - ``egr_purge_progress_cb4``
+   * - DR-60
+     - The release of a held enable was tied to the ``FLUSH_DONE`` bit,
+       which software controls. A bit left at 1 from an earlier flush would
+       release an enable inside the next flush, and a clear in the setting
+       cycle could hold it for ever.
+     - high
+     - The flush is over when the block sets the bit for that flush,
+       whatever software did with it, and ``sxb_csr`` follows the done
+       event.
+     - ``csr_hold_done_clear``, ``a_release``; a copy of the RTL that took
+       the release from the bit fails the ``csr_hold_*`` tests
+   * - DR-61
+     - A disabling apply at the boundary that would release a held enable
+       was left open.
+     - medium
+     - The apply's value wins and the port stays disabled.
+     - ``csr_hold_cancel``, ``a_flush_keeps_disabled``; a copy of the RTL
+       in which the release wins fails the ``csr_hold_*`` tests
+   * - DR-62
+     - The worked example put apply cycles off the round boundaries, and
+       one sentence still allowed an enable in the cycle ``FLUSH_DONE`` is
+       set.
+     - low
+     - The example uses boundaries 8 cycles apart (release at 292), and
+       the sentence speaks of the first boundary after the flush is over.
+     - ``csr_hold_boundary``, ``csr_hold_boundary_beats4``
+   * - DR-63
+     - The ingress copies of the enables loaded only at an apply, and a
+       release now comes inside the rebuild of the live-group vector that
+       the disable started.
+     - medium
+     - Every copy loads at every strobe with the active enables. The
+       rebuild restarts from entry 0 at any change of the enables, a
+       release included, and ends right for the final enables.
+     - ``a_enable_copies``, ``a_rebuild_start``,
+       ``a_live_outside_rebuild``; ``csr_hold_rebuild``,
+       ``csr_hold_rebuild_radix8``
 
 Not a fault: at CELL_BEATS 16 and DATA_W 64 the zero-load latency is about
 62 cycles. The 56-cycle target applies at the default parameters.

@@ -248,13 +248,16 @@ Weaknesses
   to 193 cycles from the apply, against 114 before the hold. A walk that
   skipped the sources with no open packet would bring it back near the pass
   time, and has not been built.
-* A purge splice waits for a free-list slot that no arrival, freed cell,
-  packet dropped under a first cell or packet dropped for ``ERR`` takes.
-  At ``CELL_BEATS`` 4 those four can fill every slot of a cell time, and
-  the purge, its pass and every later ``FLUSH_DONE`` then wait. It needs a
-  packet dropped for ``ERR`` and one dropped under a first cell in every
-  cell time at one output, and it ends when the sender has no stored cell
-  left to free. No test sends such traffic.
+* The purge bound of an output rests on cells arriving in one fixed phase
+  of the cell time (``a_sop_phase``). The engine's worst case, ``7 + 4 *
+  N`` cycles (architecture description, Purge), was worked out with a
+  small exhaustive model of the purge engine outside the repository, not by
+  a proof. The egress tests measure at most 39 cycles for ``N`` of 8 under
+  the worst traffic they send, against 60 in the interface specification.
+* The error drop chain of the egress links a completing packet behind the
+  waiting chain through the arrival link port, and the register block
+  releases a held enable at any apply strobe. Neither path has been through
+  synthesis, so their slack at 1739 ps is not known.
 * No test in this tree enables a port while another output still purges
   it. A copy of the RTL whose passes did not wait for the purges passed
   ``top_flush_reenable_r8`` and ``top_flush_reenable_poll_r8``.
@@ -276,9 +279,14 @@ Weaknesses
   input.
 * The group table write bound (``CELL_BEATS + 1`` cycles, interface
   specification, Multicast group table) is asserted in every top-level test
-  (``a_grp_write_bound``), and ``top_group_rewrite_r8`` and ``_r16`` saw at
-  most 12 cycles from the APB request to ``BUSY`` clear. No test yet aims
-  at it under saturating multicast.
+  (``a_grp_write_bound``). ``top_group_write_bound_r8`` and ``_r16`` write a
+  group at every phase of the access on a quiet block, then rewrite groups
+  24 times under traffic that is 85% multicast, with sinks ready 60 to 100%
+  of cycles. The longest write took 13 cycles from the access to ``BUSY``
+  seen clear by the APB master at both sizes (commit ``5398501``). Every
+  admission of a rewritten group that the tests timed came after its write
+  was due and none in the window before it, so the cycle between the old
+  and the new entry is checked only by the assertion.
 * ``seq_row_en`` is the AND of the sequencer's enable flop and the two
   mask flops of ``sxb_seq_flush``, not a flop of its own. The admission
   broadcast (``seq_adm_*``) leaves one set of flops for every ``sxb_voq``
@@ -317,8 +325,6 @@ Weaknesses
   grant step (two jumbo first cells accepted at one output in one round)
   cannot happen, so these tests take a jumbo accepted in iteration K-1 or K
   and a second one in the next round.
-* Software must wait for ``FLUSH_DONE`` before it enables a disabled port
-  again. Nothing in the block enforces it.
 * ``make pnr`` ran block by block on the release RTL (commit ``020626f``)
   and not as one target (Sullana-XBAR synthesis, Place and route, What was
   run and what was not). The machine's disk filled during the runs, which

@@ -838,7 +838,33 @@ FLUSH_DONE          set again by an event in its clearing cycle, words above
                     RADIX read zero
 logs                lowest port logged, VALID cleared only with byte 3
                     strobed, an event beats a clear
+held enables        an enable applied at the boundary after the disable's
+                    apply, during the flush and at the boundary in which
+                    FLUSH_DONE first reads 1 (released there) or one cycle
+                    before it (held one more cell time), at 8 and 4 beats
+                    per cell; a disable applied again while held
+                    (cancelled, one FLUSH_DONE); FLUSH_DONE cleared while
+                    held; two ports interleaved; a release during the
+                    rebuild of the live-group vector (``csr_hold_*``)
 =================== =========================================================
+
+The model follows the hold rule of the interface specification (Port
+disable and enable) from the done events it drives, not from the
+``FLUSH_DONE`` bit, and compares ``csr_port_en`` and every ingress copy
+(``csr_port_en_copy``) with it every cycle. ``sxb_csr_chk`` keeps flush flags
+and held bits of its own and asserts that no port is enabled while its
+flush runs (``a_flush_keeps_disabled``), that a held enable is released at
+the first strobe after its flush (``a_release``), that every copy of the
+enables agrees (``a_enable_copies``, ``a_group_enables``, ``a_group_next``),
+that a change of the enables restarts the rebuild (``a_rebuild_start``) and
+that outside a rebuild every live bit matches the table and the enables
+(``a_live_outside_rebuild``). Each of the nine ``csr_hold_*`` tests failed
+on a copy of the RTL before the hold, also with the checker of that RTL.
+Seven faults planted in copies of ``sxb_csr.v``, as deliberate test bugs,
+were each caught by at least one of them: copies for the ingress loaded
+only at an apply, a rebuild started only at an apply, the release taken from
+the ``FLUSH_DONE`` bit, the release a cycle late, the release a cycle early,
+the release winning over a disable at its boundary, and a cancel ignored.
 
 The counters are brought near their wrap by a hierarchical deposit into the
 counter flops (``u_stats.g_port[p].g_cnt[k].cnt_q``), because counting to
@@ -937,19 +963,42 @@ output. No cell of a source arrives from a purge strobe of that source
 until the flag is low again (``a_purge_no_arrival``), and on an enabled
 output the flag falls within ``4 + 7 * N`` cycles of the strobe, with ``N``
 the partial packets of the source by the checker's own flags, plus two and
-``7 * N`` for every further source queued behind it and ``CELL_BEATS`` for
-every packet dropped for ``ERR`` meanwhile (``a_purge_bound``). Both are
-off while tb_egr sends stray cells on purpose. The egress suite and the
-flush, disable, reinitialization and memory-error tests at the top ran with
-them and passed. A bound lowered to ``1 + 2 * N`` in a copy of the checker
-failed ``egr_default``, so the bound is evaluated there.
+``7 * N`` for every further source queued behind it (``a_purge_bound``).
+``a_purge_walk`` checks the engine's tighter worst case, ``7 + 4 * N``
+(architecture description, Purge), and ``a_sop_phase`` the single arrival
+phase that both bounds rest on. ``a_purge_no_arrival`` is off while tb_egr
+sends stray cells on purpose, and the two bounds stay on, with 7 cycles
+more for each context that a stray first cell opens for a source under
+purge. A bound lowered to ``1 + 2 * N`` in a copy of the checker failed
+``egr_default``, so the bound is evaluated there.
 
-tb_egr purges a source with a partial packet in every class and cast while
-nearly every cell time brings a one-cell packet with ``ERR`` from another
-source, and requires the flag low within ``4 + 7 * N + 2 * CELL_BEATS``
-cycles of the strobe. On a copy of the RTL whose splices took even slots
-only, ``egr_cb4`` failed there after 570 cycles against a limit of 68, and
-``egr_default`` passed. Every egress test passes on the RTL as it stands.
+Packets dropped for ``ERR`` wait for the slots a purge leaves, as one chain.
+The checker follows that chain and checks every splice of it (head, tail
+and cell count), that a completion comes only in an even slot and meets no
+other use of the arrival link port (``a_err_done_even``,
+``a_err_join_port``), that a completion in the cycle the chain is spliced
+starts a new chain (``a_err_join_when``), that the purge splices first
+(``a_err_splice_order``) and that each packet is counted once in
+``EGR_ERR_DROP`` at its completion (``a_err_count_alone``,
+``a_err_counted``).
+
+``egr_purge_progress_cb4``, ``egr_purge_progress`` and
+``egr_purge_progress_cb16`` purge a source with 8 partial packets at every
+phase of the cell time while each cell time brings a one-cell packet with
+``ERR`` that is also a first cell over an open packet of another source,
+and the sender frees a stored one-cell packet of 64 bytes in the other odd
+slot (37 cells in 150 cycles at ``CELL_BEATS`` 4) after its sink was stalled
+to build the backlog. Up to 9 packets with ``ERR`` waited as one chain and
+came back in one 9-credit return, and a completion met the chain's splice 4
+times. The purge took at most 39 cycles against the bound of 60 at all
+three sizes. On a copy of the RTL before the change, in which error drops
+went first, ``egr_purge_progress_cb4`` failed: ``a_purge_walk`` at 40
+cycles after the strobe, ``a_purge_bound`` at 61, and the testbench saw a
+purge of 8 packets take 174 cycles, ending only when the flow ran out of
+open packets. Faults planted in copies of the RTL, as deliberate test bugs,
+were each caught: a packet linked behind the chain in the cycle the chain
+is spliced, and error drops put back ahead of the purge. Every egress test
+passes on the RTL as it stands.
 No test enables a port while another output still purges it. A copy of the
 RTL whose passes did not wait for the purges passed ``top_flush_reenable_r8``
 and ``top_flush_reenable_poll_r8``.
