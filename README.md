@@ -44,8 +44,10 @@ What works and is tested at the top level:
   counted at every input, it leaves every multicast fanout, its egress
   finishes only a packet already on the stream, and FLUSH_DONE and its
   interrupt follow within a stated bound, once the port's output has purged
-  every source and every other output has purged the port. The port can
-  then be enabled again without losing a packet.
+  every source and every other output has purged the port. An enable
+  applied before that is held until the flush is over, and the port then
+  comes back without losing a packet. Error drops at an output never hold
+  back its purges.
 - SECDED on every input memory (data, cell links, headers, packet links and
   multicast records). A single-bit error is corrected and counted, an
   uncorrectable data or header word drops its packet whole at the output,
