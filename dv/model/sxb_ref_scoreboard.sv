@@ -155,6 +155,8 @@ module sxb_ref_scoreboard #(
   bit pk_lost[int];
   // A header word of the packet is uncorrectable
   bit pk_hdr_err[int];
+  // Data of a unicast packet broken on purpose, dropped at its output
+  bit pk_err_drop[int];
   logic [RADIX-1:0] pk_fanout[int];
   bit pk_admitted[int];
   int next_packet;
@@ -360,6 +362,7 @@ module sxb_ref_scoreboard #(
     pk_cell_at.delete();
     pk_lost.delete();
     pk_hdr_err.delete();
+    pk_err_drop.delete();
     pk_fanout.delete();
     pk_admitted.delete();
     for (int p = 0; p < RADIX; p++) begin
@@ -1213,10 +1216,11 @@ module sxb_ref_scoreboard #(
       for (int i = 0; i < gone_q[key].size(); i++) begin
         if (pk_sig[gone_q[key][i]] == tx_sig[o]) begin
           fail($sformatf(
-               "output %0d: packet %0d from input %0d left after it was flushed or discarded",
+               "output %0d: packet %0d from input %0d left after it was %s",
                o,
                gone_q[key][i],
-               tx_src[o]
+               tx_src[o],
+               pk_err_drop.exists(gone_q[key][i]) ? "broken" : "flushed or discarded"
                ));
           gone_q[key].delete(i);
           return;
@@ -1315,6 +1319,22 @@ module sxb_ref_scoreboard #(
     if (pk_copies[n] == 0 && pk_mc[n]) pk_free(n, pk_hi[n], 0);
   endtask
 
+  // A packet whose data a test broke is dropped whole at its output once all
+  // its cells have crossed, and counts in EGR_ERR_DROP there
+  task automatic err_drop_whole(input int key);
+    int split[$];
+    crossed_split(key, split);
+    for (int i = expect_q[key].size() - 1; i >= 0; i--) begin
+      int n;
+      n = expect_q[key][i];
+      if (!pk_err_drop.exists(n) || pk_state[n] == ST_DROPPED || split[i] != pk_cells[n]) continue;
+      expect_q[key].delete(i);
+      crossed[key] -= pk_cells[n];
+      err_drops[key_out(key)]++;
+      lose_copy(key, n);
+    end
+  endtask
+
   // Cells of the matching presented in this cell time
   task automatic count_crossing();
     for (int i = 0; i < RADIX; i++) begin
@@ -1330,6 +1350,7 @@ module sxb_ref_scoreboard #(
         crossed[key]++;
         note_crossing(i, key);
         unicast_cell_read(i, cls, key);
+        if (pk_err_drop.num() != 0) err_drop_whole(key);
       end else begin
         for (int o = 0; o < RADIX; o++) begin
           if (seq_xb_valid[o] === 1'b1 && int'(seq_xb_src[o*PORT_W+:PORT_W]) == i) begin
@@ -1517,6 +1538,12 @@ module sxb_ref_scoreboard #(
     if (nth < 0) nth = live.size() - 1;
     pk_hdr_err[live[nth]] = 1;
     return live[nth];
+  endfunction
+
+  // The data of unicast packet n is broken, so its output must drop it for
+  // ERR instead of sending it
+  function automatic void expect_err_drop(input int n);
+    pk_err_drop[n] = 1;
   endfunction
 
   // IRQ_RAW.EGR_ERR must be set when some output surely dropped a packet for
