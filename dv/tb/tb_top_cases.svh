@@ -1280,6 +1280,796 @@ task automatic test_flush_reenable();
   finish_test();
 endtask
 
+// Port enables as the register rules give them, rebuilt from the APB bus,
+// the round boundaries and the irq pin. A test that turns this on leaves
+// only the FLUSH_DONE interrupt enabled and clears it after each flush, so
+// irq rises in the first cycle FLUSH_DONE reads 1.
+localparam int RULE_SNAP_PHASE = 2 * ITERATIONS - 1;
+localparam int HEADER_ERR_BIT = HDR_W - 1;
+
+bit rule_on = 0;
+logic [RADIX-1:0] rule_shadow = '1;
+logic [RADIX-1:0] rule_active = '1;
+logic [RADIX-1:0] rule_running = '0;
+logic [RADIX-1:0] rule_held = '0;
+logic [RADIX-1:0] rule_done = '0;
+bit rule_pending = 0;
+bit rule_access_open = 0;
+bit rule_irq_high = 0;
+int rule_faults = 0;
+longint rule_disable_at[RADIX];
+longint rule_hold_at[RADIX];
+longint rule_cancel_at[RADIX];
+longint rule_done_at[RADIX];
+longint rule_enable_at[RADIX];
+logic [RADIX-1:0] rule_hold_busy[RADIX];
+longint rule_port_en_write = -1;
+longint rule_ctrl_write = -1;
+logic [RADIX-1:0] rule_history[longint];
+
+// Passes and FLUSH_DONE as the sequencer shows them
+int flush_done_count[RADIX];
+longint flush_strobe_at[RADIX];
+longint act_cycles[$];
+
+task automatic rule_forget(input int p);
+  rule_disable_at[p] = -1;
+  rule_hold_at[p] = -1;
+  rule_cancel_at[p] = -1;
+  rule_done_at[p] = -1;
+  rule_enable_at[p] = -1;
+  rule_hold_busy[p] = '0;
+  flush_strobe_at[p] = -1;
+endtask
+
+initial begin
+  for (int p = 0; p < RADIX; p++) begin
+    rule_forget(p);
+    flush_done_count[p] = 0;
+  end
+end
+
+// An apply copies the shadows. An enable that meets its port's running flush
+// is held, and a disable meanwhile cancels it.
+task automatic rule_apply(input logic [RADIX-1:0] enables);
+  for (int p = 0; p < RADIX; p++) begin
+    if (rule_active[p] && !enables[p]) begin
+      rule_forget(p);
+      rule_active[p] = 1'b0;
+      rule_running[p] = 1'b1;
+      rule_done[p] = 1'b0;
+      rule_disable_at[p] = cycle;
+    end else if (!rule_active[p] && enables[p] && rule_running[p]) begin
+      if (!rule_held[p]) begin
+        rule_hold_at[p]   = cycle;
+        rule_hold_busy[p] = u_dut.egr_flush_busy & rule_active;
+      end
+      rule_held[p] = 1'b1;
+    end else if (!rule_active[p] && enables[p]) begin
+      rule_active[p] = 1'b1;
+      rule_held[p] = 1'b0;
+      rule_enable_at[p] = cycle;
+    end else if (!enables[p] && rule_held[p]) begin
+      rule_held[p] = 1'b0;
+      rule_cancel_at[p] = cycle;
+    end
+  end
+endtask
+
+always @(posedge clk) begin
+  if (!rst_n) begin
+    rule_shadow = '1;
+    rule_active = '1;
+    rule_running = '0;
+    rule_held = '0;
+    rule_done = '0;
+    rule_pending = 0;
+    rule_access_open = 0;
+    rule_irq_high = 0;
+  end else begin
+    for (int p = 0; p < RADIX; p++) if (u_dut.seq_flush_done[p] === 1'b1) flush_done_count[p]++;
+    if (u_dut.seq_flush_valid === 1'b1) flush_strobe_at[u_dut.seq_flush_port] = cycle;
+    if (u_dut.seq_flush_valid === 1'b1 || u_dut.seq_reinit != '0) act_cycles.push_back(cycle);
+    if (rule_on) begin
+      rule_history[cycle] = rule_active;
+      if (u_dut.csr_port_en !== rule_active) begin
+        rule_faults++;
+        if (rule_faults <= 5)
+          fail($sformatf(
+               "active port enables %b, the enable rule gives %b", u_dut.csr_port_en, rule_active));
+      end
+
+      // FLUSH_DONE set
+      if (irq === 1'b1 && !rule_irq_high) begin
+        for (int p = 0; p < RADIX; p++) begin
+          if (!rule_running[p]) continue;
+          rule_running[p] = 1'b0;
+          rule_done[p] = 1'b1;
+          rule_done_at[p] = cycle;
+        end
+      end
+      rule_irq_high = irq === 1'b1;
+
+      // Round boundary
+      if (int'(u_dut.seq_phase) == RULE_SNAP_PHASE) begin
+        if (rule_pending) begin
+          rule_pending = 0;
+          rule_apply(rule_shadow);
+        end
+        for (int p = 0; p < RADIX; p++) begin
+          if (!rule_held[p] || !rule_done[p]) continue;
+          rule_held[p] = 1'b0;
+          rule_active[p] = 1'b1;
+          rule_enable_at[p] = cycle;
+        end
+      end
+
+      // A write is done at the end of its first access cycle
+      if (psel && penable && pwrite && !rule_access_open) begin
+        if (paddr == REG_CTRL && pstrb[0] && pwdata[0]) begin
+          rule_pending = 1;
+          rule_ctrl_write = cycle;
+        end
+        for (int k = 0; k < PORT_WORDS; k++) begin
+          if (paddr != REG_PORT_EN0 + 4 * k) continue;
+          rule_port_en_write = cycle;
+          for (int b = 0; b < 32; b++) begin
+            if (32 * k + b < RADIX && pstrb[b/8]) rule_shadow[32*k+b] = pwdata[b];
+          end
+        end
+      end
+      rule_access_open = psel && penable;
+    end
+  end
+end
+
+// PORT_EN_ACTIVE, checked against the rule over the cycles of the access
+int active_reads_held = 0;
+
+task automatic read_active(input int port, output bit value);
+  logic [31:0] data;
+  longint start;
+  bit legal;
+  start = cycle;
+  reg_read(REG_PORT_EN_ACTIVE0 + 4 * (port / 32), data);
+  value = data[port%32];
+  legal = 0;
+  for (longint c = start; c <= cycle; c++) begin
+    if (rule_history.exists(c) && rule_history[c][port] === value) legal = 1;
+  end
+  if (!legal)
+    fail($sformatf(
+         "PORT_EN_ACTIVE bit %0d reads %0d in cycles %0d to %0d, the enable rule gives %0d",
+         port,
+         value,
+         start,
+         cycle,
+         rule_active[port]
+         ));
+  if (!value && rule_held[port]) active_reads_held++;
+endtask
+
+task automatic write_enable_word(input int word, input logic [RADIX-1:0] enables);
+  logic [127:0] words;
+  words = '0;
+  words[RADIX-1:0] = enables;
+  reg_write(REG_PORT_EN0 + 4 * word, words[32*word+:32]);
+endtask
+
+// Partial packets of one source at one output, from the cells seen crossing
+task automatic count_partial(input int src, input int out, output int count);
+  count = 0;
+  for (int c = 0; c < NUM_CLASSES; c++) begin
+    for (int m = 0; m < 2; m++) begin
+      int key;
+      int split[$];
+      key = u_sb.key_of(src, out, c, m);
+      u_sb.crossed_split(key, split);
+      foreach (split[i]) begin
+        if (split[i] > 0 && split[i] < u_sb.pk_cells[u_sb.expect_q[key][i]]) count++;
+      end
+    end
+  end
+endtask
+
+task automatic most_partial(input int src, output int out, output int count);
+  out   = -1;
+  count = 0;
+  for (int o = 0; o < RADIX; o++) begin
+    int n;
+    if (o == src) continue;
+    count_partial(src, o, n);
+    if (n > count) begin
+      count = n;
+      out   = o;
+    end
+  end
+endtask
+
+// Short packets to the port from the other inputs in turn, and from the
+// port whenever its source is idle, whether or not it is enabled
+bit port_flow = 0;
+
+task automatic run_port_flow(input int port);
+  int k;
+  k = 0;
+  while (port_flow) begin
+    int other;
+    other = (port + 1 + k % (RADIX - 1)) % RADIX;
+    send(other, urand_range(64, 2 * CELL_BYTES), port, k % NUM_CLASSES, -1, 0);
+    if (src_backlog[port] + feed_q[port].size() == 0)
+      send(port, urand_range(64, 2 * CELL_BYTES), other, (k + 1) % NUM_CLASSES, -1, 0);
+    k++;
+    repeat (3 * CELL_BEATS) @(posedge clk);
+  end
+endtask
+
+// Scoreboard cycle of a testbench cycle
+longint sb_offset = 0;
+
+task automatic find_sb_offset();
+  @(posedge clk);
+  #1;
+  sb_offset = cycle - 1 - u_sb.cycle;
+endtask
+
+// Outcome of the packets from and to the port by their first beat: dropped
+// while the port is disabled, accepted and sent whole once it is enabled.
+// Four cycles at each edge are left out for the skew of the ingress.
+task automatic check_port_packets(input int port, input int first, input longint closed_from,
+                                  input longint closed_to, input longint open_from);
+  int closed_in;
+  int closed_out;
+  int open_in;
+  int open_out;
+  closed_in = 0;
+  closed_out = 0;
+  open_in = 0;
+  open_out = 0;
+  for (int n = first; n < u_sb.next_packet; n++) begin
+    longint at;
+    bit from_port;
+    bit to_port;
+    from_port = u_sb.pk_src[n] == port;
+    to_port   = u_sb.pk_src[n] != port && !u_sb.pk_mc[n] && u_sb.pk_dest[n] == port;
+    if (!from_port && !to_port) continue;
+    at = u_sb.pk_first[n] + sb_offset;
+    if (at >= closed_from + 4 && at <= closed_to - 4) begin
+      if (u_sb.pk_state[n] != PACKET_DROPPED
+          || u_sb.pk_det[n] != (from_port ? RSN_DISABLED : RSN_DEST))
+        fail($sformatf(
+             "packet %0d %s port %0d, first beat at cycle %0d, state %0d reason %0d while the port is disabled",
+             n,
+             from_port ? "from" : "to",
+             port,
+             at,
+             u_sb.pk_state[n],
+             u_sb.pk_det[n]
+             ));
+      if (from_port) closed_in++;
+      else closed_out++;
+    end else if (open_from >= 0 && at >= open_from + 4) begin
+      if (u_sb.pk_state[n] == PACKET_DROPPED && (u_sb.pk_det[n] == RSN_DISABLED
+          || u_sb.pk_det[n] == RSN_DEST))
+        fail($sformatf(
+             "packet %0d %s port %0d, first beat at cycle %0d, dropped for reason %0d after the enable",
+             n,
+             from_port ? "from" : "to",
+             port,
+             at,
+             u_sb.pk_det[n]
+             ));
+      if (u_sb.pk_state[n] == PACKET_ACCEPTED) begin
+        if (u_sb.pk_copies[n] != 0)
+          fail($sformatf(
+               "packet %0d %s port %0d after the enable did not leave",
+               n,
+               from_port ? "from" : "to",
+               port
+               ));
+        if (from_port) open_in++;
+        else open_out++;
+      end
+    end
+  end
+  $display(
+      "tb: port %0d: %0d packets from it and %0d to it dropped while disabled, %0d and %0d delivered after the enable",
+      port, closed_in, closed_out, open_in, open_out);
+  if (closed_in == 0 || closed_out == 0)
+    fail("no packet from or to the port arrived while it was disabled");
+  if (open_from >= 0 && (open_in == 0 || open_out == 0))
+    fail("no packet from or to the port was delivered after the enable");
+endtask
+
+// An enable applied while the port's flush runs, with traffic at every port.
+// In mode next it is applied at the round boundary after the disable. In
+// mode purge it is written and applied in the first round of the purges,
+// while another output still purges partial packets of the port. In mode
+// redisable a second disable follows it before FLUSH_DONE.
+task automatic test_enable_held();
+  string mode;
+  int port;
+  int word;
+  int first_packet;
+  int most_out;
+  int most;
+  longint disable_at;
+  longint act_expected;
+  longint cleared_at;
+  longint reopen_at;
+  logic [RADIX-1:0] off;
+  logic [RADIX-1:0] on;
+  int waited;
+  bit value;
+  max_cycles = 3000000;
+  if (!$value$plusargs("mode=%s", mode)) mode = "next";
+  if (mode != "next" && mode != "purge" && mode != "redisable") begin
+    fail($sformatf("no mode %s", mode));
+    finish_test(0);
+  end
+  port = RADIX / 2 + 1;
+  word = port / 32;
+  find_sb_offset();
+  rule_on = 1;
+  reg_write(REG_IRQ_ENABLE, 1 << IRQ_FLUSH_DONE);
+  random_groups(3);
+  mc_pct  = 10;
+  bad_pct = 0;
+  min_gap = CELL_BEATS;
+  max_gap = 4 * CELL_BEATS;
+  for (int p = 0; p < RADIX; p++) sink_ready[p] = urand_range(60, 100);
+  first_packet = u_sb.next_packet;
+  start_background_except(port);
+  port_flow = 1;
+  fork
+    run_port_flow(port);
+  join_none
+  repeat (2000) @(posedge clk);
+
+  // Partial packets of the port at the other outputs
+  most_out = -1;
+  most = 0;
+  if (mode == "purge") begin
+    longint start;
+    for (int k = 0; k < 2; k++) begin
+      for (int o = 0; o < RADIX; o++) begin
+        if (o == port) continue;
+        for (int c = 0; c < NUM_CLASSES; c++)
+        send(port, urand_range(4 * CELL_BYTES, 10 * CELL_BYTES), o, c, -1, 0);
+      end
+    end
+    start = cycle;
+    while (most < 3 && cycle - start < 40000) begin
+      @(posedge clk);
+      most_partial(port, most_out, most);
+    end
+    $display("tb: cycle %0d: %0d partial packets of port %0d at output %0d", cycle, most, port,
+             most_out);
+  end
+
+  // Disable, and in modes next and redisable the enable in the next round
+  off = active_en;
+  off[port] = 1'b0;
+  on = active_en;
+  write_enable_word(word, off);
+  if (mode == "purge") begin
+    reg_write(REG_CTRL, 32'h1);
+  end else begin
+    // The apply write's access comes two cycles before a round boundary
+    @(posedge clk);
+    while (int'(u_dut.seq_phase) != (RULE_SNAP_PHASE + 2 * CELL_BEATS - 5) % CELL_BEATS)
+    @(posedge clk);
+    reg_write(REG_CTRL, 32'h1);
+    write_enable_word(word, on);
+    reg_write(REG_CTRL, 32'h1);
+    if (mode == "redisable") begin
+      repeat (3) read_active(port, value);
+      write_enable_word(word, off);
+      reg_write(REG_CTRL, 32'h1);
+    end
+  end
+  waited = 0;
+  while (rule_disable_at[port] < 0 && waited < 40 * CELL_BEATS) begin
+    @(posedge clk);
+    waited++;
+  end
+  if (rule_disable_at[port] < 0) begin
+    fail($sformatf("port %0d was not disabled", port));
+    finish_test();
+  end
+  disable_at = rule_disable_at[port];
+  active_en[port] = 1'b0;
+
+  // In mode purge the enable is written as the purges start and applied at
+  // the next round boundary. Without another pass running, the port's pass
+  // starts at the round boundary after the disable.
+  if (mode == "purge") begin
+    longint pass_start;
+    pass_start = disable_at + CELL_BEATS;
+    act_expected = pass_start + 1 + CELL_BEATS * ((2 * CELL_BEATS + RADIX + 14 + CELL_BEATS - 1)
+        / CELL_BEATS);
+    while (u_dut.seq_walk_valid !== 1'b1 && cycle < act_expected) @(posedge clk);
+    most_partial(port, most_out, most);
+    $display("tb: cycle %0d: %0d partial packets of port %0d at output %0d after the drain", cycle,
+             most, port, most_out);
+    while (cycle < act_expected - 2) @(posedge clk);
+    write_enable_word(word, on);
+    reg_write(REG_CTRL, 32'h1);
+  end
+
+  // PORT_EN_ACTIVE reads 0 until the rule enables the port
+  while (rule_done_at[port] < 0 && cycle - disable_at < 40000) read_active(port, value);
+  if (rule_done_at[port] < 0) begin
+    fail($sformatf("port %0d: FLUSH_DONE not set after the disable", port));
+    finish_test();
+  end
+  reg_write(REG_FLUSH_DONE0 + 4 * word, 1 << (port % 32));
+  cleared_at = cycle;
+  clear_flush_irq();
+  $display(
+      "tb: port %0d: disabled at cycle %0d, enable %s at %0d, second disable at %0d, FLUSH_DONE at %0d, pass strobe at %0d",
+      port, disable_at, mode == "purge" ? "applied" : "held", rule_hold_at[port],
+      rule_cancel_at[port], rule_done_at[port], flush_strobe_at[port]);
+
+  // The case
+  if (rule_hold_at[port] < 0 || rule_hold_at[port] >= rule_done_at[port])
+    fail("the enable was not applied while the flush ran, the case is not reached");
+  if (mode != "purge" && rule_hold_at[port] != disable_at + CELL_BEATS)
+    fail($sformatf(
+         "the enable was applied at cycle %0d, not in the round after the disable at %0d",
+         rule_hold_at[port],
+         disable_at
+         ));
+  if (mode == "purge") begin
+    $display(
+        "tb: pass strobe expected at cycle %0d, enable written at %0d, outputs purging at its apply %b",
+        act_expected, rule_port_en_write, rule_hold_busy[port]);
+    if (rule_port_en_write < flush_strobe_at[port] || rule_hold_busy[port] == '0)
+      fail(
+          "the enable was not written and applied while another output purged the port, the case is not reached");
+  end
+  if (mode == "redisable" && (rule_cancel_at[port] < 0 || rule_cancel_at[port] >= rule_done_at[port]))
+    fail("the second disable was not applied while the enable was held, the case is not reached");
+
+  // Enabled at the first round boundary from FLUSH_DONE on, or still disabled
+  // after a second disable
+  if (mode == "redisable") begin
+    repeat (40) read_active(port, value);
+    if (value) fail($sformatf("port %0d enabled after its held enable was cancelled", port));
+    if (rule_enable_at[port] >= 0) fail("the enable rule enabled the port after the cancel");
+  end else begin
+    longint start;
+    start = cycle;
+    do read_active(port, value); while (!value && cycle - start < 40 * CELL_BEATS);
+    if (!value) fail($sformatf("PORT_EN_ACTIVE of port %0d still 0 after FLUSH_DONE", port));
+    $display("tb: port %0d enabled at the round boundary of cycle %0d, FLUSH_DONE cleared at %0d",
+             port, rule_enable_at[port], cleared_at);
+    active_en[port] = 1'b1;
+    u_sb.set_port_en(active_en);
+  end
+  if (active_reads_held == 0) fail("PORT_EN_ACTIVE was not read while the enable was held");
+
+  // Once the enables have left the rule, the traffic that follows only
+  // repeats the failure
+  if (rule_faults != 0) begin
+    port_flow = 0;
+    stop_background();
+    finish_test(0);
+  end
+
+  // FLUSH_DONE is set once
+  repeat (100 * CELL_BEATS) begin
+    @(posedge clk);
+    if (irq === 1'b1) begin
+      fail($sformatf("port %0d: FLUSH_DONE set again", port));
+      break;
+    end
+  end
+  reg_expect(REG_FLUSH_DONE0 + 4 * word, 0, "FLUSH_DONE after the flush");
+  if (flush_done_count[port] != 1 || flush_pulses[port] != 1)
+    fail($sformatf(
+         "port %0d: %0d flush strobes and %0d done pulses, one each expected",
+         port,
+         flush_pulses[port],
+         flush_done_count[port]
+         ));
+
+  // Back again, and traffic both ways
+  reopen_at = rule_enable_at[port];
+  if (mode == "redisable") begin
+    set_port_enables('1);
+    reopen_at = rule_enable_at[port];
+  end
+  repeat (400 * CELL_BEATS) @(posedge clk);
+  port_flow = 0;
+  stop_background();
+  both_ways(port, RADIX);
+  drain_all(400000);
+  for (int p = 0; p < RADIX; p++) sink_ready[p] = 100;
+  check_port_packets(port, first_packet, disable_at,
+                     mode == "redisable" ? reopen_at : rule_enable_at[port], reopen_at);
+  finish_test();
+endtask
+
+// Cells of one source at one output, from the crossbar side: cells whose
+// header carries ERR on some beat, the drops the output counts, the packets
+// it sends and the cycles its purge flag is up
+int err_out = -1;
+int err_src = -1;
+bit err_cell_open = 0;
+bit err_cell_err = 0;
+longint err_cell_start = 0;
+longint err_arrivals[$];
+longint err_plain[$];
+longint err_drop_at[$];
+longint err_sent_at[$];
+longint err_busy_last = -1;
+
+always @(posedge clk) begin
+  if (rst_n && err_out >= 0) begin
+    logic [HDR_W-1:0] header;
+    header = u_dut.xb_eg_hdr[err_out*HDR_W+:HDR_W];
+    if (err_cell_open && cycle >= err_cell_start + CELL_BEATS) begin
+      if (err_cell_err) err_arrivals.push_back(err_cell_start);
+      else err_plain.push_back(err_cell_start);
+      err_cell_open = 0;
+    end
+    if (u_dut.xb_eg_valid[err_out] === 1'b1) begin
+      if (u_dut.xb_eg_sop[err_out] === 1'b1 && header[HDR_SRC_W-1:0] == err_src) begin
+        err_cell_open  = 1;
+        err_cell_err   = 0;
+        err_cell_start = cycle;
+      end
+      if (err_cell_open && header[HEADER_ERR_BIT] === 1'b1) err_cell_err = 1;
+    end
+    if (u_dut.egr_err_drop[err_out] === 1'b1) err_drop_at.push_back(cycle);
+    if (m_axis_tvalid[err_out] && m_axis_tready[err_out] && m_axis_tlast[err_out])
+      err_sent_at.push_back(cycle);
+    if (u_dut.egr_flush_busy[err_out] === 1'b1) err_busy_last = cycle;
+  end
+end
+
+function automatic int count_between(input longint events[$], input longint from, input longint to);
+  int n;
+  n = 0;
+  foreach (events[k]) if (events[k] >= from && events[k] <= to) n++;
+  return n;
+endfunction
+
+// A purge at an output B that receives a packet with ERR and sends a stored
+// packet in every cell time. B's memory fills with single-cell packets
+// behind its stalled sink until a class 1 first cell no longer fits, input A
+// queues single-cell class 1 packets for B, and every word of A's data
+// memory gets a double-bit error. Once the sink is released, A's packets
+// reach B one per cell time and are dropped there. Port X, with partial
+// packets at B, is then disabled, and its FLUSH_DONE must come within the
+// bound of the passes.
+task automatic test_purge_err();
+  int out_b;
+  int in_a;
+  int in_c;
+  int port;
+  int backlog;
+  int class_one;
+  int first_cells;
+  int second_cells;
+  int need;
+  int marked;
+  int words;
+  int first_packet;
+  int deq_before;
+  int waited;
+  int partial_b;
+  int most;
+  int most_out;
+  int own_partial;
+  int passes;
+  int pass_bound;
+  int egr_bound;
+  int bound;
+  int slots;
+  int full_slots;
+  longint disable_at;
+  longint act_at;
+  longint done_at;
+  longint window_end;
+  logic [RADIX-1:0] off;
+  max_cycles = 1000000;
+  out_b = 2;
+  in_a = 1;
+  in_c = 3;
+  port = RADIX - 3;
+  class_one = 1 % NUM_CLASSES;
+  if (!$value$plusargs("backlog=%d", backlog)) backlog = ING_CELLS - 16;
+  first_cells = 16;
+  second_cells = 16;
+  rule_on = 1;
+  reg_write(REG_IRQ_ENABLE, 1 << IRQ_FLUSH_DONE);
+
+  // B fills until a class 1 first cell no longer fits
+  sink_ready[out_b] = 0;
+  waited = 0;
+  while (u_matcher.credit_of(
+      out_b
+  ) >= MAX_PKT_CELLS - 8 && waited < 8 * EGR_CELLS * CELL_BEATS) begin
+    if (src_backlog[in_c] + feed_q[in_c].size() < 2) send(in_c, 64, out_b, 0, -1, 0);
+    @(posedge clk);
+    waited++;
+  end
+  while (src_backlog[in_c] + feed_q[in_c].size() != 0) @(posedge clk);
+  repeat (16 * CELL_BEATS) @(posedge clk);
+  $display("tb: cycle %0d: output %0d holds %0d credits behind its stalled sink", cycle, out_b,
+           u_matcher.credit_of(out_b));
+  if (u_matcher.credit_of(out_b) > MAX_PKT_CELLS || queued_for(in_c, out_b) != 0)
+    fail("the output was not filled, the case is not reached");
+
+  // A's packets wait for room at B
+  first_packet = u_sb.next_packet;
+  deq_before   = deq_cells[in_a];
+  for (int k = 0; k < backlog; k++) send(in_a, 64, out_b, class_one, -1, 0);
+  while (src_backlog[in_a] + feed_q[in_a].size() != 0) @(posedge clk);
+  repeat (16 * CELL_BEATS) @(posedge clk);
+  marked = 0;
+  for (int n = first_packet; n < u_sb.next_packet; n++) begin
+    if (u_sb.pk_src[n] != in_a || u_sb.pk_state[n] != PACKET_ACCEPTED) continue;
+    u_sb.expect_err_drop(n);
+    marked++;
+  end
+  if (marked != backlog || deq_cells[in_a] != deq_before)
+    fail($sformatf(
+         "input %0d holds %0d of its %0d packets and sent %0d cells, the case is not reached",
+         in_a,
+         marked,
+         backlog,
+         deq_cells[in_a] - deq_before
+         ));
+
+  // Double-bit errors in every word of A's data memory
+  reg_write(REG_IRQ_RAW, 32'h3f);
+  reg_write(REG_ECC_UNCORR_LOG, 1 << 31);
+  inject_all(in_a, MEM_DATA, memory_depth(MEM_DATA), 1);
+  if (deq_cells[in_a] != deq_before)
+    fail("a packet of the input left during the injection, the case is not reached");
+  // Every 64-byte packet is read once, two beats to a data word
+  words = marked * ((64 / BEAT_BYTES + 1) / 2);
+  u_sb.expect_ecc(in_a, 1, words, words);
+
+  // The sink is released, and A's packets follow as credit comes back.
+  // Port X sends once every cell time has brought an ERR cell for a while
+  // and the credit covers its packets besides A's next first cell.
+  err_out = out_b;
+  err_src = in_a;
+  sink_ready[out_b] = 100;
+  need = (ITERATIONS == 1 ? 2 : 1) * MAX_PKT_CELLS + first_cells + second_cells + 16;
+  waited = 0;
+  do begin
+    repeat (CELL_BEATS) @(posedge clk);
+    waited += CELL_BEATS;
+  end while (!(count_between(
+      err_arrivals, cycle - 17 * CELL_BEATS, cycle - CELL_BEATS - 1
+  ) >= 16 && u_matcher.credit_of(
+      out_b
+  ) >= need) && waited < 4 * backlog * CELL_BEATS);
+  $display("tb: cycle %0d: %0d ERR cells at output %0d in 16 cell times, %0d credits", cycle,
+           count_between(err_arrivals, cycle - 17 * CELL_BEATS, cycle - CELL_BEATS - 1), out_b,
+           u_matcher.credit_of(out_b));
+
+  // X: a class 1 packet, then a class 0 packet that overtakes it at B
+  send(port, first_cells * CELL_BYTES, out_b, class_one, -1, 0);
+  send(port, second_cells * CELL_BYTES, out_b, 0, -1, 0);
+  waited = 0;
+  while (!(u_sb.crossed[u_sb.key_of(
+      port, out_b, 0, 0
+  )] > 0 && u_sb.crossed[u_sb.key_of(
+      port, out_b, class_one, 0
+  )] > 0) && waited < 200 * CELL_BEATS) begin
+    @(posedge clk);
+    waited++;
+  end
+  off = active_en;
+  off[port] = 1'b0;
+  write_enable_word(port / 32, off);
+  reg_write(REG_CTRL, 32'h1);
+  waited = 0;
+  while (rule_disable_at[port] < 0 && waited < 40 * CELL_BEATS) begin
+    @(posedge clk);
+    waited++;
+  end
+  if (rule_disable_at[port] < 0) begin
+    fail($sformatf("port %0d was not disabled", port));
+    finish_test();
+  end
+  disable_at = rule_disable_at[port];
+  active_en[port] = 1'b0;
+
+  // Partial packets once the last cells of the port have crossed
+  while (u_dut.seq_walk_valid !== 1'b1 && cycle - disable_at < 20000) @(posedge clk);
+  count_partial(port, out_b, partial_b);
+  most_partial(port, most_out, most);
+  own_partial = 0;
+  for (int s = 0; s < RADIX; s++) begin
+    int n;
+    count_partial(s, port, n);
+    own_partial += n;
+  end
+  $display(
+      "tb: cycle %0d: port %0d disabled at %0d, %0d partial packets of it at output %0d, at most %0d at an output, %0d at its own output",
+      cycle, port, disable_at, partial_b, out_b, most, own_partial);
+  if (partial_b < 2) fail("fewer than two partial packets at the output, the case is not reached");
+
+  while (rule_done_at[port] < 0 && cycle - disable_at < 20000) @(posedge clk);
+  done_at = rule_done_at[port];
+  act_at  = flush_strobe_at[port];
+  if (done_at < 0 || act_at < 0) begin
+    fail($sformatf("port %0d: FLUSH_DONE not set within 20000 cycles of the disable", port));
+    finish_test();
+  end
+  clear_flush_irq();
+
+  // FLUSH_DONE against the bound of the passes
+  passes = count_between(act_cycles, disable_at + 1, done_at);
+  pass_bound = 7 + passes * (4 * CELL_BEATS + RADIX + 19 + 7 * most);
+  egr_bound = 6 * CELL_BEATS + 2 * (RADIX + passes) + 4 * own_partial + 15;
+  bound = pass_bound > egr_bound ? pass_bound : egr_bound;
+  $display(
+      "tb: port %0d: FLUSH_DONE %0d cycles after the apply, bound %0d (%0d pass, passes %0d, output %0d)",
+      port, done_at - disable_at, bound, passes, pass_bound, egr_bound);
+  if (passes != 1) fail($sformatf("%0d passes ended before FLUSH_DONE, one expected", passes));
+  if (done_at - disable_at > bound)
+    fail($sformatf(
+         "port %0d: FLUSH_DONE came %0d cycles after the apply, the bound is %0d",
+         port,
+         done_at - disable_at,
+         bound
+         ));
+
+  // The purge at B, and what B received, dropped and sent meanwhile
+  window_end = act_at + 4 + 7 * partial_b;
+  slots = 0;
+  full_slots = 0;
+  for (longint t = act_at; t + CELL_BEATS - 1 <= window_end; t += CELL_BEATS) begin
+    slots++;
+    if (count_between(
+            err_arrivals, t, t + CELL_BEATS - 1
+        ) != 0 && count_between(
+            err_drop_at, t, t + CELL_BEATS - 1
+        ) != 0 && count_between(
+            err_sent_at, t, t + CELL_BEATS - 1
+        ) != 0)
+      full_slots++;
+  end
+  $display(
+      "tb: purge strobe at %0d, output %0d purging until %0d, bound %0d: %0d of %0d cell times with an ERR cell, a drop and a packet sent",
+      act_at, out_b, err_busy_last, window_end, full_slots, slots);
+  $display(
+      "tb: from the strobe to FLUSH_DONE: %0d ERR cells, %0d other cells of input %0d, %0d drops, %0d packets sent",
+      count_between(err_arrivals, act_at, done_at), count_between(err_plain, act_at, done_at), in_a,
+      count_between(err_drop_at, act_at, done_at), count_between(err_sent_at, act_at, done_at));
+  if (slots == 0 || full_slots != slots)
+    fail(
+        "not every cell time of the purge brought an ERR drop and a packet sent, the case is not reached");
+  if (err_busy_last >= window_end)
+    fail($sformatf(
+         "output %0d purged until cycle %0d, the bound for %0d partial packets is %0d",
+         out_b,
+         err_busy_last,
+         partial_b,
+         window_end
+         ));
+
+  // Every broken packet dropped, and the port back
+  drain_all(400000);
+  $display("tb: output %0d dropped %0d packets for ERR, %0d were broken", out_b,
+           u_sb.err_drops[out_b], marked);
+  if (u_sb.err_drops[out_b] != marked)
+    fail($sformatf("%0d of %0d broken packets dropped", u_sb.err_drops[out_b], marked));
+  err_out = -1;
+  set_port_enables('1);
+  both_ways(port, RADIX);
+  drain_all(200000);
+  finish_test();
+endtask
+
 task automatic run_case();
   case (test_name)
     "mc_load": test_mc_load();
@@ -1294,6 +2084,8 @@ task automatic run_case();
     "ecc_hdr_bits": test_ecc_hdr_bits();
     "mc_retire_adm": test_mc_retire_adm();
     "flush_reenable": test_flush_reenable();
+    "enable_held": test_enable_held();
+    "purge_err": test_purge_err();
     default: run_rule_case();
   endcase
 endtask
