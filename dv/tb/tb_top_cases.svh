@@ -1589,6 +1589,7 @@ endtask
 task automatic test_enable_held();
   string mode;
   int port;
+  int quiet;
   int word;
   int first_packet;
   int most_out;
@@ -1619,7 +1620,19 @@ task automatic test_enable_held();
   max_gap = 4 * CELL_BEATS;
   for (int p = 0; p < RADIX; p++) sink_ready[p] = urand_range(60, 100);
   first_packet = u_sb.next_packet;
-  start_background_except(port);
+
+  // In mode purge the input after the port sends no background traffic, so
+  // that its packet to the disabled port starts within the short disable
+  quiet = mode == "purge" ? (port + 1) % RADIX : port;
+  stop_traffic = 0;
+  for (int p = 0; p < RADIX; p++) begin
+    automatic int source = p;
+    if (source == port || source == quiet) continue;
+    fork
+      gen_random(source, 1 << 30);
+    join_none
+  end
+  #1;
   port_flow = 1;
   fork
     run_port_flow(port);
@@ -1679,6 +1692,7 @@ task automatic test_enable_held();
   end
   disable_at = rule_disable_at[port];
   active_en[port] = 1'b0;
+  if (mode == "purge") send(quiet, 64, port, 0, -1, 0);
 
   // In mode purge the enable is written as the purges start and applied at
   // the next round boundary. Without another pass running, the port's pass
