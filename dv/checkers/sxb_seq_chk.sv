@@ -37,6 +37,7 @@ module sxb_seq_chk #(
     input wire [RADIX-1:0] seq_xb_valid,
     input wire [RADIX * $clog2(RADIX)-1:0] seq_xb_src,
     input wire [RADIX-1:0] port_en_q,
+    input wire [RADIX-1:0] seq_row_en,
     input wire [RADIX-1:0] seq_reinit,
     input wire seq_flush_valid,
     input wire [$clog2(RADIX)-1:0] seq_flush_port,
@@ -294,15 +295,9 @@ module sxb_seq_chk #(
 
   // Flush passes
   //
-  // A pass ends with its strobes at most PASS_CYCLES after the cycle it was
-  // picked in. A disabled port's flush done follows once its egress is idle,
-  // which takes at least the four cycles of the purge strobe's own source, so
-  // the done of a port comes within 6 + k * PASS_CYCLES of its apply, where k
-  // counts the passes that end after the apply up to its own, or right after
-  // its egress finishes. sxb_egr_chk bounds that and checks what an idle
-  // egress means.
-  localparam int DRAIN_CYCLES = 2 * CELL_BEATS + DEQ_LAT + XBAR_LAT + 5;
-  localparam int PASS_CYCLES = 2 * CELL_BEATS + DRAIN_CYCLES + RADIX + 2;
+  // The bound of FLUSH_DONE needs the partial packets held at every output,
+  // so it is checked by sxb_seq_flush_chk at the top. sxb_egr_chk checks what
+  // an idle egress means.
   // Last beat of a cell to its egress context update
   localparam int EGR_SETTLE = 3;
 
@@ -323,22 +318,15 @@ module sxb_seq_chk #(
   end
 
   int cycle_q;
-  int act_count_q;
-  int apply_cycle[RADIX];
-  int apply_acts[RADIX];
   bit disable_open[RADIX];
   int last_row_match[RADIX];
   int last_col_match[RADIX];
   logic [RADIX-1:0] busy_q;
-  logic [RADIX-1:0] busy_before_q;
-  wire act_now = seq_purge_valid;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cycle_q <= 0;
-      act_count_q <= 0;
-      busy_q <= '0;
-      busy_before_q <= '0;
+      busy_q  <= '0;
       for (int p = 0; p < RADIX; p++) begin
         disable_open[p]   <= 1'b0;
         last_row_match[p] <= -1000;
@@ -346,17 +334,10 @@ module sxb_seq_chk #(
       end
     end else begin
       cycle_q <= cycle_q + 1;
-      busy_q <= egr_flush_busy;
-      busy_before_q <= busy_q;
-      if (act_now) act_count_q <= act_count_q + 1;
+      busy_q  <= egr_flush_busy;
       for (int p = 0; p < RADIX; p++) begin
-        if (port_en_q[p] && !csr_port_en[p]) begin
-          disable_open[p] <= 1'b1;
-          apply_cycle[p]  <= cycle_q - 1;
-          apply_acts[p]   <= act_count_q + (act_now ? 1 : 0);
-        end else if (seq_flush_done[p]) begin
-          disable_open[p] <= 1'b0;
-        end
+        if (port_en_q[p] && !csr_port_en[p]) disable_open[p] <= 1'b1;
+        else if (seq_flush_done[p]) disable_open[p] <= 1'b0;
         if (seq_deq_valid[p]) last_row_match[p] <= cycle_q;
         if (seq_xb_valid[p]) last_col_match[p] <= cycle_q;
       end
@@ -367,26 +348,15 @@ module sxb_seq_chk #(
     if (rst_n) begin
       for (int p = 0; p < RADIX; p++) begin
         if (seq_flush_done[p]) begin
-          int passes;
-          passes = act_count_q - apply_acts[p];
           a_flush_done_open :
           assert (disable_open[p])
           else $error("flush done of port %0d without a disable", p);
           a_flush_done_egress :
           assert (!busy_q[p])
           else $error("flush done of port %0d while its egress was busy", p);
-          a_flush_done_bound :
-          assert (cycle_q <= apply_cycle[p] + 6 + passes * PASS_CYCLES || busy_before_q[p])
-          else
-            $error(
-                "flush done of port %0d at %0d cycles after its apply, over the bound of %0d passes",
-                p,
-                cycle_q - apply_cycle[p],
-                passes
-            );
         end
       end
-      if (act_now) begin
+      if (seq_purge_valid) begin
         a_flush_drained_row :
         assert (cycle_q - last_row_match[seq_purge_src] >= DEQ_LAT + XBAR_LAT - 1 + EGR_SETTLE)
         else
@@ -407,6 +377,57 @@ module sxb_seq_chk #(
       end
     end
   end
+
+  // Purge wait of a pass. A purge strobe leaves work at every output until
+  // its flag is low again. The pass waits for it at every output except a
+  // disabled one whose own done is still to come, so until then the source's
+  // row stays masked and its done is not set.
+  logic [RADIX-1:0] own_open_q;
+  logic [RADIX-1:0] purge_left_q [RADIX];
+  logic [RADIX-1:0] own_open;
+  logic [RADIX-1:0] still_purged;
+
+  always_comb begin
+    own_open = own_open_q & ~seq_flush_done;
+    still_purged = '0;
+    for (int o = 0; o < RADIX; o++) if (!own_open[o]) still_purged |= purge_left_q[o];
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      own_open_q <= '0;
+      for (int o = 0; o < RADIX; o++) purge_left_q[o] <= '0;
+    end else begin
+      own_open_q <= (own_open_q & ~seq_flush_done) | (port_en_q & ~csr_port_en);
+      for (int o = 0; o < RADIX; o++) begin
+        if (seq_purge_valid) purge_left_q[o][seq_purge_src] <= 1'b1;
+        else if (!egr_flush_busy[o]) purge_left_q[o] <= '0;
+      end
+    end
+  end
+
+  a_done_after_purges :
+  assert property (@(posedge clk) disable iff (!rst_n) (seq_flush_done & still_purged) == '0)
+  else
+    $error(
+        "flush done %b while an output that the pass waits for still purges %b",
+        $sampled(
+            seq_flush_done
+        ),
+        $sampled(
+            still_purged
+        )
+    );
+
+  a_row_after_purges :
+  assert property (@(posedge clk) disable iff (!rst_n) (seq_row_en & still_purged) == '0)
+  else
+    $error(
+        "rows %b take part while an output that the pass waits for still purges them",
+        $sampled(
+            seq_row_en & still_purged
+        )
+    );
 
   a_flush_strobes :
   assert property (@(posedge clk) disable iff (!rst_n) seq_purge_valid |-> $onehot(
@@ -538,6 +559,204 @@ module sxb_seq_col_chk #(
 
 endmodule
 
+// Bound of FLUSH_DONE, at the top where the cells reaching every output are
+// seen. We keep our own open flag of every packet at every output from the
+// arrivals, as the egress treats them, to count the partial packets that a
+// pass and a disabled output have to purge.
+module sxb_seq_flush_chk #(
+    parameter RADIX = 64,
+    parameter DATA_W = 128,
+    parameter CELL_BEATS = 8,
+    parameter NUM_CLASSES = 4,
+    parameter ITERATIONS = 4,
+    parameter ING_CELLS = 128,
+    parameter EGR_CELLS = 256,
+    parameter MAX_PKT_BYTES = 9216
+) (
+    input wire clk,
+    input wire rst_n,
+    input wire [RADIX-1:0] csr_port_en,
+    input wire [RADIX-1:0] xb_eg_valid,
+    input wire [RADIX-1:0] xb_eg_sop,
+    input wire [RADIX*42-1:0] xb_eg_hdr,
+    input wire seq_purge_valid,
+    input wire [$clog2(RADIX)-1:0] seq_purge_src,
+    input wire [RADIX-1:0] seq_flush_done,
+    input wire [RADIX-1:0] egr_flush_busy
+);
+
+  `include "sxb_consts.vh"
+  `include "sxb_defs.vh"
+
+  localparam int CONTEXTS = 2 * NUM_CLASSES;
+
+  function automatic int pass_cycles(input int largest);
+    return 4 * CELL_BEATS + RADIX + 19 + 7 * largest;
+  endfunction
+
+  function automatic int egress_cycles(input int passes, input int packets);
+    return 6 * CELL_BEATS + 2 * (RADIX + passes) + 4 * packets + 15;
+  endfunction
+
+  // Packets at each output by source, class and cast
+  bit ctx_open [RADIX][RADIX][CONTEXTS];
+  int ctx_len  [RADIX][RADIX][CONTEXTS];
+  int ctx_cells[RADIX][RADIX][CONTEXTS];
+
+  function automatic int open_of(input int out, input int src);
+    int count = 0;
+    for (int ctx = 0; ctx < CONTEXTS; ctx++) count += int'(ctx_open[out][src][ctx]);
+    return count;
+  endfunction
+
+  function automatic int open_at(input int out);
+    int count = 0;
+    for (int src = 0; src < RADIX; src++) count += open_of(out, src);
+    return count;
+  endfunction
+
+  // A disable from its apply to its done: passes ended, the largest M among
+  // them, and the partial packets of the port's own output. We cannot see
+  // when that output starts its purge, so we count every packet open there at
+  // the disable and every packet that opens there later, which is never
+  // fewer than the ones it purges.
+  int cycle_q;
+  bit watch[RADIX];
+  int apply_cycle[RADIX];
+  int passes[RADIX];
+  int largest[RADIX];
+  int own_packets[RADIX];
+  logic [RADIX-1:0] port_en_q;
+  logic [RADIX-1:0] own_open_q;
+  bit pass_running;
+  int pass_largest;
+  int dones;
+  int closest;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cycle_q = 0;
+      port_en_q = '1;
+      own_open_q = '0;
+      pass_running = 1'b0;
+      dones = 0;
+      closest = 0;
+      for (int out = 0; out < RADIX; out++) begin
+        watch[out] = 1'b0;
+        for (int src = 0; src < RADIX; src++)
+        for (int ctx = 0; ctx < CONTEXTS; ctx++) ctx_open[out][src][ctx] = 1'b0;
+      end
+    end else begin
+      logic [RADIX-1:0] own_open;
+      own_open = own_open_q & ~seq_flush_done;
+
+      // Arrivals, by the rules for cells that fit no packet
+      for (int out = 0; out < RADIX; out++) begin
+        if (xb_eg_valid[out] && xb_eg_sop[out]) begin
+          logic [HDR_W-1:0] header;
+          int src;
+          int cls;
+          int ctx;
+          int len;
+          header = xb_eg_hdr[out*HDR_W+:HDR_W];
+          src = int'(header[HDR_SRC_LSB+:PORT_W]);
+          cls = int'(header[HDR_CLASS_LSB+:CLASS_W]);
+          ctx = int'(header[HDR_MC_BIT]) * NUM_CLASSES + cls;
+          len = int'(header[HDR_LEN_LSB+:LEN_W]);
+          if (cls < NUM_CLASSES && header[HDR_FIRST_BIT]) begin
+            if (len != 0 && len <= MAX_PKT_CELLS) begin
+              ctx_len[out][src][ctx]   = len;
+              ctx_cells[out][src][ctx] = 1;
+              ctx_open[out][src][ctx]  = (len > 1);
+              if (watch[out] && len > 1) own_packets[out]++;
+            end
+          end else if (cls < NUM_CLASSES && ctx_open[out][src][ctx]) begin
+            ctx_cells[out][src][ctx]++;
+            ctx_open[out][src][ctx] = (ctx_cells[out][src][ctx] < ctx_len[out][src][ctx]);
+          end
+        end
+      end
+
+      // Purge strobes: M over the outputs that the pass waits for, then every
+      // output drops the source's packets
+      if (seq_purge_valid) begin
+        pass_running = 1'b1;
+        pass_largest = 0;
+        for (int out = 0; out < RADIX; out++) begin
+          if (!own_open[out] && open_of(out, int'(seq_purge_src)) > pass_largest)
+            pass_largest = open_of(out, int'(seq_purge_src));
+          for (int ctx = 0; ctx < CONTEXTS; ctx++) ctx_open[out][seq_purge_src][ctx] = 1'b0;
+        end
+      end
+
+      for (int p = 0; p < RADIX; p++) begin
+        if (port_en_q[p] && !csr_port_en[p]) begin
+          watch[p] = 1'b1;
+          apply_cycle[p] = cycle_q - 1;
+          passes[p] = 0;
+          largest[p] = 0;
+          own_packets[p] = open_at(p);
+        end
+      end
+
+      for (int p = 0; p < RADIX; p++) begin
+        if (seq_flush_done[p] && watch[p]) begin
+          int limit;
+          limit = 7 + passes[p] * pass_cycles(largest[p]);
+          if (egress_cycles(passes[p], own_packets[p]) > limit)
+            limit = egress_cycles(passes[p], own_packets[p]);
+          a_flush_done_bound :
+          assert (cycle_q - apply_cycle[p] <= limit)
+          else
+            $error(
+                "flush done of port %0d %0d cycles after its apply, over the bound of %0d (k %0d, M %0d, N %0d)",
+                p,
+                cycle_q - apply_cycle[p],
+                limit,
+                passes[p],
+                largest[p],
+                own_packets[p]
+            );
+          if (dones == 0 || limit - (cycle_q - apply_cycle[p]) < closest)
+            closest = limit - (cycle_q - apply_cycle[p]);
+          dones++;
+          watch[p] = 1'b0;
+
+          // The output's own purge is over, and it has taken nothing since
+          for (int src = 0; src < RADIX; src++)
+          for (int ctx = 0; ctx < CONTEXTS; ctx++) ctx_open[p][src][ctx] = 1'b0;
+        end
+      end
+
+      // A pass is over in the first cycle after its strobes in which every
+      // output it waits for is idle
+      if (pass_running && !seq_purge_valid && (egr_flush_busy & ~own_open) == '0) begin
+        pass_running = 1'b0;
+        for (int p = 0; p < RADIX; p++) begin
+          if (watch[p]) begin
+            passes[p]++;
+            if (pass_largest > largest[p]) largest[p] = pass_largest;
+          end
+        end
+      end
+
+      own_open_q = own_open | (port_en_q & ~csr_port_en);
+      port_en_q  = csr_port_en;
+      cycle_q++;
+    end
+  end
+
+  final begin
+    if (dones != 0)
+      $display(
+          "sxb_seq_flush_chk: %0d flush dones checked, the least margin to the bound %0d cycles",
+          dones,
+          closest
+      );
+  end
+
+endmodule
+
 bind sxb_seq sxb_seq_chk #(
     .RADIX(RADIX),
     .DATA_W(DATA_W),
@@ -559,3 +778,14 @@ bind sxb_seq_col sxb_seq_col_chk #(
     .EGR_CELLS(EGR_CELLS),
     .MAX_PKT_BYTES(MAX_PKT_BYTES)
 ) u_seq_col_chk (.*);
+
+bind sxb_top sxb_seq_flush_chk #(
+    .RADIX(RADIX),
+    .DATA_W(DATA_W),
+    .CELL_BEATS(CELL_BEATS),
+    .NUM_CLASSES(NUM_CLASSES),
+    .ITERATIONS(ITERATIONS),
+    .ING_CELLS(ING_CELLS),
+    .EGR_CELLS(EGR_CELLS),
+    .MAX_PKT_BYTES(MAX_PKT_BYTES)
+) u_seq_flush_chk (.*);

@@ -471,68 +471,146 @@ task automatic test_dr_wrr();
   finish_test();
 endtask
 
-// A port enabled again as soon as FLUSH_DONE is seen, while the other outputs
-// still purge it, then sending to every output at once. The enable sits in
-// the shadow before the flag, so only the apply is written.
+// Purge and re-enable. We follow the port's packets at every output from the
+// arrivals, and note when each output's purge of it ends, when its FLUSH_DONE
+// comes and when its first new cell reaches each output.
+localparam int HEADER_CLASS_LSB = 8;
+localparam int HEADER_MC_BIT = 11;
+
+int purged_port = -1;
+bit purged_open[RADIX][8][2];
+int purged_len[RADIX][8][2];
+int purged_cells[RADIX][8][2];
+int purged_partial[RADIX];
+longint purged_strobe = -1;
+longint purged_end[RADIX];
+longint purged_done = -1;
+longint purged_enabled = -1;
+longint purged_first[RADIX];
+
+always @(posedge clk) begin
+  if (rst_n && purged_port >= 0) begin
+    for (int o = 0; o < RADIX; o++) begin
+      if (u_dut.xb_eg_valid[o] === 1'b1 && u_dut.xb_eg_sop[o] === 1'b1) begin
+        logic [HDR_W-1:0] header;
+        int cls;
+        int mc;
+        header = u_dut.xb_eg_hdr[o*HDR_W+:HDR_W];
+        cls = int'(header[HEADER_CLASS_LSB+:3]);
+        mc = int'(header[HEADER_MC_BIT]);
+        if (int'(header[HDR_SRC_W-1:0]) == purged_port && cls < NUM_CLASSES) begin
+          if (header[HEADER_FIRST_BIT]) begin
+            purged_len[o][cls][mc]   = int'(header[HEADER_LEN_LSB+:HEADER_LEN_W]);
+            purged_cells[o][cls][mc] = 1;
+            purged_open[o][cls][mc]  = purged_len[o][cls][mc] > 1;
+          end else if (purged_open[o][cls][mc]) begin
+            purged_cells[o][cls][mc]++;
+            purged_open[o][cls][mc] = purged_cells[o][cls][mc] < purged_len[o][cls][mc];
+          end
+          if (purged_enabled >= 0 && purged_first[o] < 0) purged_first[o] = cycle;
+        end
+      end
+      if (purged_strobe >= 0 && cycle > purged_strobe && purged_end[o] < 0 &&
+          u_dut.egr_flush_busy[o] !== 1'b1)
+        purged_end[o] = cycle;
+    end
+
+    if (u_dut.seq_purge_valid === 1'b1 && int'(u_dut.seq_purge_src) == purged_port) begin
+      purged_strobe = cycle;
+      for (int o = 0; o < RADIX; o++) begin
+        purged_partial[o] = 0;
+        purged_end[o] = -1;
+        for (int c = 0; c < NUM_CLASSES; c++) begin
+          for (int m = 0; m < 2; m++) begin
+            purged_partial[o] += purged_open[o][c][m];
+            purged_open[o][c][m] = 0;
+          end
+        end
+      end
+    end
+    if (u_dut.seq_flush_done[purged_port] === 1'b1) purged_done = cycle;
+  end
+end
+
+// A port enabled again as soon as FLUSH_DONE is seen, then sending to every
+// output at once. A helper port disabled one apply earlier is served first,
+// so the port's own output is idle by its strobes and the end of its pass,
+// which waits for the purges of its partial packets at the other outputs,
+// sets FLUSH_DONE. The enables sit in the shadow before the flag, so only
+// the apply is written then.
 task automatic test_purge_reenable();
   int port;
+  int helper;
   int rounds;
   int word;
   bit poll;
+  logic [RADIX-1:0] others;
+  int reached;
   max_cycles = 4000000;
   poll = $test$plusargs("poll");
   if (!$value$plusargs("rounds=%d", rounds)) rounds = 3;
   port = RADIX / 2 - 1;
+  helper = port - 1;
   word = port / 32;
+  others = '1;
+  others[port] = 1'b0;
+  others[helper] = 1'b0;
+  write_group(1, others);
   reg_write(REG_IRQ_ENABLE, 1 << IRQ_FLUSH_DONE);
   for (int p = 0; p < RADIX; p++) sink_ready[p] = 100;
+  purged_port = port;
+  reached = 0;
 
   for (int round = 0; round < rounds; round++) begin
     logic [31:0] data;
     logic [127:0] en_words;
     longint seen_at;
-    longint enabled_at;
+    longint last_end;
     int drops_before;
     int drops_after;
-    int partial;
+    int held;
+    int most;
+    int first_after;
 
-    // The port sends to every other output in every class, the others
-    // load every output but the port. The port's source is empty before
-    // the disable, so nothing old follows the enable.
-    for (int o = 0; o < RADIX; o++) begin
-      if (o == port) continue;
-      for (int c = 0; c < NUM_CLASSES; c++)
-      send(port, urand_range(6 * CELL_BYTES, 12 * CELL_BYTES), o, c);
+    purged_enabled = -1;
+    purged_strobe  = -1;
+    for (int o = 0; o < RADIX; o++) purged_first[o] = -1;
+
+    // The port's packets in every class and cast to every other output, the
+    // higher classes first, so that class 0 and lane 0 cut into them. The
+    // port's source is empty before the disable, so nothing old follows the
+    // enable.
+    for (int c = NUM_CLASSES - 1; c >= 0; c--) begin
+      for (int o = 0; o < RADIX; o++)
+      if (others[o]) send(port, urand_range(4 * CELL_BYTES, 8 * CELL_BYTES), o, c);
+      if (c <= 1) send(port, urand_range(6 * CELL_BYTES, 10 * CELL_BYTES), 256 + 1, c);
     end
     for (int p = 0; p < RADIX; p++) begin
-      if (p == port) continue;
+      if (!others[p]) continue;
       for (int n = 0; n < 6; n++) begin
         int o;
-        do o = $urandom % RADIX; while (o == port);
+        do o = $urandom % RADIX; while (!others[o]);
         send(p, urand_range(2 * CELL_BYTES, 8 * CELL_BYTES), o, (p + n) % NUM_CLASSES);
       end
     end
     while (src_backlog[port] + feed_q[port].size() != 0) @(posedge clk);
-    for (int o = 0; o < RADIX; o++) if (o != port) sink_ready[o] = 0;
-    repeat (4 * CELL_BEATS) @(posedge clk);
-    partial = 0;
-    for (int o = 0; o < RADIX; o++) begin
-      for (int c = 0; c < NUM_CLASSES; c++)
-      partial += (u_sb.crossed[u_sb.key_of(port, o, c, 0)] != 0);
-    end
-    $display("tb: cycle %0d: round %0d, %0d partial packets of input %0d at the other outputs",
-             cycle, round, partial, port);
-    if (partial == 0) fail($sformatf("round %0d: no partial packet of input %0d", round, port));
 
-    // Disable, enable again as soon as FLUSH_DONE is seen
-    for (int o = 0; o < RADIX; o++) if (o != port) sink_ready[o] = 20;
+    // Helper first, then the port
     en_words = '0;
+    en_words[helper] = 1'b1;
+    disable_ports(en_words[RADIX-1:0]);
     en_words[port] = 1'b1;
     disable_ports(en_words[RADIX-1:0]);
     en_words = '0;
     en_words[RADIX-1:0] = active_en;
     en_words[port] = 1'b1;
+    en_words[helper] = 1'b1;
     reg_write(REG_PORT_EN0 + 4 * word, en_words[32*word+:32]);
+    do reg_read(REG_FLUSH_DONE0 + 4 * word, data); while (!data[helper%32] && cycle < max_cycles);
+    reg_write(REG_FLUSH_DONE0 + 4 * word, 1 << (helper % 32));
+    clear_flush_irq();
+
+    // Apply as soon as the port's FLUSH_DONE is seen
     if (poll) begin
       do reg_read(REG_FLUSH_DONE0 + 4 * word, data); while (!data[port%32] && cycle < max_cycles);
     end else begin
@@ -541,8 +619,9 @@ task automatic test_purge_reenable();
     seen_at = cycle;
     reg_write(REG_CTRL, 32'h1);
     while (u_dut.csr_port_en[port] !== 1'b1) @(posedge clk);
-    enabled_at = cycle;
+    purged_enabled = cycle;
     active_en[port] = 1'b1;
+    active_en[helper] = 1'b1;
 
     // Every output at once from the port, and the port's own output from
     // every other input
@@ -550,17 +629,37 @@ task automatic test_purge_reenable();
     for (int p = 0; p < RADIX; p++)
     for (int r = 0; r < DROP_REASONS; r++) drops_before += u_sb.drop_cnt[p][r];
     for (int c = 0; c < NUM_CLASSES; c++) begin
-      for (int o = 0; o < RADIX; o++)
-      if (o != port) send(port, urand_range(64, 3 * CELL_BYTES), o, c);
+      for (int o = 0; o < RADIX; o++) if (o != port) send(port, 64, o, c);
     end
     for (int p = 0; p < RADIX; p++)
     if (p != port) send(p, urand_range(64, 4 * CELL_BYTES), port, p % NUM_CLASSES);
-    $display("tb: cycle %0d: FLUSH_DONE seen at %0d, port %0d enabled at %0d", cycle, seen_at,
-             port, enabled_at);
     reg_write(REG_FLUSH_DONE0 + 4 * word, 1 << (port % 32));
     clear_flush_irq();
     repeat (16 * CELL_BEATS) @(posedge clk);
-    for (int o = 0; o < RADIX; o++) sink_ready[o] = 100;
+
+    // The case: partial packets of the port at two or more outputs that its
+    // pass waits for, whose purges end after the port's own output is idle
+    held = 0;
+    most = 0;
+    last_end = -1;
+    first_after = -1;
+    for (int o = 0; o < RADIX; o++) begin
+      if (!others[o] || purged_partial[o] == 0) continue;
+      held++;
+      if (purged_partial[o] > most) most = purged_partial[o];
+      if (purged_end[o] > last_end) last_end = purged_end[o];
+      if (purged_first[o] >= 0 && (first_after < 0 || purged_first[o] - purged_done < first_after))
+        first_after = int'(purged_first[o] - purged_done);
+    end
+    $display(
+        "tb: round %0d: %0d outputs held up to %0d partial packets of input %0d at its strobes (cycle %0d), their purges ended %0d cycles after, own output %0d",
+        round, held, most, port, purged_strobe, last_end - purged_strobe,
+        purged_end[port] - purged_strobe);
+    $display(
+        "tb: round %0d: FLUSH_DONE %0d cycles after the strobes, seen at %0d, port enabled %0d cycles after the done, first new cell at those outputs %0d cycles after the done",
+        round, purged_done - purged_strobe, seen_at, purged_enabled - purged_done, first_after);
+    if (held >= 2 && purged_end[port] < last_end) reached++;
+    else fail($sformatf("round %0d: case not reached", round));
 
     // Each new packet is accepted and leaves whole, exactly once
     drain(400000);
@@ -571,6 +670,7 @@ task automatic test_purge_reenable();
       fail($sformatf(
            "round %0d: %0d packets dropped after the enable", round, drops_after - drops_before));
   end
+  $display("tb: %0d of %0d rounds reached the case", reached, rounds);
   finish_test();
 endtask
 
