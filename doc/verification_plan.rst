@@ -504,13 +504,17 @@ top_dr_wrr_21_it1_r8 .. _it4   saturating output 0, at 1, 2 and 4 iterations.
                                the rule's share (180 of 240 at 3:1, 192 at one
                                iteration).
 top_purge_reenable_r8, _r16,   a port whose input has partial packets at every
-top_purge_reenable_poll_r8,    other output is disabled with those outputs' sinks
-top_purge_reenable_poll_r16    stalled and then at 20%, enabled by an apply written
-                               as soon as ``irq`` rises or a poll sees
-                               ``FLUSH_DONE``, and then sends one packet per class
-                               to every output at once. Every packet is delivered
+top_purge_reenable_poll_r8,    other output is disabled one apply after a helper
+top_purge_reenable_poll_r16    port, so that its pass comes second and its own
+                               output is idle by the strobes. The end of the pass
+                               then sets ``FLUSH_DONE``. The port is enabled by an
+                               apply written as soon as ``irq`` rises or a poll
+                               sees the bit, and sends one packet per class to
+                               every output at once. Every packet is delivered
                                whole, none is dropped after the enable, and nothing
-                               of the old packets appears.
+                               of the old packets appears. Each round must have
+                               partial packets at two or more outputs and its own
+                               output idle before their purges end.
 top_pass_order_r8,             two and three ports disabled by one apply, then 26
 top_pass_order_it2_r8,         trials of one port disabled and one input
 top_pass_order_load_r8         reinitialized by a broken free-list link, its next
@@ -920,10 +924,50 @@ must have fallen within the bound of the interface specification (Port
 disable and enable), with ``k`` taken as the purge strobes and ``N`` as the
 purged packets the checker saw (``a_flush_bound``). ``sxb_seq_chk`` asserts
 that ``seq_flush_done`` of a port never follows a cycle in which its egress
-was busy (``a_flush_done_egress``), and that it comes within
-``6 + k * PASS`` cycles of the apply unless the egress held it
-(``a_flush_done_bound``). Together they give the rule that no purge or
-discard of the disable is left when ``FLUSH_DONE`` is set, and its bound.
+was busy (``a_flush_done_egress``). Together they give the rule that no
+purge or discard of the disable is left when ``FLUSH_DONE`` is set.
+
+The bound of ``FLUSH_DONE`` (interface specification, Passes) needs the
+partial packets held at every output, so it is checked by
+``sxb_seq_flush_chk``, which is defined in dv/checkers/sxb_seq_chk.sv and
+bound into ``sxb_top``. It therefore runs in tb_top only, and in the unit
+testbenches the simulator warns that its bind has no target. It keeps its
+own open flag for every packet at every output from the cells arriving
+there, by the rules for cells that fit no packet. A purge strobe drops the
+source's packets at every output, and a done drops every packet of the
+port's own output. At each ``seq_flush_done`` the cycle must be at most
+the larger of ``7 + k * PASS`` and ``EGR`` cycles after the apply
+(``a_flush_done_bound``), with the terms counted as follows:
+
+====== ====================================================================
+Term   Counted as
+====== ====================================================================
+``k``  passes that end after the apply and before the done. A pass ends in
+       the first cycle after its strobes in which ``egr_flush_busy`` is low
+       at every output except a disabled one whose own done is still to
+       come.
+``M``  the most packets of the served source open at one of those outputs
+       in the strobe cycle, the largest over the ``k`` passes
+``N``  packets open at the port's own output at the disable, plus every
+       packet that opens there before the done
+====== ====================================================================
+
+``M`` is counted, not taken at its largest value. The start of the port's
+own purge cannot be seen from the top, so ``N`` counts every packet that
+could still be open then, which is never fewer than the packets purged.
+The earlier form of the check let a done pass whenever the egress was
+still busy two cycles before it. The specification bounds that case by
+``EGR``, so the exception was dropped. In ``top_purge_reenable_r8`` the
+helper port is done 76 cycles after its apply against a bound of 81
+(``k`` 1, the egress term), and the port behind it 95 to 98 cycles after
+against 167 to 181 (``k`` 2, ``M`` 3 or 4). The 109 flush, disable,
+purge, memory-error and sequencer smoke tests at RADIX 4 to 16 pass with
+it, checking 142 dones with a least margin of 5 cycles. Their lines at
+RADIX 64 were not run. Copies of the RTL whose done came ``CELL_BEATS``
+cycles late, or whose pass ended 32 cycles after its purges, fail the
+check (see the planted faults in ``sxb_seq_flush.v`` under Formal, Input
+buffer).
+
 ``tb_seq_smoke`` plays the egress flag: it holds the flag of a disabled port
 high for ``2 * RADIX`` cycles past the strobes and checks that the done
 waits, and that a second port disabled one round later is done while the
@@ -950,9 +994,20 @@ source, and requires the flag low within ``4 + 7 * N + 2 * CELL_BEATS``
 cycles of the strobe. On a copy of the RTL whose splices took even slots
 only, ``egr_cb4`` failed there after 570 cycles against a limit of 68, and
 ``egr_default`` passed. Every egress test passes on the RTL as it stands.
-No test enables a port while another output still purges it. A copy of the
-RTL whose passes did not wait for the purges passed ``top_flush_reenable_r8``
-and ``top_flush_reenable_poll_r8``.
+
+``sxb_seq_chk`` asserts the sequencer's half. From a purge strobe until the
+flag of an output is low again, the source's row takes part in no round and
+its ``seq_flush_done`` is not set, unless that output is disabled with its
+own done still to come (``a_row_after_purges``, ``a_done_after_purges``).
+The ``top_purge_reenable_*`` tests reach the case where this matters for a
+disable: the port's partial packets are purged at every other output while
+its own output is already idle, so the end of the pass sets ``FLUSH_DONE``.
+Their purges of 3 or 4 partial packets per output end 13 to 16 cycles after
+the strobes. On a copy of the RTL whose pass did not wait for them,
+``FLUSH_DONE`` came 5 cycles after the strobes, the port was enabled 11
+cycles later and its first new cell reached those outputs 43 cycles after
+the done, long after the purges were over. No new cell met a purge, and
+only ``a_done_after_purges`` (with ``a_flush_done_bound``) caught the fault.
 
 The ``top_flush_reenable_*`` tests were run on the RTL before the hold, with
 the checkers of that RTL, and all four failed:
@@ -1676,6 +1731,40 @@ the same                                            voq_invariants   abc bmc3   
                                                                                   step 14 (61 s, 43 s of CPU time)
 none                                                every proof      as committed pass (see the table of the proofs)
 =================================================== ================ ============ ==================================
+
+The flush checks of the sequencer were tried the same way. Each fault below
+is a deliberate test bug in a copy of rtl/ taken at commit ``e92108e`` in
+the build folder, run on the simulator with the testbench and checkers of
+that commit, unless the row names older ones (those of ``d7e65cf``). The
+product holds no switch for any of them.
+
+================================== ============================== ============================================
+Planted fault in sxb_seq_flush.v   Tests                          Result
+================================== ============================== ============================================
+PURGE waits for no other output    the four                       pass (the fault survives). ``FLUSH_DONE``
+                                   ``top_purge_reenable_*``, test waits 27 cycles for the port's own output,
+                                   and checkers of ``d7e65cf``    after the purges are over.
+the same                           the same, test of ``d7e65cf``  pass
+                                   with the new checkers
+the same                           the same, new test with the    pass. No new cell meets a purge.
+                                   checkers of ``d7e65cf``
+the same                           the same, as committed         fail in every round: ``a_done_after_purges``
+                                                                  and ``a_flush_done_bound`` (86 cycles
+                                                                  against 81 at RADIX 8, 102 against 97 at
+                                                                  RADIX 16, with ``k`` 1 because the done
+                                                                  comes before the pass is over)
+done ``CELL_BEATS`` cycles late    ``top_purge_reenable_r8``,     three fail on ``a_flush_done_bound`` (84
+                                   ``top_port_disable_r8``,       against 81, and 103 against 101 at RADIX
+                                   ``top_port_disable_two_r8``,   16). ``top_port_disable_two_r8`` passes
+                                   ``top_port_disable_two_r16``   (87 against 89, and 95 against 125).
+PURGE ends 32 cycles late          the same four                  all four fail on ``a_flush_done_bound``
+                                                                  (86 against 81 at ``k`` 1, 150 against 125
+                                                                  and 178 against 155 at ``k`` 2)
+================================== ============================== ============================================
+
+In the first fault ``purge_busy`` is tied low, so PURGE ends in the cycle
+after the strobes. In the last, PURGE ends 32 cycles after the first cycle
+in which the flags it waits for are low.
 
 Not covered yet
 ---------------
