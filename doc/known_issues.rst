@@ -258,16 +258,29 @@ Weaknesses
   waiting chain through the arrival link port, and the register block
   releases a held enable at any apply strobe. Neither path has been through
   synthesis, so their slack at 1739 ps is not known.
-* No test in this tree enables a port while another output still purges
-  it. A copy of the RTL whose passes did not wait for the purges passed
-  ``top_flush_reenable_r8`` and ``top_flush_reenable_poll_r8``.
-* ``a_flush_done_bound`` of ``sxb_seq_chk`` still allows
-  ``6 + k * (4 * CELL_BEATS + RADIX + 15)`` cycles from the apply to
-  ``FLUSH_DONE``, the pass time before the passes waited for the purges. A
-  pass that waits for partial packets at other outputs can legally take up
-  to ``4 + 7 * M`` cycles more (Passes, in the interface specification), so
-  the check can fail on a legal run. It has not failed in the tests run so
-  far.
+* A pass whose end did not wait for the purges at other outputs loses no
+  packet in the top-level tests. On such a copy of the RTL the
+  ``top_purge_reenable_*`` tests re-enable the port at ``FLUSH_DONE`` while
+  two or more outputs still purge it, but the port's first new cell reaches
+  those outputs about 43 cycles after the done, long after their purges of
+  3 or 4 packets are over. The copy fails only on the checkers
+  (``a_done_after_purges`` and ``a_flush_done_bound``), not on the
+  scoreboard.
+* ``a_flush_done_bound`` (``sxb_seq_flush_chk``) counts ``N`` as every
+  packet that could still be open at the port's own output, because the
+  start of its purge cannot be seen from the top, so its ``EGR`` term can
+  be looser than the specification's. It runs in tb_top only, and its
+  lines at RADIX 64 were not run with it before CI. In the 109 tests run it
+  checked 142 dones with a least margin of 5 cycles.
+* The tests of a held enable read the enable rule at the top from
+  ``csr_port_en``. The scoreboard and the matcher follow that wire and do
+  not model the hold themselves.
+* ``top_purge_err_cb4_it2`` cannot send at the top the traffic that starved
+  a purge before: a drop under a first cell needs a cell that the
+  specification's drain rules never let arrive, and the shortest legal
+  packet at ``DATA_W`` 128 lets the sender free one cell per cell time. It
+  passed on the RTL before the change too. The egress tests
+  (``egr_purge_progress*``) send the full traffic.
 * The abort that the ingress sends in the cycle after a reinitialization,
   and the reinitialization count without its cells, are checked by an
   assertion (``a_reinit_count``) in every test, but no test places a drop

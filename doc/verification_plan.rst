@@ -1088,6 +1088,31 @@ first round of ``top_flush_reenable_r8``: a done that ignores the egress flag
 by ``a_flush_done_egress``, and a flag that leaves out the sources still
 marked for purging by ``a_idle_after_disable``.
 
+The ``top_enable_held_*`` tests apply an enable while the port's flush
+runs, with traffic at every port and short packets to and from the port:
+at the round boundary after the disable (``next``), during the purges at
+other outputs with 3 partial packets of the port held at one of them
+(``purge``), and followed by a second disable before ``FLUSH_DONE``
+(``redisable``), each at RADIX 8 and 16. A monitor rebuilds the enable rule
+of the interface specification (Port disable and enable) from the APB
+writes, the round boundaries and ``irq`` and compares it with the active
+enables every cycle. Every ``PORT_EN_ACTIVE`` read is checked against it,
+``FLUSH_DONE`` must come exactly once, packets from or to the port whose
+first beat falls while it is disabled must be dropped and those after the
+enable delivered once, and every counter must equal the model's. Each test
+fails unless it reaches its case. All six failed on the RTL before the
+hold, at the first cycle in which the port was enabled early.
+
+``top_purge_err_cb4_it2`` disables a port at ``CELL_BEATS`` 4 while another
+output holds two of its partial packets, receives a packet with ``ERR`` in
+every cell time (double-bit errors in every word of one input's data
+memory) and sends a backlog of stored 64-byte packets. It checks the
+``FLUSH_DONE`` bound with ``k``, ``M`` and ``N`` measured in the run, and
+requires an ``ERR`` cell, an error drop and a sent packet at that output in
+every cell time of the purge. The top cannot send a drop under a first
+cell (see the known issues), and the test also passed on the RTL before the
+purge went first.
+
 Faults planted one at a time in copies of ``sxb_egr.v`` were each caught by
 ``egr_default`` (the class fault also with NUM_CLASSES 1):
 
