@@ -271,7 +271,10 @@ Weaknesses
   start of its purge cannot be seen from the top, so its ``EGR`` term can
   be looser than the specification's. It runs in tb_top only, and its
   lines at RADIX 64 were not run with it before CI. In the 109 tests run it
-  checked 142 dones with a least margin of 5 cycles.
+  checked 142 dones with a least margin of 5 cycles. It stands in
+  dv/checkers/sxb_seq_chk.sv beside the sequencer's checkers, so in the
+  sequencer's own testbenches, which hold no ``sxb_top``, the simulator
+  warns that its bind has no target.
 * The tests of a held enable read the enable rule at the top from
   ``csr_port_en``. The scoreboard and the matcher follow that wire and do
   not model the hold themselves.
