@@ -1956,28 +1956,29 @@ baseline. The tests may hold all but 8 GB of the memory available when CI
 starts (``MEM_GB``, at least 12 GB), which leaves room for the jobs of the
 other steps.
 
-We rehearsed CI on commit ``5398501`` from a fresh clone with an empty
-HOME, once on two cores (cores 0 and 1 alone, through a cpuset, so
-``nproc`` gave 2) while the other six cores ran little else, and
-once on all eight. Both passed every step, with 282 tests passed and none
-failed. The table gives the second each step ended and its CPU time on two
-cores. The CPU time of a step comes from its own figures (the proofs'
-lines, the runners' ``cpu.tsv`` and the mutants' rows), and lint and
-elaboration share what is left of the total.
+We rehearsed CI on commit ``63fc943`` from a fresh clone with an empty
+HOME on two cores (``taskset -c 0,1``, so ``nproc`` gave 2), while the
+other six cores ran a few top-level tests at RADIX 8 and 16. It passed
+every step, with 301 tests passed and none failed, in 5,223 s. The table
+gives the second each step ended and its CPU time where the step gives it
+(the proofs' lines, the runners' ``cpu.tsv`` and the mutants' rows).
 
 ========= ======== ========== ============================================
 Step      Ended    CPU time   Jobs
 ========= ======== ========== ============================================
-formal    1,943 s  1,845 s    14 proofs, the longest 278 s
-test      3,380 s  3,531 s    282 tests, the array at RADIX 128 519 s
-coverage  4,224 s  2,136 s    8 builds (tb_top at RADIX 8 426 s), 52 tests
-elab      4,255 s  1,029 s    with lint
-lint      4,283 s             135 checks, format and file lists
-mutants   4,432 s  313 s      30 rows, baseline taken from the tests' logs
-all       4,433 s  8,854 s    user 8,568 s, system 286 s, peak 9.3 GB
+formal    2,226 s  2,176 s    14 proofs, the longest 377 s
+test      4,106 s  4,225 s    301 tests, ``sched_r128_random_long`` 604 s
+coverage  4,914 s  2,527 s    9 builds (tb_top at RADIX 8 510 s), 53 tests
+elab      4,955 s             39 s after it started
+lint      5,009 s             135 checks, format and file lists
+mutants   5,220 s  396 s      30 rows, baseline taken from the tests' logs
+all       5,223 s
 ========= ======== ========== ============================================
 
-On all eight cores CI took 2,105 s, over its aim of half an hour. The
+The earlier rehearsals on commit ``5398501``, with 282 tests, took 4,433 s
+on two cores (cores 0 and 1 alone, through a cpuset) and 2,105 s on eight.
+
+On all eight cores that run was over its aim of half an hour. The
 steps ended at 56 s (elab), 1,002 s (lint), 1,044 s (formal), 1,759 s
 (coverage), 2,006 s (test) and 2,104 s (mutants), and the whole run used
 16,581 s of CPU time, almost twice as much as on two cores. Most of the

@@ -94,13 +94,13 @@ too large for it in CI, so slang alone reads them there
 besides the format and file-list checks, the longest first.
 
 `make test` is the test command. `.ci/run` runs lint, elab, coverage,
-formal, mutants and the tests (282) as the goals of one `make -j ci` with a
+formal, mutants and the tests (301) as the goals of one `make -j ci` with a
 job per core, and every step takes its jobs from that make's jobserver, so
 no more jobs run at once than there are cores (doc/verification_plan.rst,
-Running). From a fresh clone with an empty HOME, CI on commit 5398501
-passed in 74 minutes on two cores (4,433 s, with `nproc` giving 2) and in
-35 minutes on eight (2,105 s), over its aim of half an hour
-(doc/known_issues.rst). The tools behind each step, and their versions,
+Running). From a fresh clone with an empty HOME, CI on commit 63fc943
+passed in 87 minutes on two cores (5,223 s, with `nproc` giving 2). On
+commit 5398501, with 282 tests, it took 74 minutes on two cores and 35 on
+eight (2,105 s), over its aim of half an hour (doc/known_issues.rst). The tools behind each step, and their versions,
 are in tools/README.rst.
 
 ## Measured results
@@ -119,7 +119,7 @@ specification's.
 | Mutants killed | 30 drawn, at most two waived | 26 killed, 3 proved equivalent, 1 waived | `make mutants` |
 | Scheduler proofs at RADIX 4 | permutation, pointer rule and progress bound proved, depth stated | All seven pass. The unicast pointer proof is unbounded by k-induction (k = 8). The permutation and multicast pointer proofs fail their induction step on the registered grant keys and run as bounded model checks of 8 cycles. Model check bounded at 12 cycles with 16-cell packets, progress at 10 cycles with two classes and multicast, and two cover runs show holds, the class 0 reserve and multicast residues within those depths | `make formal` in the CI rehearsals of commit 5398501 |
 | Input buffer proofs at RADIX 4, ING_CELLS 16 | free-list conservation proved, depth stated | All seven pass, bounded at 15 to 18 cycles, none unbounded: conservation with multicast dequeue (15 cycles), unicast conservation (18 cycles, fails at step 13 on a planted free-list fault), ownership, order within a VOQ, multicast order, the read invariants and a cover run | `make formal` in the CI rehearsals of commit 5398501 |
-| Line and branch coverage of the RTL, toggles of the top, the Brent-Kung prefix and the SECDED coders | 90% each | 100.0% of lines (2,634), 99.9% of branches (1,093 of 1,094), toggles 91.2% in `sxb_top` and 100% in the prefix and the SECDED coders, all 17 cover points hit, 4 exclusions with reasons. `sxb_bk_node` and `sxb_seq_sum` hold only continuous assignments and are in no figure | `make coverage` in the CI rehearsals of commit 5398501 |
+| Line and branch coverage of the RTL, toggles of the top, the Brent-Kung prefix and the SECDED coders | 90% each | 100.0% of lines (2,649), 99.9% of branches (1,099 of 1,100), toggles 91.2% in `sxb_top` and 100% in the prefix and the SECDED coders, all 17 cover points hit, 4 exclusions with reasons. `sxb_bk_node` and `sxb_seq_sum` hold only continuous assignments and are in no figure | `make coverage` in the CI rehearsal of commit 63fc943 |
 | Layout, RADIX 8 build unit by unit and the array at RADIX 8, WC and BC | routed, no DRC, no negative setup or hold slack | met by the six units of the RADIX 8 build and by the array at RADIX 8: every net routed, no DRC, worst setup +3 ps at WC (`sxb_voq`), worst hold +4 ps (`sxb_xbar` at BC), array setup +30 ps at WC and hold +28 ps at BC. Every routed block, the array included, was proved equal to its RTL, and the netlist test passed | `make pnr-CONFIG.UNIT` on commit 020626f |
 | Layout, array at RADIX 16, WC and BC | routed, no DRC, no negative setup or hold slack | missed. Routed with no DRC violation, setup -226 ps at WC (`xpt_row_flush_adj`), hold met. One run on commit bac2bff with the earlier port budgets, 104 minutes | `make pnr-xpt16.sxb_xpt PNR_PARAMS_xpt16=RADIX=16` |
 
