@@ -545,7 +545,6 @@ module sxb_egr_chk #(
   int pg_age;
   int pg_budget;
   int pg_walk_budget;
-  int pg_longest;
 
   // Partial packets of a source in the strobe cycle, before its arrival. The
   // copy taken at the edge before keeps this apart from the update of the
@@ -574,7 +573,6 @@ module sxb_egr_chk #(
       pg_age <= 0;
       pg_budget <= 0;
       pg_walk_budget <= 0;
-      pg_longest <= 0;
     end else begin
       if (seq_purge_valid) purging[seq_purge_src] <= 1'b1;
       else if (!egr_flush_busy) purging <= '0;
@@ -593,7 +591,6 @@ module sxb_egr_chk #(
             source_open(int'(seq_purge_src))
         ) : 0) + (late_context ? 7 : 0);
         if (!egr_flush_busy || !csr_port_en) pg_open <= 1'b0;
-        if (!egr_flush_busy && csr_port_en && pg_age > pg_longest) pg_longest <= pg_age;
       end
     end
   end
