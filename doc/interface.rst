@@ -515,8 +515,18 @@ Multicast
 ~~~~~~~~~
 
 A multicast packet is queued at its input per class. Lane 0 serves the class
-0 queue. Lane 1 serves classes 1 and up, moving only between packets to the
-next class after the last one it served that has a packet waiting.
+0 queue. Lane 1 serves classes 1 and up. It takes its next packet in the
+cycle after the packet before it is admitted, or retired at its admission,
+from the next class after that packet's class that has a packet waiting
+then. When none has, it takes the first packet queued after that, in the
+same class order when several classes get one in one cycle. The lane keeps
+the packet it took until its admission, whatever arrives meanwhile. After
+reset and after a reinitialization of the input, the order starts at
+class 1. For example, input ``i``'s lane 1 has an active class 1 packet, a
+second class 1 packet admitted behind it and a third one waiting, while its
+output is busy with class 0. Three class 2 and three class 3 packets then
+arrive. The third class 1 packet was taken when the second was admitted, so
+the lane serves classes 1 1 1 2 3 2 3 2 3.
 
 Before its first cell is scheduled, the packet is admitted. Admission reads
 the group's members from the table, keeps the enabled ones, and reserves the
