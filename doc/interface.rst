@@ -833,8 +833,9 @@ address not in the map or not aligned to a word completes with ``pslverr``
 set, reads zero and writes nothing. A write to a read-only register, and an
 access to the counters of a port at or above ``RADIX``, also complete with
 ``pslverr``. ``pstrb`` selects the bytes written. ``pready`` is held low for
-wait states: one for a register access and two for a statistics read, and
-never more than 4. Fields not listed read as zero.
+wait states: two for a read of a counter of a port below ``RADIX`` and one
+for every other access, refused ones included, and never more than 4.
+Fields not listed read as zero.
 
 ======== ================== ====== ===================================================
 Offset   Name               Access Fields
