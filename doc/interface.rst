@@ -135,21 +135,24 @@ DROP_GIANT     every beat       the byte count exceeds MAX_PKT_BYTES
 DROP_THRESH    each new cell    the cells held by this class at this input
                                 would exceed the class threshold
 DROP_NOBUF     each new cell    no free cell in the input buffer
-DROP_DEST      last beat        the unicast destination was disabled
-                                during the packet, or the group now has no
-                                enabled member
+DROP_DEST      last beat        the unicast destination is disabled at
+                                that beat, or the group now has no enabled
+                                member
 DROP_RUNT      last beat        fewer than 64 bytes
 ============== ================ ==============================================
 
 Reasons checked at the same beat are taken in table order. Once a packet is
 marked for dropping, the rest of its beats are consumed and discarded and no
-further reason is counted. The cells held by a class count the cells of
-packets of that class that are queued, still being received, or being
-flushed, at this input. A packet whose count reaches its threshold exactly
-is accepted. The threshold of every class resets to ``ING_CELLS``, so only
-``DROP_NOBUF`` can limit a class after reset. A new cell is checked against
-the thresholds in force when its beat was taken, so a beat taken at the edge
-of an apply sees the old ones, as it does for the enables.
+further reason is counted. A unicast packet goes into its queue only at its
+last beat, so a packet whose destination is disabled and enabled again
+(after its flush) before that beat is delivered. The cells held by a class
+count the cells of packets of that class that are queued, still being
+received, or being flushed, at this input. A packet whose count reaches its
+threshold exactly is accepted. The threshold of every class resets to
+``ING_CELLS``, so only ``DROP_NOBUF`` can limit a class after reset. A new
+cell is checked against the thresholds in force when its beat was taken, so
+a beat taken at the edge of an apply sees the old ones, as it does for the
+enables.
 
 Egress stream
 -------------
