@@ -1004,11 +1004,12 @@ the output starts no packet, and the stream rules still hold:
   It marks every source for purging at once and takes them in order of
   their number, two cycles each and four more for each context it splices.
 
-The drop is decided from ``csr_port_en`` in the same cycle, so a head word
-that would have been shown for the first time in the cycle the disable takes
-effect is dropped instead. This includes a packet that the sender has
-already taken from the completion queue, so its prefetch never lets one more
-packet through.
+The drop is decided from ``csr_port_en`` in the same cycle. The enable
+falls at the end of the apply cycle, so a packet first shown in the apply
+cycle is finished, and a head word that would have been shown for the first
+time from the next cycle on is dropped instead. This includes a packet that
+the sender has already taken from the completion queue, so its prefetch
+never lets one more packet through.
 
 The packets stored when the disable takes effect, and those completed while
 the port is disabled, stay marked for discard if the port is enabled again

@@ -713,8 +713,9 @@ A packet is on the egress stream from the cycle ``tvalid`` rises with its
 first beat, taken or not. The stream rules hold at a disable too: ``tvalid``
 never falls before its beat is taken, so a packet presented to a stalled
 sink is finished once the sink takes it, and no packet starts on a disabled
-output after the disable takes effect. Packets discarded at a disable stay
-discarded when the port is enabled again.
+output after the disable takes effect. A packet first shown in the apply
+cycle is finished, and none starts from the next cycle. Packets discarded
+at a disable stay discarded when the port is enabled again.
 
 The purge of the port as a source, which every output starts in that
 cycle, takes some cycles at each output (see Passes below). The pass is not
