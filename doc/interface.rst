@@ -476,14 +476,20 @@ For example, with weights 3 and 1 for classes 1 and 2 and both saturating
 one output, the output serves 1, 1, 1, 2, 1, 1, 1, 2. Class 0 matches do not
 touch this state. With a single class the state is unused.
 
-The rank of a round is taken at its snapshot, which does not see a match
-made in the last iteration of the round before (the snapshot rule in the
-architecture description). When an output is matched in an earlier
-iteration, as in the example with ``ITERATIONS`` of 2 or more, the rank
+The class order of a round is taken at its snapshot, which does not see a
+match made in the last iteration of the round before (the snapshot rule in
+the architecture description). When an output is matched in an earlier
+iteration, as in the example with ``ITERATIONS`` of 2 or more, the order
 follows every match. With ``ITERATIONS`` 1 every match is in the last
-iteration, so the rank lags one round and the favored class gets one cell
-more per turn. The example then serves 1, 1, 1, 1, 2 repeated, and with
-weights 2 and 1 it serves 1, 1, 1, 2 repeated instead of 1, 1, 2.
+iteration, so the favored class lags one round and gets one cell more per
+turn. The example then serves 1, 1, 1, 1, 2 repeated, and with weights 2
+and 1 it serves 1, 1, 1, 2 repeated instead of 1, 1, 2.
+
+Only the favored class lags. Cast turns and pointers follow every
+iteration 1 accept before the next grant step, at ``ITERATIONS`` 1 too.
+With one iteration, unicast and multicast cells of one class that saturate
+one output are therefore served strictly in turn (U M U M), and an input
+with grants of both casts takes them in turn in the same way.
 
 Credits, reservation and holds
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -497,8 +497,8 @@ top_dr_adm_jumbo_it2_r8        sink, then a 22-cell lane 0 multicast packet and 
 top_dr_wrr_31_it1_r8 .. _it4,  weights 3:1 and 2:1 for classes 1 and 2, each
 top_dr_wrr_21_it1_r8 .. _it4   saturating output 0, at 1, 2 and 4 iterations.
                                The class weight rule is run beside the design from
-                               the classes served in the warm-up, with the rank
-                               taken one match late at one iteration, as the
+                               the classes served in the warm-up, with the favored
+                               class taken one match late at one iteration, as the
                                specification states. Over 240 cells every cell is
                                of the class the rule ranks first, and class 1 takes
                                the rule's share (180 of 240 at 3:1, 192 at one
