@@ -550,9 +550,16 @@ defaults                        first egress beat, worst
                                 of 8 packets at different
                                 phases
 throughput, RADIX 16, 90% load  delivered over offered     89.5/90 at every
-                                cells per output over      output, no drops
-                                20,000 cell times after
-                                2,000 of warm-up
+                                cells per output in a      output, no drops
+                                window of 20,000 cell
+                                times after 2,000 of
+                                warm-up. A cell counts as
+                                offered when its packet is
+                                handed to its source in
+                                the window, and as
+                                delivered when the
+                                scoreboard completes it at
+                                its output in the window.
 matching quality                matcher's maximal-match    97% after four
                                 count, same traffic        iterations
 fairness                        each window of RADIX       one cell from each
