@@ -135,21 +135,24 @@ DROP_GIANT     every beat       the byte count exceeds MAX_PKT_BYTES
 DROP_THRESH    each new cell    the cells held by this class at this input
                                 would exceed the class threshold
 DROP_NOBUF     each new cell    no free cell in the input buffer
-DROP_DEST      last beat        the unicast destination was disabled
-                                during the packet, or the group now has no
-                                enabled member
+DROP_DEST      last beat        the unicast destination is disabled at
+                                that beat, or the group now has no enabled
+                                member
 DROP_RUNT      last beat        fewer than 64 bytes
 ============== ================ ==============================================
 
 Reasons checked at the same beat are taken in table order. Once a packet is
 marked for dropping, the rest of its beats are consumed and discarded and no
-further reason is counted. The cells held by a class count the cells of
-packets of that class that are queued, still being received, or being
-flushed, at this input. A packet whose count reaches its threshold exactly
-is accepted. The threshold of every class resets to ``ING_CELLS``, so only
-``DROP_NOBUF`` can limit a class after reset. A new cell is checked against
-the thresholds in force when its beat was taken, so a beat taken at the edge
-of an apply sees the old ones, as it does for the enables.
+further reason is counted. A unicast packet goes into its queue only at its
+last beat, so a packet whose destination is disabled and enabled again
+(after its flush) before that beat is delivered. The cells held by a class
+count the cells of packets of that class that are queued, still being
+received, or being flushed, at this input. A packet whose count reaches its
+threshold exactly is accepted. The threshold of every class resets to
+``ING_CELLS``, so only ``DROP_NOBUF`` can limit a class after reset. A new
+cell is checked against the thresholds in force when its beat was taken, so
+a beat taken at the edge of an apply sees the old ones, as it does for the
+enables.
 
 Egress stream
 -------------
@@ -473,14 +476,20 @@ For example, with weights 3 and 1 for classes 1 and 2 and both saturating
 one output, the output serves 1, 1, 1, 2, 1, 1, 1, 2. Class 0 matches do not
 touch this state. With a single class the state is unused.
 
-The rank of a round is taken at its snapshot, which does not see a match
-made in the last iteration of the round before (the snapshot rule in the
-architecture description). When an output is matched in an earlier
-iteration, as in the example with ``ITERATIONS`` of 2 or more, the rank
+The class order of a round is taken at its snapshot, which does not see a
+match made in the last iteration of the round before (the snapshot rule in
+the architecture description). When an output is matched in an earlier
+iteration, as in the example with ``ITERATIONS`` of 2 or more, the order
 follows every match. With ``ITERATIONS`` 1 every match is in the last
-iteration, so the rank lags one round and the favored class gets one cell
-more per turn. The example then serves 1, 1, 1, 1, 2 repeated, and with
-weights 2 and 1 it serves 1, 1, 1, 2 repeated instead of 1, 1, 2.
+iteration, so the favored class lags one round and gets one cell more per
+turn. The example then serves 1, 1, 1, 1, 2 repeated, and with weights 2
+and 1 it serves 1, 1, 1, 2 repeated instead of 1, 1, 2.
+
+Only the favored class lags. Cast turns and pointers follow every
+iteration 1 accept before the next grant step, at ``ITERATIONS`` 1 too.
+With one iteration, unicast and multicast cells of one class that saturate
+one output are therefore served strictly in turn (U M U M), and an input
+with grants of both casts takes them in turn in the same way.
 
 Credits, reservation and holds
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -515,8 +524,18 @@ Multicast
 ~~~~~~~~~
 
 A multicast packet is queued at its input per class. Lane 0 serves the class
-0 queue. Lane 1 serves classes 1 and up, moving only between packets to the
-next class after the last one it served that has a packet waiting.
+0 queue. Lane 1 serves classes 1 and up. It takes its next packet in the
+cycle after the packet before it is admitted, or retired at its admission,
+from the next class after that packet's class that has a packet waiting
+then. When none has, it takes the first packet queued after that, in the
+same class order when several classes get one in one cycle. The lane keeps
+the packet it took until its admission, whatever arrives meanwhile. After
+reset and after a reinitialization of the input, the order starts at
+class 1. For example, input ``i``'s lane 1 has an active class 1 packet, a
+second class 1 packet admitted behind it and a third one waiting, while its
+output is busy with class 0. Three class 2 and three class 3 packets then
+arrive. The third class 1 packet was taken when the second was admitted, so
+the lane serves classes 1 1 1 2 3 2 3 2 3.
 
 Before its first cell is scheduled, the packet is admitted. Admission reads
 the group's members from the table, keeps the enabled ones, and reserves the
@@ -700,8 +719,9 @@ A packet is on the egress stream from the cycle ``tvalid`` rises with its
 first beat, taken or not. The stream rules hold at a disable too: ``tvalid``
 never falls before its beat is taken, so a packet presented to a stalled
 sink is finished once the sink takes it, and no packet starts on a disabled
-output after the disable takes effect. Packets discarded at a disable stay
-discarded when the port is enabled again.
+output after the disable takes effect. A packet first shown in the apply
+cycle is finished, and none starts from the next cycle. Packets discarded
+at a disable stay discarded when the port is enabled again.
 
 The purge of the port as a source, which every output starts in that
 cycle, takes some cycles at each output (see Passes below). The pass is not
@@ -823,8 +843,9 @@ address not in the map or not aligned to a word completes with ``pslverr``
 set, reads zero and writes nothing. A write to a read-only register, and an
 access to the counters of a port at or above ``RADIX``, also complete with
 ``pslverr``. ``pstrb`` selects the bytes written. ``pready`` is held low for
-wait states: one for a register access and two for a statistics read, and
-never more than 4. Fields not listed read as zero.
+wait states: two for a read of a counter of a port below ``RADIX`` and one
+for every other access, refused ones included, and never more than 4.
+Fields not listed read as zero.
 
 ======== ================== ====== ===================================================
 Offset   Name               Access Fields
