@@ -247,7 +247,7 @@ change. The last column names the test or run that covers the case.
    * - DR-25
      - With one iteration, classes 1 and 2 saturate output 0 with weights
        3:1. The snapshot never sees the class update of a last-iteration
-       accept, so the rank lags a round and the output serves 1,1,1,1,2.
+       accept, so the favored class lags a round and the output serves 1,1,1,1,2.
      - medium
      - No RTL change. The interface specification states the lag and gives
        the sequences at one iteration and at two or more.
