@@ -14,48 +14,50 @@ Targets missed
 --------------
 
 * Clock at RADIX 64. The default build misses 575 MHz at the slow corner
-  by 462 ps on the release RTL (``make synth-sxb_top`` on commit
-  ``020626f``, 17.5 minutes, 6.8 GB, run again after the disk of the
-  machine filled during the first run). Its worst paths run from the
-  sequencer's admission broadcast (``u_adm.bcast_valid_q``) into the table
-  read registers (-462 ps, 23 levels) and from the tiles' accept registers
-  into the sequencer's rooms and credit (-309 ps). In place, the grant step
-  meets with 359 ps to spare and the accept step with 436 ps, the grant
-  keys miss by 193 ps and the snapshot by 183 ps. ``sxb_csr`` misses by up
-  to 174 ps on its error logs and the group table write, and the egress
-  enables by 130 ps. Best figures per path group from the unit runs of
-  ``make synth`` on this RTL, each against a third of the period outside
-  its ports:
+  by 338 ps (``make synth-sxb_top`` on commit ``050ef7d``). Its worst paths
+  run from the sequencer's admission broadcast (``u_adm.bcast_lane_q``)
+  into its table read and flight registers (-338 ps, 21 levels) and from
+  the tiles' accept registers into the sequencer's room and credit sums
+  (-296 ps). In place, the grant step meets with 585 ps to spare and the
+  accept step with 418 ps, the grant keys miss by 150 ps and the snapshot
+  by 178 ps. ``sxb_csr`` misses by 214 ps from ``paddr``, a port of the
+  block with a third of the period outside, and by 98 ps between its own
+  registers on the error logs. Best figures per path group from the unit
+  runs of ``make synth`` on the same commit, each against a third of the
+  period outside its ports:
 
   - Grant step: meets with 588 ps to spare in the array at RADIX 64
-    (``sxb_xpt``), from key registers in the tile. It missed by 549 ps on
-    commit ``37b3071`` and by 904 ps in the default build there.
+    (``sxb_xpt``), from key registers in the tile.
   - Accept step: meets with 418 ps to spare in the array.
   - Grant keys: miss by 209 ps between registers, from a tile's unicast
     count (``tile_uc_one_q``) into ``garb_therm_q``, and by 344 ps from the
-    column rooms (``seq_col_room*``) at the port budget. The snapshot
+    column rooms (``seq_col_roomn``) at the port budget. The snapshot
     misses by 306 ps from the same ports.
   - Sequencer: misses by 39 ps between its own registers, from the hold
     length into the room sum (``room0_q``), and by 217 ps from
     ``xpt_col_hold_set`` at the port budget. The admission read misses by
     87 ps against the budget of ``voq_adm_req``.
-  - Units between their own registers: ``sxb_ing`` +17 ps, ``sxb_voq``
-    +27 ps, ``sxb_egr`` +163 ps, ``sxb_xbar`` +951 ps, the tile +28 ps.
-    ``sxb_csr`` misses by 7 ps.
-  - Boundaries between units: in the default build no path from the
-    ingress into the input buffer fails. The failing paths between units
-    are the accept registers of the tiles into the sequencer's sums, the
-    sequencer's admission broadcast into the input buffers (-89 ps), its
-    flush state into the array's walk (-20 ps) and the active port enables
-    of ``sxb_csr`` into the egress (-130 ps). Each starts at a single
+  - Units between their own registers: ``sxb_ing`` +17 ps, ``sxb_egr``
+    +83 ps, ``sxb_xbar`` +951 ps, the tile +28 ps. ``sxb_voq`` misses by
+    18 ps, from the committed queue (``u_queue.commit_voq_q``) into
+    ``u_queue.pend_first_mem``, and ``sxb_csr`` by 29 ps, from a drop
+    event into a statistics counter.
+  - Boundaries between units: in the default build no path into or out of
+    the ingress, the egress or the crossbar fails. The failing paths
+    between units are the accept registers of the tiles into the
+    sequencer's sums and the sequencer's admission broadcast into the input
+    buffers (-63 ps, from ``bcast_retire_q``). Each starts at a single
     register that drives every port, which a copy per group of ports would
     shorten; that was not done in this release.
-* The synthesis and layout figures of ``sxb_voq`` come from the RTL before
-  the last change of its queue block (a release of the committed queue
-  folded into the commit, which restored a cell every cell time for a
-  single-cell flow at ``CELL_BEATS`` 4 and ``ITERATIONS`` 1). It adds a
-  compare of two registered queue numbers before the release and event
-  selects, and was not timed.
+* Layout of ``sxb_voq`` at RADIX 8. ``make pnr`` on commit ``050ef7d``
+  fails on it alone: setup at WC misses by 35 ps (total -4,234 ps) on the
+  registered outputs to the crossbar (``voq_xb_data``), which leave their
+  registers 63 ps after the virtual clock's latency and pass up to eight
+  buffers of the flow's hold repair (Sullana-XBAR synthesis, Place and
+  route, Results). The layout routed with no DRC violation, met hold at
+  both corners and setup at BC, and was proved equal to its RTL. A second
+  layout with a setup margin of 40 ps in the flow's repairs missed by
+  65 ps.
 * Verilator does not lint the default build or the tile array at RADIX 64
   in CI. Run alone under a limit of 10 GB, its lint of the array at RADIX
   64 reached the limit after 2.8 minutes and was stopped. The lint of the
@@ -254,10 +256,6 @@ Weaknesses
   small exhaustive model of the purge engine outside the repository, not by
   a proof. The egress tests measure at most 39 cycles for ``N`` of 8 under
   the worst traffic they send, against 60 in the interface specification.
-* The error drop chain of the egress links a completing packet behind the
-  waiting chain through the arrival link port, and the register block
-  releases a held enable at any apply strobe. Neither path has been through
-  synthesis, so their slack at 1739 ps is not known.
 * A pass whose end did not wait for the purges at other outputs loses no
   packet in the top-level tests. On such a copy of the RTL the
   ``top_purge_reenable_*`` tests re-enable the port at ``FLUSH_DONE`` while
@@ -341,28 +339,22 @@ Weaknesses
   grant step (two jumbo first cells accepted at one output in one round)
   cannot happen, so these tests take a jumbo accepted in iteration K-1 or K
   and a second one in the next round.
-* ``make pnr`` ran block by block on the release RTL (commit ``020626f``)
-  and not as one target (Sullana-XBAR synthesis, Place and route, What was
-  run and what was not). The machine's disk filled during the runs, which
-  stopped the array at RADIX 8 in its fill step and the synthesis of the
-  default build while it wrote its reports. Both were run again alone. The
-  array at RADIX 8 then routed with no DRC violation and met setup and hold
-  at WC and BC, and was proved equal to its RTL.
-  All six units of the RADIX 8 build routed with no DRC violation,
-  met setup and hold at WC and BC and were proved equal to their RTL, and
-  the netlist test passed.
-* The array at RADIX 16, the size that the specification asks, does not
-  fit beside the release runs: its one layout (commit ``bac2bff``, earlier
-  port budgets) took 104 minutes and 7.3 GB, routed with no DRC violation,
-  and missed setup at WC by 226 ps (TNS -93,647 ps) from ``seq_flush_port``
-  to ``xpt_row_flush_adj`` and by 95 ps from the column rooms into the
-  snapshot (Sullana-XBAR synthesis, Array at RADIX 16). ``make pnr`` lays
-  out the array at RADIX 8 instead, whose column prefix tree is 8 tiles
-  long against 16.
+* The array at RADIX 16, the size that the specification asks, is laid
+  out only outside ``make pnr``, which lays out the array at RADIX 8 (64
+  tiles, a column prefix tree of 8 tiles against 16). Its one layout on
+  commit ``050ef7d`` (14 minutes, 8.9 GB) routed with no DRC violation and
+  met hold, and missed setup at WC by 143 ps (TNS -129,406 ps): on the
+  registered outputs of the reservation walk (``xpt_walk_owed``), behind
+  up to ten hold buffers of the flow's repair, from ``seq_row_en`` across
+  a row into the grant keys (-113 ps), and on the reset's recovery into a
+  tile (-45 ps) (Sullana-XBAR synthesis, Array at RADIX 16).
 * The flow's own timing repairs still see the virtual clock with one
-  latency over both corners (240 to 436 ps in the RADIX 16 array), so they
+  latency over both corners, so they
   work against port checks that read worse than they are. The final report
-  times each corner in a run of its own.
+  times each corner in a run of its own. On the worst registered output of
+  ``sxb_voq`` the hold buffers of that repair take about 200 of the 322 ps
+  from the clock to the port at WC, and the output misses setup (Targets
+  missed).
 * ``make pnr`` lays out the RADIX 8 build unit by unit, so a path from one
   unit into another is timed as two halves, each against the arrival time
   that the constraints give the signal (Sullana-XBAR synthesis, Port

@@ -17,7 +17,8 @@ Flow
 the table says otherwise. The tile array needs no model of another unit and
 takes about as long as all the other runs together, so it starts first and
 runs beside them on ``SYNTH_BESIDE_THREADS`` threads (``SYNTH_THREADS``
-unless given), which takes two runs' memory at once (about 5 GB each).
+unless given), which takes two runs' memory at once (5.7 and 6.6 GB in
+the runs below).
 The others run one after the other, because ``sxb_top`` reads the models
 that the runs before it write.
 
@@ -112,79 +113,68 @@ real only if the driving unit is that late.
 Results
 -------
 
-The figures below come from the runs of ``make synth``, each started alone
-as ``make synth-NAME`` (and ``synth-model-NAME`` for the four models) with
-2 or 3 threads, beside the layout runs, on the shared machine at a load
-average of about 30. The RTL is that of commit ``020626f``. The runs of
-``sxb_tile``, ``sxb_ing``, ``sxb_voq``, ``sxb_egr``, ``sxb_xbar`` and
-``sxb_xpt`` started on commit ``f5e3914``, which differs from ``020626f``
-only in the sequencer's column slice, its sum and one line of ``sxb_top``,
-none of which they read. ``sxb_seq`` and ``sxb_csr`` ran on ``020626f``.
-One change of the input buffer came after these runs and after the layout
-below: a release of the committed queue is folded into the commit
-(``sxb_voq_queue.v``, a compare of two registered queue numbers and one
-flag into the release and event selects). ``sxb_voq`` was not synthesized
-or laid out again with it.
-
-The default build (``sxb_top``) was synthesized again on ``020626f`` after
-the disk of the machine filled during its first run (``make
-synth-sxb_top``, 4 threads, 17.5 minutes, 6.8 GB): 11,121,976 cells,
-1,031,349 registers, worst slack -462 ps and a layout estimate of -46 ps.
-In place, the grant step meets with 359 ps to spare, the accept step with
-436 ps, the grant keys miss by 193 ps and the snapshot by 183 ps. Its
-failing paths by unit: the sequencer's admission broadcast into its table
-read (-462 ps) and the tiles' accept registers into the sequencer's room
-and credit sums (-309 ps), the error logs of ``sxb_csr`` (-174 ps), the
-active port enables into the egress (-130 ps) and the admission broadcast
-into the input buffers (-89 ps).
+Every figure below comes from the RTL of commit ``050ef7d``. The runs were
+started one after the other as ``make synth-NAME`` (and
+``synth-model-NAME`` for the four models) in the order of ``make synth``,
+each with 4 threads, beside the layout runs of ``make pnr``. ``sxb_top``
+took 6.2 minutes and 6.6 GB, and ``sxb_xpt`` 4.9 minutes and 5.7 GB.
 
 ======== ========== ========= ===== ======== ======= ====
 Run      Cells      Registers Worst Layout   Minutes Peak
                               slack estimate         GB
                               (ps)  (ps)
 ======== ========== ========= ===== ======== ======= ====
-sxb_tile 2,418      239       -67   +2       0.1     0.1
-sxb_ing  7,492      1,974     +17   +58      0.1     0.1
-sxb_voq  112,209    22,371    -216  -65      0.9     0.5
-sxb_egr  34,275     6,679     -188  +5       0.3     0.2
-sxb_xbar 609,198    70,624    +532  +201     2.5     2.1
-sxb_seq  160,874    9,043     -217  +49      2.0     0.6
-sxb_csr  133,763    38,139    -89   +22      0.5     0.6
-sxb_xpt  10,803,320 984,489   -344  -24      24.1    6.0
-sxb_top  no figures                          18.6
+sxb_tile 2,418      239       -67   +2       0.0     0.0
+sxb_ing  7,492      1,974     +17   +58      0.0     0.0
+sxb_voq  111,358    22,371    -249  -54      0.3     0.7
+sxb_egr  31,553     6,679     -225  +2       0.1     0.2
+sxb_xbar 609,198    70,624    +532  +201     0.6     2.2
+sxb_seq  160,874    9,043     -217  +49      0.3     0.8
+sxb_csr  133,303    38,267    -29   +16      0.2     0.8
+sxb_xpt  10,803,320 984,489   -344  -24      4.9     5.7
+sxb_top  10,922,951 1,031,542 -338  -46      6.2     6.6
 ======== ========== ========= ===== ======== ======= ====
 
 ``sxb_xpt`` is the tile array at RADIX 64, with every prefix node kept as a
-module. ``sxb_top`` ran for 18.6 minutes on ``020626f`` and synthesized the
-default build, but the disk of the machine filled while it wrote its
-reports, so it has no figures. The default build therefore has no figure on this
-RTL, and neither do the paths between units.
+module, and ``sxb_top`` the default build with the four per-port units and
+the crossbar as black boxes. A run under 0.05 minutes or 0.05 GB reads 0.0.
 
 Register-to-register worst slack of every unit, with the steps of the tile
 (the keys are the grant keys loaded for the next grant step, and the
 snapshot the tile's registers loaded at the snapshot):
 
-============= ======== ==========
-Unit or step  Run      Worst
+============= ======== ========== ==================================================
+Unit or step  Run      Worst      Worst path
                        slack (ps)
-============= ======== ==========
-sxb_tile      sxb_tile +28
+============= ======== ========== ==================================================
+sxb_tile      sxb_tile +28        ``tile_uc_one_q`` to ``u_garb.garb_therm_q``
 grant step    sxb_tile +815
 accept step   sxb_tile +726
-keys step     sxb_tile -67
-snapshot step sxb_tile -35
-sxb_ing       sxb_ing  +17
-sxb_voq       sxb_voq  +27
-sxb_egr       sxb_egr  +163
+keys step     sxb_tile -67        from the port ``col_room_cut``
+snapshot step sxb_tile -35        from the port ``col_room_cut``
+sxb_ing       sxb_ing  +17        ``pkt_active_q`` to ``pkt_drop_q``
+sxb_voq       sxb_voq  -18        ``u_queue.commit_voq_q`` to
+                                  ``u_queue.pend_first_mem``
+sxb_egr       sxb_egr  +83        ``cmp_last`` to ``u_tx.cq_count``
 sxb_xbar      sxb_xbar +951
-sxb_seq       sxb_seq  -39
-sxb_csr       sxb_csr  -7
-sxb_xpt       sxb_xpt  -209
+sxb_seq       sxb_seq  -39        ``g_col.u_col.hold_len_q`` to ``room0_q``
+sxb_csr       sxb_csr  -29        ``ev_drop_q`` to a statistics counter
+                                  (``u_stats.g_port.g_cnt.cnt_q``)
+sxb_xpt       sxb_xpt  -209       ``tile_uc_one_q`` to ``u_garb.garb_therm_q``
 grant step    sxb_xpt  +588
 accept step   sxb_xpt  +418
-keys step     sxb_xpt  -344
-snapshot step sxb_xpt  -306
-============= ======== ==========
+keys step     sxb_xpt  -344       from the port ``seq_col_roomn``
+snapshot step sxb_xpt  -306       from the port ``seq_col_roomn``
+sxb_top       sxb_top  -338       ``u_seq.u_adm.bcast_lane_q`` to
+                                  ``u_seq.u_adm.above_q``
+grant step    sxb_top  +585
+accept step   sxb_top  +418
+keys step     sxb_top  -150       ``tile_uc_one_q`` to ``u_garb.garb_therm_q``
+snapshot step sxb_top  -178       ``tile_uc_one_q`` to ``tile_hc_len_q``
+============= ======== ========== ==================================================
+
+The step figures of a unit run include the paths from its ports, which see
+a third of the period outside.
 
 Failing paths
 -------------
@@ -193,26 +183,51 @@ Failing paths
 unit its end lies in, one line per pair of start and end registers (bits
 and instances aside). Every unit run times its ports against a third of
 the period outside, so a failing path from an input is real only if the
-driving unit is that late. These are the worst pairs of the unit runs:
+driving unit is that late.
+
+The default build misses 575 MHz by 338 ps. Its failing paths, by the unit
+they end in:
+
+========= ========== ====== =================================== ==================================
+Unit      Slack (ps) Levels Start                               End
+========= ========== ====== =================================== ==================================
+sxb_seq   -338       21     ``u_adm.bcast_lane_q``              ``u_adm.above_q``
+sxb_seq   -296       37     a tile's ``aarb_acc_mc_q``          ``g_col.u_col.roomn_q``
+sxb_seq   -282       30     ``u_flush.port_q``                  ``g_col.u_col.room0_q``
+sxb_seq   -253       35     ``g_col.u_col.hold_top_q``          ``g_col.u_col.roomn_q``
+sxb_csr   -214       20     ``paddr`` (port)                    ``irq_q``
+sxb_csr   -98               ``ev_corr_cnt_q``                   ``corr_log_q``
+sxb_tile  -178       32     ``tile_uc_one_q``                   ``tile_hc_len_q``
+sxb_tile  -150              ``tile_uc_one_q``                   ``u_garb.garb_therm_q``
+sxb_voq   -63               ``u_seq.u_adm.bcast_retire_q``      ``seq_adm_retire`` (black box pin)
+========= ========== ====== =================================== ==================================
+
+The sequencer's misses are the admission broadcast into its own table read
+and flight registers (to -338 ps), and the accept registers of the tiles,
+the flush port and the hold state into the room and credit sums of each
+column (to -296 ps). The register block misses from ``paddr``, a port of
+the block with a third of the period outside, and between its own
+registers on the error logs (-98 ps). No path into or out of ``sxb_ing``,
+``sxb_egr`` or ``sxb_xbar`` fails.
+
+The worst pairs of the unit runs:
 
 ========= ========== ====== ============================== ==================================
 Run       Slack (ps) Levels Start                          End
 ========= ========== ====== ============================== ==================================
-sxb_xpt   -344              ``seq_col_room*`` (port)       grant keys (``garb_therm_q``)
-sxb_xpt   -209              ``tile_uc_one_q``              grant keys (``garb_therm_q``)
+sxb_xpt   -344       27     ``seq_col_roomn`` (port)       grant keys (``garb_therm_q``)
+sxb_voq   -249       15     ``seq_adm_lane`` (port)        ``u_mc.wait_tail_q``
+sxb_egr   -225       25     ``xb_eg_hdr`` (port)           ``ctx_late_err_q``
 sxb_seq   -217       26     ``xpt_col_hold_set`` (port)    ``g_col.u_col.room0_q``
 sxb_seq   -87        24     ``voq_adm_req`` (port)         ``u_adm.read_class_q``
-sxb_voq   -216       21     ``ing_abort`` (port)           ``u_links.class_cells_q``
-sxb_egr   -188       24     ``xb_eg_hdr`` (port)           ``fl_head``
 sxb_tile  -67        25     ``col_room_cut`` (port)        ``u_garb.garb_therm_q``
+sxb_csr   -29        34     ``ev_drop_q``                  ``u_stats.g_port.g_cnt.cnt_q``
+sxb_voq   -18               ``u_queue.commit_voq_q``       ``u_queue.pend_first_mem``
 ========= ========== ====== ============================== ==================================
 
-The paths from ``seq_col_room*``, ``xpt_col_*``, ``ing_abort`` and
-``xb_eg_hdr`` start at registers of the driving unit on this RTL, so in
-the default build they have most of a period, which the unit runs do not
-assume. The misses between registers are the grant keys of the array
-(-209 ps, from a tile's unicast count), the sequencer (-39 ps) and the
-register block (-7 ps). The
+The paths from ``seq_col_roomn``, ``seq_adm_lane``, ``xpt_col_*`` and
+``xb_eg_hdr`` start at registers of the driving unit, so in the default
+build they have most of a period, which the unit runs do not assume. The
 admission read of ``sxb_seq`` misses by 87 ps against the budget of
 ``voq_adm_req``.
 
@@ -258,26 +273,26 @@ proof, or a netlist test that does not pass.
 Sizes
 ~~~~~
 
-We counted the cells of synthesis first. The RADIX 8 build has 842,393
-cells flat and the array at RADIX 16 has 475,486, so both are past the
+We counted the cells of synthesis first. The RADIX 8 build has 840,206
+cells flat and the array at RADIX 16 has 587,743, so both are past the
 40,000 cells up to which the specification asks for a block whole. We lay
 the RADIX 8 build out unit by unit and the array at a reduced size. The
-counts are those of ``make pnr``'s own synthesis, but for the array at
-RADIX 16, which comes from its trial layout on earlier RTL (Array at RADIX
-16):
+counts are those of ``make pnr``'s own synthesis on commit ``050ef7d``, and
+that of the array at RADIX 16 comes from its layout on the same commit
+(Array at RADIX 16):
 
 =================== ========= ========================================
 Block               Synthesis Laid out as
                     cells
 =================== ========= ========================================
-RADIX 8 build, flat 842,393   its units, from ``r8/config.mk``
+RADIX 8 build, flat 840,206   its units, from ``r8/config.mk``
 ``sxb_ing``         6,864     whole
-``sxb_voq``         46,288    whole
-``sxb_egr``         29,232    whole
+``sxb_voq``         46,364    whole
+``sxb_egr``         28,989    whole
 ``sxb_xbar``        12,825    whole
 ``sxb_seq``         18,118    whole
-``sxb_csr``         28,011    whole
-array at RADIX 16   475,486   the array at RADIX 8 (64 tiles), 145,740
+``sxb_csr``         27,949    whole
+array at RADIX 16   587,743   the array at RADIX 8 (64 tiles), 145,740
                               cells, from ``xpt16/config.mk``
 =================== ========= ========================================
 
@@ -325,16 +340,15 @@ every output path in setup.
 
 The tree is slower at WC than at BC, and a virtual clock has one latency.
 Timed at both corners in one run, the latency spans the soonest arrival at
-BC and the latest at WC (145 to 260 ps in ``sxb_voq``), so an output's
-setup check at WC takes the latency of BC, and its hold check at BC that of
-WC. On the release RTL this made every registered output of ``sxb_voq``
-fail setup at WC by up to 84 ps and hold at BC by up to 2 ps, although the
-outputs leave their registers as at any other port. The final timing
-report therefore times each corner in a run of its own, in which the
-virtual clock takes that corner's arrival alone (227 ps at WC and 124 ps at
-BC in ``sxb_voq``), as a mode per corner would. The flow's own repairs
-still work against the latency of both corners, which only makes them do
-more than needed at the ports.
+BC and the latest at WC, so an output's setup check at WC takes the latency
+of BC, and its hold check at BC that of WC, although the outputs leave
+their registers as at any other port. The final timing report therefore
+times each corner in a run of its own, in which the virtual clock takes
+that corner's arrivals alone (194 to 246 ps at WC and 109 to 141 ps at BC
+in ``sxb_voq``), as a mode per corner would. The flow's own repairs still
+work against the latency of both corners, so they do more than needed at
+the ports. On the registered outputs of ``sxb_voq`` the hold buffers they
+add cost setup at WC (Results).
 
 Hold is checked on one clock edge, so jitter does not enter it and the
 propagated clock tree already carries the skew. We therefore keep 10 ps of
@@ -457,105 +471,91 @@ different), while the unchanged netlist passed.
 Results
 ~~~~~~~
 
-Every figure below comes from the steps of ``make pnr`` on RTL commit
-``020626f``, run one block at a time as ``make pnr-CONFIG.UNIT`` in two
-lanes beside the synthesis runs, with ``PNR_THREADS`` of 2 or 3 and
-``PNR_MAX_GB`` of 6 or 7, on the shared 8-core machine. ``sxb_voq`` and
-``sxb_egr`` started on commit ``f5e3914``, which differs from ``020626f``
-only in the sequencer and one line of ``sxb_top``. Their timing reports
-were run again with the report of one corner per run after the change to
-it, from the same routed layouts. Slacks are in ps, as worst / total
-negative, from the extracted parasitics of the routed layout, each corner
-in a run of its own. Cells are those of the routed layout without fillers,
-taps and decaps, and utilization is the cell area over the core area,
-macros and taps included. Minutes count synthesis, the flow and the timing
-report.
+Every figure below comes from ``make pnr`` on the RTL of commit
+``050ef7d``, run as one command with ``PNR_THREADS=3`` beside the
+synthesis runs (Results, above). It took 23 minutes for the seven blocks
+and the netlist test, and no step used more than 2.6 GB. Slacks are in ps,
+as worst / total negative, from the extracted parasitics of the routed
+layout, each corner in a run of its own. Cells are those of the routed
+layout without fillers, taps and decaps, and utilization is the cell area
+over the core area, macros and taps included. Minutes count synthesis, the
+flow and the timing report.
 
-============== ====== ==== ======== ======= ======== ======= === =========== =======
-Block          Cells  Util Setup WC Hold WC Setup BC Hold BC DRC Equivalence Minutes
-============== ====== ==== ======== ======= ======== ======= === =========== =======
-sxb_ing        9,380  0.50 +79 / 0  +61 / 0 +223 / 0 +23 / 0 0   equal       1.5
-sxb_voq        53,845 0.43 +3 / 0   +63 / 0 +127 / 0 +18 / 0 0   equal       12.0
-sxb_egr        31,954 0.42 +101 / 0 +65 / 0 +229 / 0 +19 / 0 0   equal       4.2
-sxb_xbar       23,749 0.58 +89 / 0  +6 / 0  +228 / 0 +4 / 0  0   equal       3.5
-sxb_seq        22,230 0.47 +16 / 0  +67 / 0 +219 / 0 +27 / 0 0   equal       3.8
-sxb_csr        33,982 0.45 +97 / 0  +54 / 0 +229 / 0 +19 / 0 0   equal       4.6
-array, RADIX 8 none
-============== ====== ==== ======== ======= ======== ======= === =========== =======
+============== ======= ==== =========== ======= ======== ======= === =========== =======
+Block          Cells   Util Setup WC    Hold WC Setup BC Hold BC DRC Equivalence Minutes
+============== ======= ==== =========== ======= ======== ======= === =========== =======
+sxb_ing        9,380   0.50 +79 / 0     +61 / 0 +223 / 0 +23 / 0 0   equal       0.7
+sxb_voq        53,978  0.43 -35 / -4234 +64 / 0 +124 / 0 +19 / 0 0   equal       1.6
+sxb_egr        31,859  0.42 +97 / 0     +62 / 0 +232 / 0 +20 / 0 0   equal       1.3
+sxb_xbar       23,749  0.58 +89 / 0     +6 / 0  +228 / 0 +4 / 0  0   equal       1.0
+sxb_seq        22,230  0.47 +16 / 0     +67 / 0 +219 / 0 +27 / 0 0   equal       1.1
+sxb_csr        34,651  0.45 +98 / 0     +56 / 0 +229 / 0 +21 / 0 0   equal       1.1
+array, RADIX 8 162,197 0.54 +30 / 0     +71 / 0 +198 / 0 +28 / 0 0   equal       5.6
+============== ======= ==== =========== ======= ======== ======= === =========== =======
+
+Every signal net of every block has wires. The netlist test passed on the
+flat synthesized RADIX 8 build (840,206 cells, 0.8 minutes of synthesis
+and 0.1 of simulation, 2.5 GB). The control outputs were unknown before
+the reset and known in every cycle after it, and all 96 packets came out
+intact in 1,152 cycles. ``syn/pnr/summary.py`` printed the table above and
+the netlist test's line, and failed on one figure, the setup slack of
+``sxb_voq`` at WC, so ``make pnr`` failed. Every other block meets setup
+and hold at both corners.
+
+The failing paths of ``sxb_voq`` are its registered outputs to the
+crossbar (``voq_xb_data``, from ``u_read.xb_data_q``), which must reach
+the port 350 ps after the clock (Port budgets). On the worst of them the
+launching register gets the clock 63 ps after the virtual clock's latency
+at WC, and eight buffers of the flow's hold repair take 208 ps of the
+322 ps from the clock to the port. The repair works against one latency
+over both corners (Constraints). A second layout with a setup margin of
+40 ps in the flow's repairs (``SETUP_SLACK_MARGIN`` in the environment)
+missed by 65 ps. Nothing else was tried.
 
 ``sxb_voq`` and ``sxb_egr`` hold two macros each (``fakeram7_256x256`` and
 ``fakeram7_256x32`` for the cell data of the input buffer, two
-``fakeram7_256x256`` for the reassembly buffer). The closest path of
-``sxb_voq`` at WC runs into the register of the row flush adjustment
-(``u_mc.adj_q``, +3 ps), and its registered outputs have +8 ps against
-their budget of 400 ps. Timed with one latency over both corners, the same
-layout read -84 ps of setup at WC on those outputs and -2 ps of hold at BC
-(Constraints).
-
-The array at RADIX 8 had 145,740 cells after synthesis. Its first flow
-stopped in the fill step when the machine's disk filled. It was run again
-alone (``make pnr-xpt16.sxb_xpt``, 3 threads, on ``020626f``): 162,197
-cells after layout at a utilization of 0.54, all 165,100 nets routed, no
-DRC or antenna violation, setup +30 ps at WC and +198 ps at BC, hold +71 ps
-at WC and +28 ps at BC, with no negative slack anywhere. The routed
-netlist was proved equal to its RTL.
+``fakeram7_256x256`` for the reassembly buffer).
 
 Array at RADIX 16
 ~~~~~~~~~~~~~~~~~
 
 The specification asks for the array with its arbiters alone at RADIX 16.
-We ran that layout once, with the steps of ``make pnr-xpt16.sxb_xpt`` and
-``PNR_PARAMS_xpt16=RADIX=16`` on 3 threads, on RTL commit ``bac2bff``
-(before the grant keys in the tile and the registered unit boundaries) and
-with the earlier constraints, which gave every port a third of the period
-outside. It routed, and missed setup at WC:
+``make pnr`` lays out the array at RADIX 8 (Sizes), and the RADIX 16 array
+was laid out alone on commit ``050ef7d`` with the same steps, as ``make
+pnr-xpt16.sxb_xpt PNR_PARAMS_xpt16=RADIX=16 PNR_THREADS=6``. It routed,
+and missed setup at WC:
 
-============== ======= ===== ================= ========== =========== ========== ====== ======= =======
-Block          Cells   Util  Setup WC          Hold WC    Setup BC    Hold BC    DRC    Minutes Peak GB
-============== ======= ===== ================= ========== =========== ========== ====== ======= =======
-array, RADIX16 540,802 0.54  -226 / -93,647    +14 / 0    +38 / 0     +5 / 0     0      104     7.3
-============== ======= ===== ================= ========== =========== ========== ====== ======= =======
+============== ======= ==== ================= ======= ======== ======= === =========== ======= =======
+Block          Cells   Util Setup WC          Hold WC Setup BC Hold BC DRC Equivalence Minutes Peak GB
+============== ======= ==== ================= ======= ======== ======= === =========== ======= =======
+array, RADIX16 667,298 0.54 -143 / -129,406   +70 / 0 +103 / 0 +27 / 0 0   equal       14.1    8.9
+============== ======= ==== ================= ======= ======== ======= === =========== ======= =======
 
-Synthesis gave 475,486 cells (54,363 registers) in 10 minutes. The flow
-took 94 minutes and up to 7.3 GB: 17 minutes of global placement, 38 of
-clock tree synthesis with its repair, 9 of global routing and 12 of
-detailed routing. All 551,745 signal nets have wires, and the router
-reports no DRC violation. The worst setup paths run from
-``seq_flush_port`` through the select of the flushed column across a row
-to ``xpt_row_flush_adj`` (-226 ps), and the worst path into a register
-from the column rooms (``seq_col_room0``) into a tile's snapshot
-(``tile_uc_len_q``, -95 ps). Both start at an input port with 574 ps of
-input delay, against 400 ps in the constraints of this release, and the
-first ends at an output that now has 289 ps outside instead of 574 ps.
-The virtual clock's source latency spanned 240 to 436 ps over the two
-corners. We stopped the equivalence check of this run, so that the
-release runs could start.
+Synthesis gave 587,743 cells (62,265 registers). All 679,586 signal nets
+have wires, and the router reports no DRC violation. Setup at WC fails in
+three groups:
 
-The run does not fit beside the release runs of the target, which must
-finish within about 80 minutes on a shared machine, so ``make pnr`` lays
-out the array at RADIX 8 (64 tiles), whose column prefix tree is half as
-long. The RADIX 16 array has not been laid out on the released RTL or with
-the new port budgets.
+* The registered outputs of the reservation walk (``xpt_walk_owed``) miss
+  by up to 143 ps. The worst passes ten buffers of the flow's hold repair,
+  about 280 ps of its 454 ps from the clock to the port.
+* Paths from ``seq_row_en``, whose budget is 600 ps, across a row into the
+  grant keys (``garb_therm_q``) miss by up to 113 ps.
+* The reset's recovery check from ``rst_n`` misses by up to 45 ps at a
+  tile's result register.
+
+Hold is met at both corners, and setup at BC. The routed netlist was proved
+equal to its RTL.
 
 What was run and what was not
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The netlist test passed on the flat synthesized build of commit
-``020626f`` (``make pnr-netlist``, 842,393 cells, 2.3 minutes of synthesis
-and 0.4 of simulation, 2.9 GB). The control outputs were unknown before the
-reset and known in every cycle after it, and all 96 packets came out
-intact in 1,152 cycles.
+On commit ``050ef7d`` we ran every synthesis of ``make synth`` one by one
+(the synthesis Results above), ``make pnr`` as one command, and
+the layout of the array at RADIX 16 alone. These were not run or not
+checked:
 
-The whole target ``make pnr`` was not run as one command, and
-``syn/pnr/summary.py`` was run on the blocks listed under Results and the
-netlist test. It fails, as the target would, on the array, which has no
-figures. These
-were not run or not checked:
-
-* The array at RADIX 16 on this RTL (Array at RADIX 16).
-* The equivalence check of the RADIX 16 array, which we stopped.
-* ``make synth`` as one target. Its runs ran one by one (Results), and the
-  default build has no figures.
+* ``make synth`` as one target. It runs the same steps, with the array
+  beside the others.
 * A DRC of the final GDS outside the router, and LVS. The flow writes
   ``6_final.gds``, in which the fakeram macros are empty cells.
 * The IR-drop analysis that the flow runs in its final report is not read.
