@@ -23,11 +23,12 @@ Targets missed
   by 178 ps. ``sxb_csr`` misses by 214 ps from ``paddr``, a port of the
   block with a third of the period outside, and by 98 ps between its own
   registers on the error logs. Best figures per path group from the unit
-  runs of ``make synth`` on the same commit, each against a third of the
+  runs of ``make synth-NAME`` on the same commit, each against a third of the
   period outside its ports:
 
   - Grant step: meets with 588 ps to spare in the array at RADIX 64
-    (``sxb_xpt``), from key registers in the tile.
+    (``sxb_xpt``), from the accept registers of other tiles
+    (``aarb_acc_mc_q``).
   - Accept step: meets with 418 ps to spare in the array.
   - Grant keys: miss by 209 ps between registers, from a tile's unicast
     count (``tile_uc_one_q``) into ``garb_therm_q``, and by 344 ps from the
@@ -45,10 +46,12 @@ Targets missed
   - Boundaries between units: in the default build no path into or out of
     the ingress, the egress or the crossbar fails. The failing paths
     between units are the accept registers of the tiles into the
-    sequencer's sums and the sequencer's admission broadcast into the input
-    buffers (-63 ps, from ``bcast_retire_q``). Each starts at a single
-    register that drives every port, which a copy per group of ports would
-    shorten; that was not done in this release.
+    sequencer's sums (to -296 ps), a tile's first-pending flag into a
+    column's hold registers (``tile_uc_first_q``, -29 ps), and the
+    sequencer's admission broadcast into the input buffers (-63 ps, from
+    ``bcast_retire_q``). The broadcast starts at a
+    single register that drives every port, which a copy per group of
+    ports would shorten; that was not done in this release.
 * Layout of ``sxb_voq`` at RADIX 8. ``make pnr`` on commit ``050ef7d``
   fails on it alone: setup at WC misses by 35 ps (total -4,234 ps) on the
   registered outputs to the crossbar (``voq_xb_data``), which leave their
@@ -57,7 +60,7 @@ Targets missed
   route, Results). The layout routed with no DRC violation, met hold at
   both corners and setup at BC, and was proved equal to its RTL. A second
   layout with a setup margin of 40 ps in the flow's repairs missed by
-  65 ps.
+  65 ps, from ``seq_adm_lane`` into the multicast queue heads.
 * Verilator does not lint the default build or the tile array at RADIX 64
   in CI. Run alone under a limit of 10 GB, its lint of the array at RADIX
   64 reached the limit after 2.8 minutes and was stopped. The lint of the
@@ -352,7 +355,7 @@ Weaknesses
   latency over both corners, so they
   work against port checks that read worse than they are. The final report
   times each corner in a run of its own. On the worst registered output of
-  ``sxb_voq`` the hold buffers of that repair take about 200 of the 322 ps
+  ``sxb_voq`` the hold buffers of that repair take 208 of the 322 ps
   from the clock to the port at WC, and the output misses setup (Targets
   missed).
 * ``make pnr`` lays out the RADIX 8 build unit by unit, so a path from one

@@ -6,7 +6,7 @@ libraries) against the specification's clock of 575 MHz, a period of
 1739 ps. The default build (RADIX 64, DATA_W 128, CELL_BEATS 8,
 NUM_CLASSES 4, ITERATIONS 4, ING_CELLS 128, EGR_CELLS 256, MAX_PKT_BYTES
 9216) is too large to synthesize flat on a shared machine: the tile array
-alone has 4,096 tiles of about 1,800 cells. ``make synth`` therefore works
+alone has 4,096 tiles of about 2,500 cells. ``make synth`` therefore works
 bottom-up. tools/README.rst names the tool behind each step and the files it
 writes.
 
@@ -15,10 +15,10 @@ Flow
 
 ``make synth`` runs these syntheses, each at the default parameters unless
 the table says otherwise. The tile array needs no model of another unit and
-takes about as long as all the other runs together, so it starts first and
+takes about as long as the default build, so it starts first and
 runs beside them on ``SYNTH_BESIDE_THREADS`` threads (``SYNTH_THREADS``
-unless given), which takes two runs' memory at once (5.7 and 6.6 GB in
-the runs below).
+unless given). The array's 5.7 GB and the default build's 6.6 GB (Results)
+can then be held at once.
 The others run one after the other, because ``sxb_top`` reads the models
 that the runs before it write.
 
@@ -94,7 +94,7 @@ Reading the figures
 Every slack in the tables is a worst slack from the synthesis path report:
 ideal clocks, wire loads by fan-out and no placement. The layout estimate of
 a run adds a clock tree, wires of a rough placement and port buffers. In the
-runs that hold the whole array (over 4 million cells) it leaves out the
+runs that hold the whole array (over 10 million cells) it leaves out the
 paths that cross the tile's ports, and in ``sxb_top`` the paths through the
 black boxes are timed by their models in the path report only.
 
@@ -115,8 +115,9 @@ Results
 
 Every figure below comes from the RTL of commit ``050ef7d``. The runs were
 started one after the other as ``make synth-NAME`` (and
-``synth-model-NAME`` for the four models) in the order of ``make synth``,
-each with 4 threads, beside the layout runs of ``make pnr``. ``sxb_top``
+``synth-model-NAME`` for the four models) with ``SYNTH_THREADS=4``, in the
+order of ``make synth`` but with the array last instead of beside the
+others, and beside the layout runs of ``make pnr``. ``sxb_top``
 took 6.2 minutes and 6.6 GB, and ``sxb_xpt`` 4.9 minutes and 5.7 GB.
 
 ======== ========== ========= ===== ======== ======= ====
@@ -179,14 +180,15 @@ a third of the period outside.
 Failing paths
 -------------
 
-``build/synth/NAME.failing.txt`` lists every failing path of a run by the
-unit its end lies in, one line per pair of start and end registers (bits
-and instances aside). Every unit run times its ports against a third of
+``build/synth/NAME.failing.txt`` lists the failing endpoints of a run by
+the unit their end lies in, one line per pair of end register and the
+worst start of each endpoint (bits and instances aside), so a pair whose
+start is never the worst of its endpoint is not listed. Every unit run times its ports against a third of
 the period outside, so a failing path from an input is real only if the
 driving unit is that late.
 
-The default build misses 575 MHz by 338 ps. Its failing paths, by the unit
-they end in:
+The default build misses 575 MHz by 338 ps. Its file lists 56 pairs. The
+worst of them, by the unit they end in:
 
 ========= ========== ====== =================================== ==================================
 Unit      Slack (ps) Levels Start                               End
@@ -205,7 +207,9 @@ sxb_voq   -63               ``u_seq.u_adm.bcast_retire_q``      ``seq_adm_retire
 The sequencer's misses are the admission broadcast into its own table read
 and flight registers (to -338 ps), and the accept registers of the tiles,
 the flush port and the hold state into the room and credit sums of each
-column (to -296 ps). The register block misses from ``paddr``, a port of
+column (to -296 ps). The flush engine misses between its own registers
+(``u_flush.state_q`` to ``u_flush.port_q``, -236 ps), and the column's
+credit into its hold registers (to -50 ps). The register block misses from ``paddr``, a port of
 the block with a third of the period outside, and between its own
 registers on the error logs (-98 ps). No path into or out of ``sxb_ing``,
 ``sxb_egr`` or ``sxb_xbar`` fails.
@@ -292,8 +296,10 @@ RADIX 8 build, flat 840,206   its units, from ``r8/config.mk``
 ``sxb_xbar``        12,825    whole
 ``sxb_seq``         18,118    whole
 ``sxb_csr``         27,949    whole
-array at RADIX 16   587,743   the array at RADIX 8 (64 tiles), 145,740
-                              cells, from ``xpt16/config.mk``
+array at RADIX 16   587,743   in ``make pnr``, the array at RADIX 8 (64
+                              tiles), 145,740 cells, from
+                              ``xpt16/config.mk``. Also laid out whole
+                              alone (Array at RADIX 16)
 =================== ========= ========================================
 
 Every unit of the RADIX 8 build comes from the same ``config.mk`` and
@@ -354,9 +360,11 @@ Hold is checked on one clock edge, so jitter does not enter it and the
 propagated clock tree already carries the skew. We therefore keep 10 ps of
 uncertainty for hold. In the first run, with 50 ps for hold as well, the
 hold repair of ``sxb_ing`` stopped at its buffer limit with 1,584 failing
-endpoints. The flow repairs hold with 20 ps to spare
+endpoints. The flow's hold repair aims at 20 ps to spare
 (``HOLD_SLACK_MARGIN``), because the routed parasitics came out a few ps
-worse than the estimate that the repair works from.
+worse than the estimate that the repair works from. It reports in every
+block that it could not reach that margin at every endpoint, and
+``sxb_xbar`` ends with 4 ps of hold slack at BC (Results).
 
 The reset has no buffer tree before placement. It is cut from timing
 (``syn/pnr/reset_cut.sdc``) in synthesis and in the floorplan's timing
@@ -473,8 +481,9 @@ Results
 
 Every figure below comes from ``make pnr`` on the RTL of commit
 ``050ef7d``, run as one command with ``PNR_THREADS=3`` beside the
-synthesis runs (Results, above). It took 23 minutes for the seven blocks
-and the netlist test, and no step used more than 2.6 GB. Slacks are in ps,
+synthesis runs (Results, above). It took 15 minutes for the seven blocks
+and the netlist test. No step used more than 2.6 GB but the equivalence
+check of the array, which used 4.7 GB. Slacks are in ps,
 as worst / total negative, from the extracted parasitics of the routed
 layout, each corner in a run of its own. Cells are those of the routed
 layout without fillers, taps and decaps, and utilization is the cell area
@@ -509,8 +518,10 @@ launching register gets the clock 63 ps after the virtual clock's latency
 at WC, and eight buffers of the flow's hold repair take 208 ps of the
 322 ps from the clock to the port. The repair works against one latency
 over both corners (Constraints). A second layout with a setup margin of
-40 ps in the flow's repairs (``SETUP_SLACK_MARGIN`` in the environment)
-missed by 65 ps. Nothing else was tried.
+40 ps in the flow's repairs (``SETUP_SLACK_MARGIN=40 make
+pnr-r8.sxb_voq BUILD=build_try``) missed by 65 ps, from ``seq_adm_lane``
+into ``u_mc.q_head_q`` behind six hold buffers, and its outputs to the
+crossbar still missed by 36 ps. Nothing else was tried.
 
 ``sxb_voq`` and ``sxb_egr`` hold two macros each (``fakeram7_256x256`` and
 ``fakeram7_256x32`` for the cell data of the input buffer, two
@@ -522,7 +533,8 @@ Array at RADIX 16
 The specification asks for the array with its arbiters alone at RADIX 16.
 ``make pnr`` lays out the array at RADIX 8 (Sizes), and the RADIX 16 array
 was laid out alone on commit ``050ef7d`` with the same steps, as ``make
-pnr-xpt16.sxb_xpt PNR_PARAMS_xpt16=RADIX=16 PNR_THREADS=6``. It routed,
+pnr-xpt16.sxb_xpt PNR_PARAMS_xpt16=RADIX=16 PNR_THREADS=6 BUILD=build_r16``
+(a build folder of its own, so that the RADIX 8 array's results stay). It routed,
 and missed setup at WC:
 
 ============== ======= ==== ================= ======= ======== ======= === =========== ======= =======
@@ -550,8 +562,9 @@ What was run and what was not
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 On commit ``050ef7d`` we ran every synthesis of ``make synth`` one by one
-(the synthesis Results above), ``make pnr`` as one command, and
-the layout of the array at RADIX 16 alone. These were not run or not
+(the synthesis Results above), ``make pnr`` as one command, a second
+layout of ``sxb_voq`` with a setup margin (Results), and the layout of the
+array at RADIX 16 alone. These were not run or not
 checked:
 
 * ``make synth`` as one target. It runs the same steps, with the array

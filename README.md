@@ -122,7 +122,7 @@ specification's.
 | Input buffer proofs at RADIX 4, ING_CELLS 16 | free-list conservation proved, depth stated | All seven pass, bounded at 15 to 18 cycles, none unbounded: conservation with multicast dequeue (15 cycles), unicast conservation (18 cycles, fails at step 13 on a planted free-list fault), ownership, order within a VOQ, multicast order, the read invariants and a cover run | `make formal` in the CI rehearsals of commit 5398501 |
 | Line and branch coverage of the RTL, toggles of the top, the Brent-Kung prefix and the SECDED coders | 90% each | 100.0% of lines (2,649), 99.9% of branches (1,099 of 1,100), toggles 91.2% in `sxb_top` and 100% in the prefix and the SECDED coders, all 17 cover points hit, 4 exclusions with reasons. `sxb_bk_node` and `sxb_seq_sum` hold only continuous assignments and are in no figure | `make coverage` in the CI rehearsal of commit 63fc943 |
 | Layout, RADIX 8 build unit by unit and the array at RADIX 8, WC and BC | routed, no DRC, no negative setup or hold slack | missed by sxb_voq alone: setup -35 ps at WC on its registered outputs to the crossbar. Every net of the six units and the array routed with no DRC violation. The other five units and the array meet setup and hold at WC and BC (worst setup +16 ps at WC, sxb_seq, worst hold +4 ps, sxb_xbar at BC). Every routed block, sxb_voq included, was proved equal to its RTL, and the netlist test passed | `make pnr` on commit 050ef7d |
-| Layout, array at RADIX 16, WC and BC | routed, no DRC, no negative setup or hold slack | missed. Routed with no DRC violation, hold met. Setup at WC -143 ps on the registered outputs of the reservation walk, -113 ps from `seq_row_en` into the grant keys and -45 ps on the reset's recovery | `make pnr-xpt16.sxb_xpt PNR_PARAMS_xpt16=RADIX=16` on commit 050ef7d |
+| Layout, array at RADIX 16, WC and BC | routed, no DRC, no negative setup or hold slack | missed. Routed with no DRC violation, hold met. Setup at WC -143 ps on the registered outputs of the reservation walk, -113 ps from `seq_row_en` into the grant keys and -45 ps on the reset's recovery | `make pnr-xpt16.sxb_xpt PNR_PARAMS_xpt16=RADIX=16 BUILD=build_r16` on commit 050ef7d |
 
 doc/synthesis.rst gives the synthesis and layout figures of every unit,
 the failing paths of the default build, and the RTL they were measured on.
