@@ -241,6 +241,8 @@ test-long:
 # only. A test that fails is left out of the figures, which are still
 # printed, and fails the target. With JOBS=2 on two cores the target took
 # 2,576 CPU seconds, against 3,273 s with separate line and toggle builds.
+# A run of other test lists sets COV_SCOPE=subset, which lists a line or
+# branch total below the target or a missed cover point instead of failing.
 COV_DIR := $(BUILD)/coverage
 COV_TESTS := dv/coverage/tests.txt
 COV_TOGGLE_TESTS := dv/coverage/toggle_tests.txt
@@ -249,6 +251,7 @@ COV_TOGGLE_UNITS := rtl/units/sxb_top.v rtl/units/sxb_bk_prefix.v rtl/common/sxb
 COV_EXCLUSIONS := dv/coverage/exclusions.txt
 COV_POINTS := dv/coverage/sxb_cover.sv
 COV_TARGET ?= 90
+COV_SCOPE ?= full
 COV_BUILD_TIMEOUT ?= 3600
 # The C++ is compiled without optimization. The test sequence of tb_top becomes
 # one coroutine of about 150,000 lines, which takes more than five CPU
@@ -282,7 +285,7 @@ coverage:
 	  --toggle-runs $(COV_DIR)/tests=$(COV_TOGGLE_TESTS) --merged $(COV_DIR)/merged.dat \
 	  --toggle-merged $(COV_DIR)/toggle.dat --exclusions $(COV_EXCLUSIONS) --covers $(COV_POINTS) \
 	  --units $(RTL_FILES) --toggle-units $(COV_TOGGLE_UNITS) --target $(COV_TARGET) \
-	  --uncovered $(COV_DIR)/uncovered.txt | tee $(COV_DIR)/summary.txt || status=1; \
+	  --scope $(COV_SCOPE) --uncovered $(COV_DIR)/uncovered.txt | tee $(COV_DIR)/summary.txt || status=1; \
 	echo "coverage took $$(( $$(date +%s) - start )) s with $(JOBS) jobs"; \
 	exit $$status
 

@@ -164,6 +164,9 @@ def main():
     parser.add_argument("--toggle-units", default=[], nargs="*", help="RTL files with toggle figures")
     parser.add_argument("--prefix", default="rtl/", help="other files with points to report")
     parser.add_argument("--target", type=float, default=90.0)
+    parser.add_argument("--scope", default="full", choices=("full", "subset"),
+                        help="a subset run lists a total below the target or a missed cover "
+                             "point without failing")
     parser.add_argument("--uncovered", default="")
     args = parser.parse_args()
 
@@ -259,11 +262,12 @@ def main():
                 missed.append(f"toggle {bit}  {name}:{line}")
     stale = [r for r in rules if not r["used"]]
 
-    # Lines and branches are also aimed at in total, toggles per file only
+    # Lines and branches are aimed at in total, toggles per file
     width = max(len(u) for u in units)
     print(f"{'unit':<{width}}  {'lines':>15}  {'branches':>15}  {'toggles':>17}")
     misses = []
     failures = []
+    gated = failures if args.scope == "full" else misses
     for row in rows:
         name = row["name"]
         cells = []
@@ -292,7 +296,7 @@ def main():
         total = sum(row[kind][1] for row in rows if kind in row)
         totals.append(f"{hit:>5}/{total:<5} {percent(hit, total):5.1f}%")
         if percent(hit, total) < args.target:
-            misses.append(f"total {kind} {percent(hit, total):.1f}% below {args.target:.0f}%")
+            gated.append(f"total {kind} {percent(hit, total):.1f}% below {args.target:.0f}%")
     print(f"{'total':<{width}}  {'  '.join(totals)}")
     for name in sorted(whole):
         print(f"{name:<{width}}  {'excluded':>15}  {'excluded':>15}")
@@ -313,10 +317,10 @@ def main():
     for label in labels:
         if label not in covers:
             print(f"{label:<26} {'-':>6}  missed (not built)")
-            misses.append(f"cover point {label} not built")
+            gated.append(f"cover point {label} not built")
         elif covers[label] == 0:
             print(f"{label:<26} {0:>6}  missed")
-            misses.append(f"cover point {label} missed")
+            gated.append(f"cover point {label} missed")
         else:
             tests = sorted(hit_by.get(label, []))
             named = f" by {', '.join(tests[:4])}{' and others' if len(tests) > 4 else ''}" if tests else ""
@@ -332,8 +336,7 @@ def main():
                 handle.write(f"{line}\n")
         print(f"\nuncovered lines, branches and toggles: {args.uncovered}")
 
-    # A figure of lines or branches below the target is listed, while a
-    # toggle figure below it, stale exclusion or lost test fails the run
+    # A file's line or branch figure below the target is only listed
     status = 0
     for rule in stale:
         print(f"FAIL coverage: exclusion at {rule['where']} matches no point")
