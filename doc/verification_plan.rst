@@ -2205,20 +2205,23 @@ direction over all instances and builds. Each of the four files must reach
 The run writes the uncovered lines, branch arms and toggle points to
 ``build/coverage/uncovered.txt``, largest block of lines first.
 
-A subset runs from a list of its own in the same form, for example
-``make coverage COV_TESTS=build/voq_tests.txt COV_DIR=build/coverage_voq``
-with ``voq_radix4`` as its only line. The figures then hold only what those
-tests reach, and the files that no test of the subset builds are printed as
-misses.
-
 ``make coverage`` fails when a build or a test fails, a test leaves no data,
 the merge fails, a line of the data or of the exclusions cannot be read,
-an exclusion no longer holds its text or matches no point, or a toggle
-figure is below 90% or has no points. The data of a failed test is left
-out, and the figures of the others are printed before the target fails. A
-line or branch figure below 90% or a missed cover point is printed as a
-``MISS`` line and does not fail the target. Each such miss is listed in the
-known issues.
+an exclusion no longer holds its text or matches no point, the total line
+or branch figure is below 90%, a cover point of dv/coverage/sxb_cover.sv
+is missed or not built, or a toggle figure is below 90% or has no points.
+The data of a failed test is left out, and the figures of the others are
+printed before the target fails. The line or branch figure of a single
+file below 90% is printed as a ``MISS`` line and does not fail the target.
+Each such miss is listed in the known issues.
+
+A subset runs from a list of its own in the same form, for example
+``make coverage COV_TESTS=build/voq_tests.txt COV_DIR=build/coverage_voq
+COV_SCOPE=subset`` with ``voq_radix4`` as its only line. The figures then
+hold only what those tests reach, and the files that no test of the subset
+builds are printed as misses. ``COV_SCOPE=subset`` has the line and branch
+totals below 90% and the missed cover points printed as ``MISS`` lines too,
+where the default ``COV_SCOPE=full`` fails on them.
 
 The coverage builds compile their C++ at ``-O0``. The test sequence of
 tb_top becomes one coroutine of about 150,000 lines, which took more than
