@@ -402,6 +402,10 @@ Weaknesses
   itself is whole at the reinitialization only in
   ``top_ecc_link_drain_whole_r4`` and ``_r8``, where it is dropped at its
   output as required. In the other memory tests those copies are partial.
+* The line and branch totals of ``make coverage`` count only the files
+  that some test of the run builds. A file that no test builds any more
+  would leave the totals and be printed only as a miss with no points,
+  as ``sxb_bk_node`` and ``sxb_seq_sum`` are now.
 * Verilator's line coverage places no point on a continuous assignment
   without ``?:``, so much of the datapath is in no line figure. ``make
   coverage`` counts toggles instead for ``sxb_top.v``, ``sxb_bk_prefix.v``

@@ -2228,7 +2228,10 @@ COV_SCOPE=subset`` with ``voq_radix4`` as its only line. The figures then
 hold only what those tests reach, and the files that no test of the subset
 builds are printed as misses. ``COV_SCOPE=subset`` has the line and branch
 totals below 90% and the missed cover points printed as ``MISS`` lines too,
-where the default ``COV_SCOPE=full`` fails on them.
+where the default ``COV_SCOPE=full`` fails on them. A subset still fails on
+an exclusion in a file that none of its tests builds, because that
+exclusion matches no point, so the example fails on the exclusion of
+``sxb_seq_adm.v``.
 
 The coverage builds compile their C++ at ``-O0``. The test sequence of
 tb_top becomes one coroutine of about 150,000 lines, which took more than
