@@ -405,7 +405,7 @@ Weaknesses
 * The line and branch totals of ``make coverage`` count only the files
   that some test of the run builds. A file that no test builds any more
   would leave the totals and be printed only as a miss with no points,
-  as ``sxb_bk_node`` and ``sxb_seq_sum`` are now.
+  like ``sxb_bk_node`` and ``sxb_seq_sum``, which hold none.
 * Verilator's line coverage places no point on a continuous assignment
   without ``?:``, so much of the datapath is in no line figure. ``make
   coverage`` counts toggles instead for ``sxb_top.v``, ``sxb_bk_prefix.v``
