@@ -565,10 +565,10 @@ The columns come from these runs:
 * Array 16: ``make synth-sxb_xpt SYNTH_PARAMS_sxb_xpt=RADIX=16``.
 * Array 16, nodes kept: the same with
   ``SYNTH_KEEP_sxb_xpt='sxb_tile sxb_bk_node'``.
-* Array 64: ``make synth-sxb_xpt`` (26 minutes, 6.1 GB), on commit
+* Array 64: ``make synth-sxb_xpt``, on commit
   ``a349242``, before the prefix nodes became modules.
-* Array 64, nodes kept: ``make synth-sxb_xpt
-  SYNTH_KEEP_sxb_xpt='sxb_tile sxb_bk_node'`` (26 minutes, 5.9 GB).
+* Array 64, nodes kept: ``make synth-sxb_xpt``, on commit ``050ef7d``
+  (Sullana-XBAR synthesis, Results).
 
 The grant step starts at the key registers of the tiles and runs through
 the column's prefix and the tile's test. Synthesis builds the tile once and
@@ -576,9 +576,8 @@ times the array flat, and its own estimate of the layout leaves out the
 paths between kept tiles. It therefore saw the grant step as met and shared
 the prefix nodes into a ripple chain (15 OR gates in series for a column of
 16 tiles, 26 for 64). With every prefix node kept as a module
-(``sxb_bk_node``), the network keeps its ``2 log2 RADIX - 1`` levels. The
-Makefile's keep lists do not name ``sxb_bk_node`` yet, so plain ``make
-synth`` gives the ripple figures.
+(``sxb_bk_node``), the network keeps its ``2 log2 RADIX - 1`` levels, and
+the keep lists of the Makefile name it for every run that holds the array.
 
 Every failing path of the key and snapshot groups starts at the column
 rooms (``seq_col_room0``, ``seq_col_roomn``) or, in the tile alone, at the
