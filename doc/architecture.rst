@@ -562,9 +562,9 @@ Register pairs  +28         -153        -209        -274        -209
 The columns come from these runs:
 
 * Tile: ``make synth-sxb_tile``.
-* Array 16: ``make synth-sxb_xpt SYNTH_PARAMS_sxb_xpt=RADIX=16``.
-* Array 16, nodes kept: the same with
-  ``SYNTH_KEEP_sxb_xpt='sxb_tile sxb_bk_node'``.
+* Array 16: ``make synth-sxb_xpt SYNTH_PARAMS_sxb_xpt=RADIX=16
+  SYNTH_KEEP_sxb_xpt=sxb_tile``.
+* Array 16, nodes kept: ``make synth-sxb_xpt SYNTH_PARAMS_sxb_xpt=RADIX=16``.
 * Array 64: ``make synth-sxb_xpt``, on commit
   ``a349242``, before the prefix nodes became modules.
 * Array 64, nodes kept: ``make synth-sxb_xpt``, on commit ``050ef7d``
