@@ -539,8 +539,8 @@ Timing
 Each grant step and each accept step takes exactly one cycle, and no path is
 declared multicycle. The table gives the worst slack in ps into each group
 of endpoints after synthesis at the ASAP7 slow corner with ``syn/sxb.sdc``
-(1739 ps, 50 ps uncertainty, inputs and outputs at 580 ps), as timed on the
-synthesized netlist. A path from a port of ``sxb_xpt`` starts 580 ps into
+(1739 ps, 50 ps uncertainty, inputs and outputs at 574 ps), as timed on the
+synthesized netlist. A path from a port of ``sxb_xpt`` starts 574 ps into
 the cycle, which stands for the sequencer's or the buffer's own logic in
 front of it. The tile alone has its row and column signals at ports. The
 groups end at the grant registers, the accept registers, the grant keys
