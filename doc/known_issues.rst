@@ -61,6 +61,15 @@ Targets missed
   both corners and setup at BC, and was proved equal to its RTL. A second
   layout with a setup margin of 40 ps in the flow's repairs missed by
   65 ps, from ``seq_adm_lane`` into the multicast queue heads.
+* The array at RADIX 16, the size that the specification asks, is laid
+  out only outside ``make pnr``, which lays out the array at RADIX 8 (64
+  tiles, a column prefix tree of 8 tiles against 16). Its one layout on
+  commit ``050ef7d`` (14 minutes, 8.9 GB) routed with no DRC violation and
+  met hold, and missed setup at WC by 143 ps (TNS -129,406 ps): on the
+  registered outputs of the reservation walk (``xpt_walk_owed``), behind
+  up to ten hold buffers of the flow's repair, from ``seq_row_en`` across
+  a row into the grant keys (-113 ps), and on the reset's recovery into a
+  tile (-45 ps) (Sullana-XBAR synthesis, Array at RADIX 16).
 * Verilator does not lint the default build or the tile array at RADIX 64
   in CI. Run alone under a limit of 10 GB, its lint of the array at RADIX
   64 reached the limit after 2.8 minutes and was stopped. The lint of the
@@ -342,15 +351,6 @@ Weaknesses
   grant step (two jumbo first cells accepted at one output in one round)
   cannot happen, so these tests take a jumbo accepted in iteration K-1 or K
   and a second one in the next round.
-* The array at RADIX 16, the size that the specification asks, is laid
-  out only outside ``make pnr``, which lays out the array at RADIX 8 (64
-  tiles, a column prefix tree of 8 tiles against 16). Its one layout on
-  commit ``050ef7d`` (14 minutes, 8.9 GB) routed with no DRC violation and
-  met hold, and missed setup at WC by 143 ps (TNS -129,406 ps): on the
-  registered outputs of the reservation walk (``xpt_walk_owed``), behind
-  up to ten hold buffers of the flow's repair, from ``seq_row_en`` across
-  a row into the grant keys (-113 ps), and on the reset's recovery into a
-  tile (-45 ps) (Sullana-XBAR synthesis, Array at RADIX 16).
 * The flow's own timing repairs still see the virtual clock with one
   latency over both corners, so they
   work against port checks that read worse than they are. The final report
