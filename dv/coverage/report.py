@@ -341,14 +341,16 @@ def main():
     for rule in stale:
         print(f"FAIL coverage: exclusion at {rule['where']} matches no point")
         status = 1
-    if misses or failures:
-        print(f"\ncoverage target of {args.target:.0f}% missed:")
+    if misses:
+        print("\nlisted, not failing:")
         for miss in misses:
             print(f"  MISS {miss}")
+    if failures:
+        print(f"\ncoverage target of {args.target:.0f}% missed:")
         for failure in failures:
             print(f"  FAIL {failure}")
-            status = 1
-    else:
+        status = 1
+    elif args.scope == "full":
         print(f"\ncoverage target of {args.target:.0f}% met")
     if lost:
         print(f"FAIL coverage: the figures leave out these tests, which failed or left no data: "
