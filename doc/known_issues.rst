@@ -223,10 +223,12 @@ Test time
 Weaknesses
 ----------
 
-* CI on eight cores took 35 minutes on commit ``5398501``, over its aim of
-  half an hour, and used almost twice the CPU time of the same run on two
-  cores (74 minutes there). The simulator's helper threads, which it sizes
-  by the cores it may use, cost most of it: a run of ``top_random_r8`` from
+* CI on two cores took 44 minutes (2,658 s) on commit ``8d8b591``, over
+  its aim of half an hour. On eight cores it took 14 minutes (813 s) on
+  commit ``3bc33cd``, but the tests of ``make test`` used 2,979 s of CPU
+  time there against 2,094 s on two cores. The simulator's helper threads,
+  which it sizes by the cores it may use, are the likely cause: in an
+  earlier measurement a run of ``top_random_r8`` from
   the compile cache took 16 to 21 s of user time on eight cores and 2.6 to
   3.7 s with ``--build-threads 1``, which tools/tools.mk does not yet pass.
   The test runner also asks the jobserver for a token only once a second,

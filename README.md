@@ -98,11 +98,12 @@ besides the format and file-list checks, the longest first.
 formal, mutants and the tests (301) as the goals of one `make -j ci` with a
 job per core, and every step takes its jobs from that make's jobserver, so
 no more jobs run at once than there are cores (doc/verification_plan.rst,
-Running). From a fresh clone with an empty HOME, CI on commit 63fc943
-passed in 87 minutes on two cores (5,223 s, with `nproc` giving 2). On
-commit 5398501, with 282 tests, it took 74 minutes on two cores and 35 on
-eight (2,105 s), over its aim of half an hour (doc/known_issues.rst). The tools behind each step, and their versions,
-are in tools/README.rst.
+Running). From a fresh clone with an empty HOME, CI on commit 8d8b591
+passed in 44 minutes on two cores (2,658 s, with `nproc` giving 2), over
+its aim of half an hour (doc/known_issues.rst). On commit 3bc33cd, which
+changes only the coverage report's wording and documents, it passed in
+14 minutes on eight cores (813 s). The tools behind each
+step, and their versions, are in tools/README.rst.
 
 ## Measured results
 
@@ -118,9 +119,9 @@ specification's.
 | Matching equal to the reference matcher | every cell time | no mismatch in any passing test, RADIX 4 to 128 | `sched_*`, `top_*` |
 | Clock at RADIX 64, slow corner, per path group | 575 MHz (1739 ps) | missed. Default build: worst -338 ps, from the sequencer's admission broadcast (`bcast_lane_q`) into its table read, then the room and credit sums from the tiles' accept registers (-296 ps). Grant step +585 ps and accept step +418 ps in place, grant keys -150 ps, snapshot -178 ps, sxb_csr -214 ps from `paddr` (a block port) and -98 ps on its logs. Array alone: grant +588 ps, accept +418 ps. Units between their own registers: sxb_ing +17, sxb_voq -18, sxb_egr +83, sxb_xbar +951, sxb_seq -39, sxb_csr -29 ps | `make synth-NAME` on commit 050ef7d |
 | Mutants killed | 30 drawn, at most two waived | 26 killed, 3 proved equivalent, 1 waived | `make mutants` |
-| Scheduler proofs at RADIX 4 | permutation, pointer rule and progress bound proved, depth stated | All seven pass. The unicast pointer proof is unbounded by k-induction (k = 8). The permutation and multicast pointer proofs fail their induction step on the registered grant keys and run as bounded model checks of 8 cycles. Model check bounded at 12 cycles with 16-cell packets, progress at 10 cycles with two classes and multicast, and two cover runs show holds, the class 0 reserve and multicast residues within those depths | `make formal` in the CI rehearsals of commit 5398501 |
-| Input buffer proofs at RADIX 4, ING_CELLS 16 | free-list conservation proved, depth stated | All seven pass, bounded at 15 to 18 cycles, none unbounded: conservation with multicast dequeue (15 cycles), unicast conservation (18 cycles, fails at step 13 on a planted free-list fault), ownership, order within a VOQ, multicast order, the read invariants and a cover run | `make formal` in the CI rehearsals of commit 5398501 |
-| Line and branch coverage of the RTL, toggles of the top, the Brent-Kung prefix and the SECDED coders | 90% each | 100.0% of lines (2,649), 99.9% of branches (1,099 of 1,100), toggles 91.2% in `sxb_top` and 100% in the prefix and the SECDED coders, all 17 cover points hit, 4 exclusions with reasons. `sxb_bk_node` and `sxb_seq_sum` hold only continuous assignments and are in no figure | `make coverage` in the CI rehearsal of commit 63fc943 |
+| Scheduler proofs at RADIX 4 | permutation, pointer rule and progress bound proved, depth stated | All seven pass. The unicast pointer proof is unbounded by k-induction (k = 8). The permutation and multicast pointer proofs fail their induction step on the registered grant keys and run as bounded model checks of 8 cycles. Model check bounded at 12 cycles with 16-cell packets, progress at 10 cycles with two classes and multicast, and two cover runs show holds, the class 0 reserve and multicast residues within those depths | `make formal` in the CI rehearsal of commit 8d8b591 |
+| Input buffer proofs at RADIX 4, ING_CELLS 16 | free-list conservation proved, depth stated | All seven pass, bounded at 15 to 18 cycles, none unbounded: conservation with multicast dequeue (15 cycles), unicast conservation (18 cycles, fails at step 13 on a planted free-list fault), ownership, order within a VOQ, multicast order, the read invariants and a cover run | `make formal` in the CI rehearsal of commit 8d8b591 |
+| Line and branch coverage of the RTL, toggles of the top, the Brent-Kung prefix and the SECDED coders | 90% each | 100.0% of lines (2,649), 99.9% of branches (1,099 of 1,100), toggles 91.2% in `sxb_top` and 100% in the prefix and the SECDED coders, all 17 cover points hit, 4 exclusions with reasons. `sxb_bk_node` and `sxb_seq_sum` hold only continuous assignments and are in no figure | `make coverage` in the CI rehearsal of commit 8d8b591 |
 | Layout, RADIX 8 build unit by unit and the array at RADIX 8, WC and BC | routed, no DRC, no negative setup or hold slack | missed by sxb_voq alone: setup -35 ps at WC on its registered outputs to the crossbar. Every net of the six units and the array routed with no DRC violation. The other five units and the array meet setup and hold at WC and BC (worst setup +16 ps at WC, sxb_seq, worst hold +4 ps, sxb_xbar at BC). Every routed block, sxb_voq included, was proved equal to its RTL, and the netlist test passed | `make pnr` on commit 050ef7d |
 | Layout, array at RADIX 16, WC and BC | routed, no DRC, no negative setup or hold slack | missed. Routed with no DRC violation, hold met. Setup at WC -143 ps on the registered outputs of the reservation walk, -113 ps from `seq_row_en` into the grant keys and -45 ps on the reset's recovery | `make pnr-xpt16.sxb_xpt PNR_PARAMS_xpt16=RADIX=16 BUILD=build_r16` on commit 050ef7d |
 
