@@ -52,24 +52,19 @@ Targets missed
     ``bcast_retire_q``). The broadcast starts at a
     single register that drives every port, which a copy per group of
     ports would shorten; that was not done in this release.
-* Layout of ``sxb_voq`` at RADIX 8. ``make pnr`` on commit ``050ef7d``
-  fails on it alone: setup at WC misses by 35 ps (total -4,234 ps) on the
-  registered outputs to the crossbar (``voq_xb_data``), which leave their
-  registers 63 ps after the virtual clock's latency and pass up to eight
-  buffers of the flow's hold repair (Sullana-XBAR synthesis, Place and
-  route, Results). The layout routed with no DRC violation, met hold at
-  both corners and setup at BC, and was proved equal to its RTL. A second
-  layout with a setup margin of 40 ps in the flow's repairs missed by
-  65 ps, from ``seq_adm_lane`` into the multicast queue heads.
 * The array at RADIX 16, the size that the specification asks, is laid
   out only outside ``make pnr``, which lays out the array at RADIX 8 (64
-  tiles, a column prefix tree of 8 tiles against 16). Its one layout on
-  commit ``050ef7d`` (14 minutes, 8.9 GB) routed with no DRC violation and
-  met hold, and missed setup at WC by 143 ps (TNS -129,406 ps): on the
-  registered outputs of the reservation walk (``xpt_walk_owed``), behind
-  up to ten hold buffers of the flow's repair, from ``seq_row_en`` across
-  a row into the grant keys (-113 ps), and on the reset's recovery into a
-  tile (-45 ps) (Sullana-XBAR synthesis, Array at RADIX 16).
+  tiles, a column prefix tree of 8 tiles against 16). Its one layout with
+  the flow settings of this release, on the RTL of commit ``050ef7d``
+  (12.5 GB), routed with no DRC violation, met hold and was proved equal to
+  its RTL, and missed setup at WC by 135 ps (TNS -23,758 ps): on the
+  accept reports of the rows and columns (``xpt_row_acc_cnt``,
+  ``xpt_row_acc_class``, ``xpt_col_acc_class``), which count or OR the
+  tiles' accept registers across a row against a budget of 600 ps, and by
+  up to 22 ps from ``seq_row_en`` across a row into the grant keys
+  (Sullana-XBAR synthesis, Array at RADIX 16). A flop of its own for
+  ``seq_row_en`` was written and tested apart from this release and is not
+  in it.
 * Verilator does not lint the default build or the tile array at RADIX 64
   in CI. Run alone under a limit of 10 GB, its lint of the array at RADIX
   64 reached the limit after 2.8 minutes and was stopped. The lint of the
@@ -353,13 +348,10 @@ Weaknesses
   grant step (two jumbo first cells accepted at one output in one round)
   cannot happen, so these tests take a jumbo accepted in iteration K-1 or K
   and a second one in the next round.
-* The flow's own timing repairs still see the virtual clock with one
-  latency over both corners, so they
-  work against port checks that read worse than they are. The final report
-  times each corner in a run of its own. On the worst registered output of
-  ``sxb_voq`` the hold buffers of that repair take 208 of the 322 ps
-  from the clock to the port at WC, and the output misses setup (Targets
-  missed).
+* The margin of ``sxb_voq`` at WC is 12 ps, and it comes from a placement
+  density of 0.70. At the flow's 0.60 the same flow missed by 17 ps on
+  ``voq_adm_req`` (Sullana-XBAR synthesis, Place and route, Results), so a
+  small change of the unit or of the flow can make ``make pnr`` fail there.
 * ``make pnr`` lays out the RADIX 8 build unit by unit, so a path from one
   unit into another is timed as two halves, each against the arrival time
   that the constraints give the signal (Sullana-XBAR synthesis, Port

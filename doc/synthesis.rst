@@ -259,7 +259,10 @@ for the equivalence check (``PNR_EQUIV_SECONDS``):
 #. The flow to ``finish`` on ``PNR_THREADS`` cores (4 by default), with the
    netlist as ``SYNTH_NETLIST_FILES``, corners WC (SS, 0.63 V, 100 C) and
    BC (FF, 0.77 V, 25 C), and the macros' LEF and Liberty files as
-   ``ADDITIONAL_LEFS`` and ``ADDITIONAL_LIBS``.
+   ``ADDITIONAL_LEFS`` and ``ADDITIONAL_LIBS``. The units of the RADIX 8
+   build are placed at a density of 0.70 (``PLACE_DENSITY``) on a core 40%
+   full (``CORE_UTILIZATION``), the array at the flow's 0.60 on a core 50%
+   full.
 #. A timing report of ``6_final.odb`` with the extracted parasitics
    (``syn/pnr/report.tcl``), run once per corner: cells without fillers,
    taps and decaps, signal nets with two pins or more and how many of them
@@ -344,17 +347,18 @@ In an earlier run with the delays on ``clk`` itself, the insertion delay of
 the tree (about 120 to 250 ps) went against every input path in hold and
 every output path in setup.
 
-The tree is slower at WC than at BC, and a virtual clock has one latency.
-Timed at both corners in one run, the latency spans the soonest arrival at
-BC and the latest at WC, so an output's setup check at WC takes the latency
-of BC, and its hold check at BC that of WC, although the outputs leave
-their registers as at any other port. The final timing report therefore
-times each corner in a run of its own, in which the virtual clock takes
-that corner's arrivals alone (194 to 246 ps at WC and 109 to 141 ps at BC
-in ``sxb_voq``), as a mode per corner would. The flow's own repairs still
-work against the latency of both corners, so they do more than needed at
-the ports. On the registered outputs of ``sxb_voq`` the hold buffers they
-add cost setup at WC (Results).
+The tree is slower at WC than at BC, and a virtual clock has one latency
+in a timing mode. Timed at both corners in one mode, the latency would span
+the soonest arrival at BC and the latest at WC, so an output's setup check
+at WC would take the latency of BC, and its hold check at BC that of WC.
+The flow's repairs then padded every registered output for hold at BC
+against the WC tree, and those buffers cost setup at WC. From global
+placement on, every step of the flow therefore times WC and BC in a mode of
+its own (``syn/pnr/corner_modes.tcl``, a hook before each step), each with
+the step's constraints and one corner's libraries, and the port clock of
+each mode follows that corner's tree. The final timing report times each
+corner in a run of its own in the same way (198 to 258 ps at WC and 113 to
+150 ps at BC in ``sxb_voq``).
 
 Hold is checked on one clock edge, so jitter does not enter it and the
 propagated clock tree already carries the skew. We therefore keep 10 ps of
@@ -364,7 +368,7 @@ endpoints. The flow's hold repair aims at 20 ps to spare
 (``HOLD_SLACK_MARGIN``), because the routed parasitics came out a few ps
 worse than the estimate that the repair works from. It reports in every
 block that it could not reach that margin at every endpoint, and
-``sxb_xbar`` ends with 4 ps of hold slack at BC (Results).
+``sxb_voq`` ends with 16 ps of hold slack at BC (Results).
 
 The reset has no buffer tree before placement. It is cut from timing
 (``syn/pnr/reset_cut.sdc``) in synthesis and in the floorplan's timing
@@ -480,48 +484,45 @@ Results
 ~~~~~~~
 
 Every figure below comes from ``make pnr`` on the RTL of commit
-``050ef7d``, run as one command with ``PNR_THREADS=3`` beside the
-synthesis runs (Results, above). It took 15 minutes for the seven blocks
-and the netlist test. No step used more than 2.6 GB but the equivalence
-check of the array, which used 4.7 GB. Slacks are in ps,
-as worst / total negative, from the extracted parasitics of the routed
-layout, each corner in a run of its own. Cells are those of the routed
-layout without fillers, taps and decaps, and utilization is the cell area
-over the core area, macros and taps included. Minutes count synthesis, the
-flow and the timing report.
+``050ef7d`` with the flow settings of this release (a mode per corner and
+the placement density of 0.70), run as one command with ``PNR_THREADS=4``
+beside other jobs. No step used more than 3.3 GB. Slacks are in ps, as
+worst / total negative, from the extracted parasitics of the routed layout,
+each corner in a run of its own. Cells are those of the routed layout
+without fillers, taps and decaps, and utilization is the cell area over the
+core area, macros and taps included. Minutes count synthesis, the flow and
+the timing report.
 
 ============== ======= ==== =========== ======= ======== ======= === =========== =======
 Block          Cells   Util Setup WC    Hold WC Setup BC Hold BC DRC Equivalence Minutes
 ============== ======= ==== =========== ======= ======== ======= === =========== =======
-sxb_ing        9,380   0.50 +79 / 0     +61 / 0 +223 / 0 +23 / 0 0   equal       0.7
-sxb_voq        53,978  0.43 -35 / -4234 +64 / 0 +124 / 0 +19 / 0 0   equal       1.6
-sxb_egr        31,859  0.42 +97 / 0     +62 / 0 +232 / 0 +20 / 0 0   equal       1.3
-sxb_xbar       23,749  0.58 +89 / 0     +6 / 0  +228 / 0 +4 / 0  0   equal       1.0
-sxb_seq        22,230  0.47 +16 / 0     +67 / 0 +219 / 0 +27 / 0 0   equal       1.1
-sxb_csr        34,651  0.45 +98 / 0     +56 / 0 +229 / 0 +21 / 0 0   equal       1.1
-array, RADIX 8 162,197 0.54 +30 / 0     +71 / 0 +198 / 0 +28 / 0 0   equal       5.6
+sxb_ing        8,116   0.45 +164 / 0    +42 / 0 +265 / 0 +20 / 0 0   equal       1.1
+sxb_voq        51,391  0.42 +12 / 0     +49 / 0 +148 / 0 +16 / 0 0   equal       3.9
+sxb_egr        31,115  0.41 +191 / 0    +57 / 0 +270 / 0 +20 / 0 0   equal       2.1
+sxb_xbar       19,355  0.51 +177 / 0    +32 / 0 +269 / 0 +17 / 0 0   equal       1.4
+sxb_seq        20,341  0.44 +96 / 0     +42 / 0 +238 / 0 +25 / 0 0   equal       1.5
+sxb_csr        31,994  0.43 +140 / 0    +53 / 0 +250 / 0 +21 / 0 0   equal       1.9
+array, RADIX 8 157,077 0.53 +54 / 0     +71 / 0 +237 / 0 +27 / 0 0   equal       7.4
 ============== ======= ==== =========== ======= ======== ======= === =========== =======
 
-Every signal net of every block has wires. The netlist test passed on the
-flat synthesized RADIX 8 build (840,206 cells, 0.8 minutes of synthesis
-and 0.1 of simulation, 2.5 GB). The control outputs were unknown before
-the reset and known in every cycle after it, and all 96 packets came out
-intact in 1,152 cycles. ``syn/pnr/summary.py`` printed the table above and
-the netlist test's line, and failed on one figure, the setup slack of
-``sxb_voq`` at WC, so ``make pnr`` failed. Every other block meets setup
-and hold at both corners.
+Every signal net of every block has wires, and every block meets setup and
+hold at both corners, so ``make pnr`` passed. The netlist test passed on the
+flat synthesized RADIX 8 build (1.5 minutes of synthesis and 0.2 of
+simulation, 2.7 GB). The control outputs were unknown before the reset and
+known in every cycle after it, and all 96 packets came out intact in 1,152
+cycles. ``syn/pnr/summary.py`` printed the table above and the netlist
+test's line.
 
-The failing paths of ``sxb_voq`` are its registered outputs to the
-crossbar (``voq_xb_data``, from ``u_read.xb_data_q``), which must reach
-the port 350 ps after the clock (Port budgets). On the worst of them the
-launching register gets the clock 63 ps after the virtual clock's latency
-at WC, and eight buffers of the flow's hold repair take 208 ps of the
-322 ps from the clock to the port. The repair works against one latency
-over both corners (Constraints). A second layout with a setup margin of
-40 ps in the flow's repairs (``SETUP_SLACK_MARGIN=40 make
-pnr-r8.sxb_voq BUILD=build_try``) missed by 65 ps, from ``seq_adm_lane``
-into ``u_mc.q_head_q`` behind six hold buffers, and its outputs to the
-crossbar still missed by 36 ps. Nothing else was tried.
+The closest block is ``sxb_voq``. Its worst path at WC runs from the head
+of the multicast class 0 queue (``u_mc.q_head_q``) through the read of its
+packet record, the record's SECDED check and the request logic to
+``voq_adm_req``, whose budget is 900 ps. With one mode for both corners
+``sxb_voq`` missed by 35 ps on its registered outputs to the crossbar,
+behind the buffers of the hold repair. With a mode per corner it missed by
+17 ps on ``voq_adm_req`` at the flow's placement density of 0.60, and by
+16 ps with a setup margin of 20 ps in the repairs. A core 50% full gave
+-25 ps, and leaving the ports unbuffered gave -30 ps. At a density of 0.70
+it meets with 12 ps to spare.
 
 ``sxb_voq`` and ``sxb_egr`` hold two macros each (``fakeram7_256x256`` and
 ``fakeram7_256x32`` for the cell data of the input buffer, two
@@ -532,39 +533,44 @@ Array at RADIX 16
 
 The specification asks for the array with its arbiters alone at RADIX 16.
 ``make pnr`` lays out the array at RADIX 8 (Sizes), and the RADIX 16 array
-was laid out alone on commit ``050ef7d`` with the same steps, as ``make
-pnr-xpt16.sxb_xpt PNR_PARAMS_xpt16=RADIX=16 PNR_THREADS=6 BUILD=build_r16``
-(a build folder of its own, so that the RADIX 8 array's results stay). It routed,
-and missed setup at WC:
+was laid out alone on commit ``050ef7d`` with the settings of this release,
+as ``make pnr-xpt16.sxb_xpt PNR_PARAMS_xpt16=RADIX=16 PNR_THREADS=4
+PNR_MAX_GB=16 BUILD=build_r16`` (a build folder of its own, so that the
+RADIX 8 array's results stay). With a mode per corner it needs more than the
+10 GB of ``PNR_MAX_GB``. It routed, and missed setup at WC:
 
 ============== ======= ==== ================= ======= ======== ======= === =========== ======= =======
 Block          Cells   Util Setup WC          Hold WC Setup BC Hold BC DRC Equivalence Minutes Peak GB
 ============== ======= ==== ================= ======= ======== ======= === =========== ======= =======
-array, RADIX16 667,298 0.54 -143 / -129,406   +70 / 0 +103 / 0 +27 / 0 0   equal       14.1    8.9
+array, RADIX16 661,938 0.54 -135 / -23,758    +71 / 0 +150 / 0 +25 / 0 0   equal       42.1    12.5
 ============== ======= ==== ================= ======= ======== ======= === =========== ======= =======
 
-Synthesis gave 587,743 cells (62,265 registers). All 679,586 signal nets
-have wires, and the router reports no DRC violation. Setup at WC fails in
-three groups:
+All 674,238 signal nets have wires, and the router reports no DRC
+violation. The run shared the machine with other layouts, so its minutes
+are long. Setup at WC fails in two groups:
 
-* The registered outputs of the reservation walk (``xpt_walk_owed``) miss
-  by up to 143 ps. The worst passes ten buffers of the flow's hold repair,
-  about 280 ps of its 454 ps from the clock to the port.
+* The accept reports of a row (``xpt_row_acc_cnt``, ``xpt_row_acc_class``)
+  and of a column (``xpt_col_acc_class``) miss by up to 135 ps against
+  their budget of 600 ps. The worst runs from a tile's accept register
+  (``aarb_acc_mc_q``) through the count of the row's accepts, whose adder
+  cells drive wires across the row.
 * Paths from ``seq_row_en``, whose budget is 600 ps, across a row into the
-  grant keys (``garb_therm_q``) miss by up to 113 ps.
-* The reset's recovery check from ``rst_n`` misses by up to 45 ps at a
-  tile's result register.
+  grant keys (``garb_therm_q``) miss by up to 22 ps, and a tile's hold
+  length (``tile_hc_len_q``) by up to 14 ps.
 
-Hold is met at both corners, and setup at BC. The routed netlist was proved
-equal to its RTL.
+The outputs of the reservation walk (``xpt_walk_owed``, +11 ps) and the
+reset's recovery (+136 ps), which missed with one mode for both corners,
+now meet. Hold is met at both corners, and setup at BC. The routed netlist
+was proved equal to its RTL.
 
 What was run and what was not
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 On commit ``050ef7d`` we ran every synthesis of ``make synth`` one by one
-(the synthesis Results above), ``make pnr`` as one command, a second
-layout of ``sxb_voq`` with a setup margin (Results), and the layout of the
-array at RADIX 16 alone. These were not run or not
+(the synthesis Results above) with the synthesis settings, which this
+release leaves unchanged. With the layout settings of this release we ran
+``make pnr`` as one command, single layouts of ``sxb_voq`` to compare
+settings (Results), and the layout of the array at RADIX 16 alone. These were not run or not
 checked:
 
 * ``make synth`` as one target. It runs the same steps, with the array

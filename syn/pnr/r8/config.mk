@@ -12,11 +12,15 @@ export DESIGN_NICKNAME = r8_$(PNR_UNIT)
 export SYNTH_NETLIST_FILES = $(PNR_NETLIST)
 export SDC_FILE = $(PNR_SETUP_DIR)/sxb_pnr.sdc
 
-# Slow corner for the flow, both corners for every timing report
+# Slow corner for the flow. From global placement on, every step times WC
+# and BC in a mode of its own (corner_modes.tcl), and the final report times
+# both corners
 export CORNER = WC
-export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+PNR_MODE_STEPS = IO_PLACEMENT GLOBAL_PLACE RESIZE DETAIL_PLACE REPAIR_TIMING_POST_PLACE CTS \
+  GLOBAL_ROUTE DETAIL_ROUTE FILLCELL DENSITY_FILL FINAL_REPORT
+$(foreach step,$(PNR_MODE_STEPS),$(eval export PRE_$(step)_TCL = $(PNR_SETUP_DIR)/corner_modes.tcl))
 
 # SRAM macros of the input and reassembly buffers
 PNR_MACROS = fakeram7_256x256 fakeram7_256x32 fakeram7_64x256 fakeram7_128x64
@@ -26,6 +30,11 @@ export GDS_ALLOW_EMPTY = fake.*
 export MACRO_PLACE_HALO = 2 2
 
 export CORE_UTILIZATION = 40
+
+# Global placement packs the cells closer than the flow's 0.60, which
+# shortens the wires of the multicast admission request in sxb_voq (-17 ps
+# at WC at 0.60, +12 ps at 0.70)
+export PLACE_DENSITY = 0.70
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 

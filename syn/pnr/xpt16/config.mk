@@ -12,11 +12,15 @@ export DESIGN_NICKNAME = xpt16_$(PNR_UNIT)
 export SYNTH_NETLIST_FILES = $(PNR_NETLIST)
 export SDC_FILE = $(PNR_SETUP_DIR)/sxb_pnr.sdc
 
-# Slow corner for the flow, both corners for every timing report
+# Slow corner for the flow. From global placement on, every step times WC
+# and BC in a mode of its own (corner_modes.tcl), and the final report times
+# both corners
 export CORNER = WC
-export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES)
+PNR_MODE_STEPS = IO_PLACEMENT GLOBAL_PLACE RESIZE DETAIL_PLACE REPAIR_TIMING_POST_PLACE CTS \
+  GLOBAL_ROUTE DETAIL_ROUTE FILLCELL DENSITY_FILL FINAL_REPORT
+$(foreach step,$(PNR_MODE_STEPS),$(eval export PRE_$(step)_TCL = $(PNR_SETUP_DIR)/corner_modes.tcl))
 
 export CORE_UTILIZATION = 50
 export CORE_ASPECT_RATIO = 1

@@ -10,8 +10,7 @@ and the block runs on one clock, aimed at 575 MHz in ASAP7.
 
 This is release 1.0 of the block, and its ID register reads `0x58420100`
 (major release 1, minor release 0). The features below are complete. The
-clock at RADIX 64, the layout of the input buffer at RADIX 8 and the
-layout of the array at RADIX 16 are missed, and doc/known_issues.rst gives
+clock at RADIX 64 and the layout of the array at RADIX 16 are missed, and doc/known_issues.rst gives
 their best figures.
 
 ```
@@ -122,8 +121,8 @@ specification's.
 | Scheduler proofs at RADIX 4 | permutation, pointer rule and progress bound proved, depth stated | All seven pass. The unicast pointer proof is unbounded by k-induction (k = 8). The permutation and multicast pointer proofs fail their induction step on the registered grant keys and run as bounded model checks of 8 cycles. Model check bounded at 12 cycles with 16-cell packets, progress at 10 cycles with two classes and multicast, and two cover runs show holds, the class 0 reserve and multicast residues within those depths | `make formal` in the CI rehearsal of commit 8d8b591 |
 | Input buffer proofs at RADIX 4, ING_CELLS 16 | free-list conservation proved, depth stated | All seven pass, bounded at 15 to 18 cycles, none unbounded: conservation with multicast dequeue (15 cycles), unicast conservation (18 cycles, fails at step 13 on a planted free-list fault), ownership, order within a VOQ, multicast order, the read invariants and a cover run | `make formal` in the CI rehearsal of commit 8d8b591 |
 | Line and branch coverage of the RTL, toggles of the top, the Brent-Kung prefix and the SECDED coders | 90% each | 100.0% of lines (2,649), 99.9% of branches (1,099 of 1,100), toggles 91.2% in `sxb_top` and 100% in the prefix and the SECDED coders, all 17 cover points hit, 4 exclusions with reasons. `sxb_bk_node` and `sxb_seq_sum` hold only continuous assignments and are in no figure | `make coverage` in the CI rehearsal of commit 8d8b591 |
-| Layout, RADIX 8 build unit by unit and the array at RADIX 8, WC and BC | routed, no DRC, no negative setup or hold slack | missed by sxb_voq alone: setup -35 ps at WC on its registered outputs to the crossbar. Every net of the six units and the array routed with no DRC violation. The other five units and the array meet setup and hold at WC and BC (worst setup +16 ps at WC, sxb_seq, worst hold +4 ps, sxb_xbar at BC). Every routed block, sxb_voq included, was proved equal to its RTL, and the netlist test passed | `make pnr` on commit 050ef7d |
-| Layout, array at RADIX 16, WC and BC | routed, no DRC, no negative setup or hold slack | missed. Routed with no DRC violation, hold met. Setup at WC -143 ps on the registered outputs of the reservation walk, -113 ps from `seq_row_en` into the grant keys and -45 ps on the reset's recovery | `make pnr-xpt16.sxb_xpt PNR_PARAMS_xpt16=RADIX=16 BUILD=build_r16` on commit 050ef7d |
+| Layout, RADIX 8 build unit by unit and the array at RADIX 8, WC and BC | routed, no DRC, no negative setup or hold slack | met. Every net of the six units and the array routed with no DRC violation, and every block meets setup and hold at WC and BC (worst setup +12 ps at WC, `sxb_voq`, worst hold +16 ps at BC, `sxb_voq`). Every routed block was proved equal to its RTL, and the netlist test passed | `make pnr` on commit 050ef7d with this release's layout settings |
+| Layout, array at RADIX 16, WC and BC | routed, no DRC, no negative setup or hold slack | missed. Routed with no DRC violation, hold met. Setup at WC -135 ps on the accept reports of the rows and columns, and -22 ps from `seq_row_en` into the grant keys | `make pnr-xpt16.sxb_xpt PNR_PARAMS_xpt16=RADIX=16 PNR_MAX_GB=16 BUILD=build_r16` on commit 050ef7d with this release's layout settings |
 
 doc/synthesis.rst gives the synthesis and layout figures of every unit,
 the failing paths of the default build, and the RTL they were measured on.
