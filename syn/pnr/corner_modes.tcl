@@ -11,14 +11,8 @@ file mkdir $modes_dir
 set wc_sdc $modes_dir/wc.sdc
 set bc_sdc $modes_dir/bc.sdc
 write_sdc -no_timestamp $wc_sdc
-
-# The constraints name the input driver by its library at WC
-set handle [open $wc_sdc]
-set text [string map {_RVT_SS_ _RVT_FF_} [read $handle]]
-close $handle
-set handle [open $bc_sdc w]
-puts -nonewline $handle $text
-close $handle
+source [file join [file dirname [info script]] bc_sdc.tcl]
+write_bc_sdc $wc_sdc $bc_sdc
 
 read_sdc -mode WC $wc_sdc
 define_scene WC -mode WC -liberty $::env(LIB_FILES)

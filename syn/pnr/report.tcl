@@ -15,14 +15,10 @@ read_db $results/6_final.odb
 # The flow names the driving cell by its library at the slow corner, so the
 # run of the fast corner alone reads that cell from the fast library
 set sdc_file $results/6_final.sdc
+source [file join [file dirname [info script]] bc_sdc.tcl]
 if {$corners eq {BC}} {
-  set handle [open $sdc_file]
-  set text [string map {_RVT_SS_ _RVT_FF_} [read $handle]]
-  close $handle
+  write_bc_sdc $sdc_file $::env(PNR_OUT).sdc
   set sdc_file $::env(PNR_OUT).sdc
-  set handle [open $sdc_file w]
-  puts -nonewline $handle $text
-  close $handle
 }
 read_sdc $sdc_file
 set_propagated_clock [all_clocks]

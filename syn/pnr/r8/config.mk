@@ -18,9 +18,7 @@ export SDC_FILE = $(PNR_SETUP_DIR)/sxb_pnr.sdc
 export CORNER = WC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
-PNR_MODE_STEPS = IO_PLACEMENT GLOBAL_PLACE RESIZE DETAIL_PLACE REPAIR_TIMING_POST_PLACE CTS \
-  GLOBAL_ROUTE DETAIL_ROUTE FILLCELL DENSITY_FILL FINAL_REPORT
-$(foreach step,$(PNR_MODE_STEPS),$(eval export PRE_$(step)_TCL = $(PNR_SETUP_DIR)/corner_modes.tcl))
+include $(PNR_SETUP_DIR)/corner_modes.mk
 
 # SRAM macros of the input and reassembly buffers
 PNR_MACROS = fakeram7_256x256 fakeram7_256x32 fakeram7_64x256 fakeram7_128x64
